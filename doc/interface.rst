@@ -1,0 +1,955 @@
+Flaxen-NVMe interface specification
+===================================
+
+Flaxen-NVMe is an NVMe I/O command and data-path controller for one host function
+group. It fetches submission queue entries (SQEs) from host memory, checks them,
+moves their data between host memory and a media backend through an on-chip buffer,
+and writes completion queue entries (CQEs) and MSI-X messages back to the host.
+Admin commands are handed to firmware through a mailbox. Each namespace belongs to
+one tenant, and no tenant's commands may touch another tenant's namespaces.
+
+This document specifies everything that can be seen at the block's ports and
+registers. A testbench that follows it can predict every CQE, every byte written
+to host memory and every block written to the media. Where two requests meet on
+one address or resource, the outcome is given, or the order is stated to be free.
+
+The command semantics follow the NVM Command Set Specification 1.3 (sections 2.1,
+3.3 and 5.3). Queue mechanics, arbitration and PRPs follow the NVM Express Base
+Specification. Where this document and those differ, this document describes the
+block.
+
+Clock and reset
+---------------
+
+The block runs on one clock (``clk``, 450 MHz) and has one active-low asynchronous
+reset (``rst_n``). Reset assertion takes effect at once. Its release is
+synchronized inside the block and takes effect two clock edges after ``rst_n``
+rises. The PCIe controller, host memory and media backend are synchronous to the
+same clock and share the reset, so a reset ends every outstanding transaction on
+every port.
+
+While the block is in reset, every ready and valid output is low, so no port
+accepts or starts a transfer. The first transfer offered after the release
+(including in the first cycle that ready can be high) is accepted normally. Reset
+returns every register to its reset value (CC.EN = 0, CSTS.RDY = 0, every queue
+deleted, every namespace invalid, every MSI-X vector masked).
+
+Configuration sizes
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Full build
+     - Reduced build (formal)
+   * - Queue pairs (admin pair is queue 0)
+     - 129
+     - 3
+   * - Namespaces (NSID 1 to N)
+     - 32
+     - 2
+   * - Tenants
+     - 32
+     - 2
+   * - Commands in flight (slots)
+     - 512
+     - 8
+   * - Media tags
+     - 512
+     - 8
+   * - Fetches in flight
+     - 16
+     - 2
+   * - Buffer
+     - 256 KiB data plus 32 KiB metadata
+     - 16 KiB
+
+Ports
+-----
+
+AXI4-Lite slave
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Notes
+   * - ``s_axil_aw{valid,ready,addr,prot}``
+     - in/out
+     - addr 17, prot 3
+     - write address
+   * - ``s_axil_w{valid,ready,data,strb}``
+     - in/out
+     - data 32, strb 4
+     - write data
+   * - ``s_axil_b{valid,ready,resp}``
+     - out/in
+     - resp 2
+     - write response
+   * - ``s_axil_ar{valid,ready,addr,prot}``
+     - in/out
+     - addr 17, prot 3
+     - read address
+   * - ``s_axil_r{valid,ready,data,resp}``
+     - out/in
+     - data 32, resp 2
+     - read data
+
+Every access is one 32-bit word. Address bits 1:0 are ignored. A 64-bit register
+is two words, low word first in the address map. Byte lanes whose strobe is low
+keep their old value. The block accepts one write and one read at a time. When a
+write and a read are both waiting, the write is taken first, so a read issued
+together with a write to the same register returns the written value.
+
+.. list-table:: Response codes
+   :header-rows: 1
+
+   * - Address range
+     - Response
+   * - 0x0_0000 to 0x0_3FFF (host window)
+     - OKAY. Unmapped words read 0 and ignore writes.
+   * - 0x0_4000 to 0x0_FFFF
+     - DECERR, no effect, read data 0
+   * - 0x1_0000 to 0x1_FFFF (firmware window), AxPROT[1] = 0
+     - OKAY for mapped words, SLVERR for unmapped ones
+   * - firmware window with AxPROT[1] = 1
+     - SLVERR, no effect, read data 0
+
+Host AXI4 master
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+   * - ``m_axi_aw{id,addr,len,size,burst,valid,ready}``
+     - out/in
+     - id 6, addr 64, len 8, size 3, burst 2
+   * - ``m_axi_w{data,strb,last,valid,ready}``
+     - out/in
+     - data 512, strb 64
+   * - ``m_axi_b{id,resp,valid,ready}``
+     - in/out
+     - id 6, resp 2
+   * - ``m_axi_ar{id,addr,len,size,burst,valid,ready}``
+     - out/in
+     - id 6, addr 64, len 8, size 3, burst 2
+   * - ``m_axi_r{id,data,resp,last,valid,ready}``
+     - in/out
+     - id 6, data 512, resp 2
+
+Every burst is INCR with AxSIZE = 6 (64 bytes a beat), is at most 64 beats long and
+never crosses a 4 KiB address boundary. AxADDR may be unaligned only in bits 5:0 of
+the first beat, and write strobes then mark the bytes that are written. Write
+strobes are never all zero on a beat that carries data.
+
+All writes use ID 0, so they reach the host in issue order and their responses
+return in that order. Reads use IDs by purpose: 0 to 15 for SQ fetch, 16 to 23 for
+PRP list fetch, and 24 to 63 for data and metadata. The host may return read data
+of different IDs in any order and interleaved at beat granularity. Data of one ID
+returns in request order. At most one read per ID is outstanding, so at most 64
+reads are outstanding. A response with an ID that has no outstanding request is a
+host protocol error.
+
+The block keeps ``m_axi_rready`` and ``m_axi_bready`` high except for short
+internal stalls, and never makes acceptance of a read response wait for a write
+handshake.
+
+MSI-X write master
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+   * - ``msix_aw{valid,ready,addr}``
+     - out/in
+     - addr 64
+   * - ``msix_w{valid,ready,data,strb}``
+     - out/in
+     - data 32, strb 4 (always 0xF)
+   * - ``msix_b{valid,ready,resp}``
+     - in/out
+     - resp 2
+   * - ``msix_enable``, ``msix_function_mask``
+     - in
+     - MSI-X Enable and Function Mask of the MSI-X capability
+
+Each message is one single-beat write of the vector's Message Data to its Message
+Address. At most one message is outstanding. An error response raises the
+MSIX_WRITE_ERROR event and is otherwise ignored.
+
+Media ports
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Notes
+   * - ``med_req_valid``, ``med_req_ready``
+     - out/in
+     - 1
+     - request handshake
+   * - ``med_req_tag``
+     - out
+     - 9
+     - unique among outstanding requests
+   * - ``med_req_op``
+     - out
+     - 4
+     - 1 read, 2 write, 3 flush, 4 write zeroes, 5 write uncorrectable, 6 deallocate
+   * - ``med_req_ns``
+     - out
+     - 5
+     - namespace index (NSID - 1)
+   * - ``med_req_slba``, ``med_req_nlb``
+     - out
+     - 64, 16
+     - first block, block count minus one
+   * - ``med_req_fua``, ``med_req_lr``, ``med_req_deac``
+     - out
+     - 1 each
+     - Force Unit Access, Limited Retry, deallocate
+   * - ``med_rsp_valid``, ``med_rsp_ready``, ``med_rsp_tag``, ``med_rsp_status``
+     - in/out
+     - tag 9, status 4
+     - one response per request
+   * - ``med_wr_t{valid,ready,data,meta,id,last,user_abort}``
+     - out/in
+     - data 512, meta 64, id 9
+     - write data stream
+   * - ``med_rd_t{valid,ready,data,meta,id,last}``
+     - in/out
+     - data 512, meta 64, id 9
+     - read data stream
+   * - ``med_rd_tuser_blk``, ``med_rd_tuser_dealloc``, ``med_rd_tuser_uncorr``
+     - in
+     - 16, 1, 1
+     - block index within the request and per-block flags
+
+The media keeps blocks in media format. A logical block of B data bytes and M
+metadata bytes travels as one packet of B/64 beats (8 beats for 512-byte blocks, 64
+for 4 KiB blocks). Beat k of a packet carries data bytes 64k to 64k+63 and, on the
+metadata lane, metadata bytes 8k to 8k+7 for k < M/8. The metadata lane of the
+other beats is zero. ``tlast`` marks the last beat of a packet on the read stream
+and the last beat of a request on the write stream.
+
+A write request's data follows on the write stream, requests' data in the order in
+which the requests were accepted on the request port, each exactly (nlb + 1)
+packets long, with TID equal to the tag. When ``tuser_abort`` is set on the last
+beat, the backend discards the whole request, leaves the blocks unchanged, and
+responds with status ABORTED.
+
+A read request is answered by nlb + 1 packets on the read stream, in any order and
+interleaved with other requests' packets at packet boundaries, each with TID equal
+to the tag and ``tuser_blk`` giving its block index (0 to nlb). The flags are
+constant over a packet. ``dealloc`` marks a block that was deallocated or never
+written (its data is zero). ``uncorr`` marks a block written uncorrectable (its
+data is undefined). The response follows the last packet of its request.
+
+Flush, write zeroes, write uncorrectable and deallocate requests carry no data and
+are answered by a response only.
+
+.. list-table:: Media response status
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Completion status of the command
+   * - 0
+     - OK
+     - none
+   * - 1
+     - WRITE_FAULT
+     - Write Fault (media error, 80h)
+   * - 2
+     - UNRECOVERED_READ
+     - Unrecovered Read Error (media error, 81h)
+   * - 3
+     - ABORTED
+     - Internal Error (generic, 06h), unless the abort was requested by the block
+   * - 4
+     - INTERNAL
+     - Internal Error (generic, 06h)
+
+Firmware interrupt
+~~~~~~~~~~~~~~~~~~
+
+``fw_irq`` is a level output. It is high while the event queue is not empty and
+IRQ_MASK bit 0 is set, or while the admin mailbox is not empty and IRQ_MASK bit 1
+is set.
+
+Host window registers
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - 0x0000
+     - CAP (low)
+     - RO
+     - MQES 15:0 = FFFFh, CQR 16 = 1, AMS 18:17 = 01b, TO 31:24 = 28h
+   * - 0x0004
+     - CAP (high)
+     - RO
+     - DSTRD 3:0 = 0, CSS 12:5 = 01h, MPSMIN 19:16 = 0, MPSMAX 23:20 = 0
+   * - 0x0008
+     - VS
+     - RO
+     - 0001_0400h
+   * - 0x000C, 0x0010
+     - INTMS, INTMC
+     - RO
+     - 0 (MSI-X only)
+   * - 0x0014
+     - CC
+     - RW
+     - EN 0, CSS 6:4, MPS 10:7, AMS 13:11, SHN 15:14, IOSQES 19:16, IOCQES 23:20
+   * - 0x001C
+     - CSTS
+     - RO
+     - RDY 0, CFS 1 = 0, SHST 3:2
+   * - 0x0024
+     - AQA
+     - RW
+     - ASQS 11:0, ACQS 27:16 (entries minus one)
+   * - 0x0028, 0x002C
+     - ASQ
+     - RW
+     - admin SQ base, bits 11:0 read 0
+   * - 0x0030, 0x0034
+     - ACQ
+     - RW
+     - admin CQ base, bits 11:0 read 0
+   * - 0x1000 + 8q
+     - SQ q tail doorbell
+     - WO
+     - bits 15:0
+   * - 0x1004 + 8q
+     - CQ q head doorbell
+     - WO
+     - bits 15:0
+   * - 0x2000 + 16v
+     - MSI-X table entry v
+     - RW
+     - +0 address low, +4 address high, +8 data, +12 vector control (bit 0 mask)
+   * - 0x3000 + 4i
+     - MSI-X PBA
+     - RO
+     - pending bit of vector 32i + b in bit b
+
+Doorbell words read 0. MSI-X table entries reset to address 0, data 0 and mask 1.
+Table entries past the last vector and PBA words past the last vector read 0.
+
+Controller enable
+~~~~~~~~~~~~~~~~~
+
+Writing CC.EN from 0 to 1 creates the admin queue pair (queue 0) from AQA, ASQ and
+ACQ, with vector 0 and interrupts enabled, then sets CSTS.RDY. The admin SQ belongs
+to no tenant and is never held by a slot quota. CC.AMS = 001b selects weighted
+round robin with urgent priority class, and any other value selects round robin.
+CC.MPS must be 0 (4 KiB pages).
+
+Writing CC.EN from 1 to 0 starts a controller reset. Fetching stops at once. Every
+command already fetched runs to its end, and its completion is discarded rather
+than written. A first fused command held in decode is dropped. When no command is
+left, every queue is deleted and CSTS.RDY clears. Firmware sees CTRL_STOPPED when
+fetching has stopped and no command is left, then CTRL_CLEARED when the queues are
+gone. Writing CC.EN back to 1 before CSTS.RDY clears has no effect until it does.
+
+Writing CC.SHN with a nonzero value while enabled sets CSTS.SHST to 10b
+(shutdown complete) once no command is outstanding. It does not stop fetching.
+Clearing SHN sets SHST back to 00b.
+
+Doorbells
+~~~~~~~~~
+
+A doorbell write takes bits 15:0 of the data and needs both wstrb[0] and wstrb[1].
+It is checked, in this order:
+
+1. The controller is not ready (CSTS.RDY = 0), the queue number q is 129 or more,
+   or the queue does not exist or is being deleted: the write is ignored and the
+   DB_INVALID_REG event is raised with the word index (offset minus 0x1000, over 4)
+   as its argument.
+2. The strobes do not cover bits 15:0, or the value is not below the queue's number
+   of entries: the write is ignored and DB_INVALID_VALUE is raised with the word
+   index.
+3. For a CQ head doorbell, the new head must lie on the way from the current head
+   to the CQ tail, the tail being the next entry the block will reserve, both
+   ends included. A value outside that range is ignored and raises
+   DB_INVALID_VALUE.
+
+A valid SQ tail doorbell sets the tail. Entries between the fetch head and the
+tail are then fetched. A valid CQ head doorbell sets the head, which frees CQ
+entries. Doorbells to one queue take effect in the order of their AXI-Lite writes.
+The SQ is empty when its tail equals its fetch head. Writing the tail to a value
+that makes the SQ hold more than its size minus one entries is a host error that
+the block can't detect.
+
+Firmware window registers
+-------------------------
+
+Offsets are from 0x1_0000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x0000
+     - FW_VERSION
+     - RO
+     - 0001_0000h
+     - block version
+   * - 0x0004
+     - CTRL_STATE
+     - RO
+     - 0
+     - 0 enabled, 1 ready, 2 clearing
+   * - 0x0008
+     - EVT_STATUS
+     - RO/W1C
+     - 0
+     - 4:0 events queued, 8 event overflow (W1C), 16 admin command waiting
+   * - 0x000C
+     - IRQ_MASK
+     - RW
+     - 0
+     - 0 event interrupt enable, 1 admin interrupt enable
+   * - 0x0010
+     - EVT_POP
+     - RO
+     - 0
+     - reading pops the oldest event: 31 valid, 23:16 code, 15:0 argument
+   * - 0x0014
+     - IO_CFG
+     - RW
+     - 6
+     - 3:0 MDTS. The largest transfer is 4 KiB times 2 to the power MDTS
+   * - 0x0018
+     - ADMIT_WINDOW
+     - RW
+     - 0010_0000h
+     - bytes admitted and not yet completed, at most
+   * - 0x001C
+     - READ_CAP
+     - RW
+     - 40960
+     - 19:0 data-read bytes in flight on the host port, at most
+   * - 0x0020
+     - COAL_TICK
+     - RW
+     - 45000
+     - 19:0 clock cycles per coalescing time unit
+   * - 0x0024
+     - ARB
+     - RW
+     - 3
+     - AB 2:0, LPW 15:8, MPW 23:16, HPW 31:24
+   * - 0x0100
+     - QCMD_QID
+     - RW
+     - 0
+     - 7:0 queue number
+   * - 0x0104
+     - QCMD_SIZE
+     - RW
+     - 0
+     - 15:0 entries minus one
+   * - 0x0108, 0x010C
+     - QCMD_BASE
+     - RW
+     - 0
+     - queue base address, bits 11:0 must be 0
+   * - 0x0110
+     - QCMD_ATTR
+     - RW
+     - 0
+     - 7:0 CQ of the SQ, 12:8 tenant of the SQ, 17:16 QPRIO of the SQ, 18 interrupt enable of the CQ, 31:24 vector of the CQ
+   * - 0x0114
+     - QCMD_OP
+     - WO
+     - none
+     - 2:0 operation: 1 create SQ, 2 create CQ, 3 delete SQ, 4 delete CQ
+   * - 0x0118
+     - QCMD_STATUS
+     - RO
+     - 0
+     - 31 busy, 10:8 last operation, 3:0 last status
+   * - 0x0200
+     - ADM_STATUS
+     - RO
+     - 0
+     - 4:0 entries waiting, 24:16 slot of the oldest, 31 oldest valid
+   * - 0x0204
+     - ADM_POP
+     - WO
+     - none
+     - any write removes the oldest entry
+   * - 0x0208
+     - ADM_CPL_DW0
+     - RW
+     - 0
+     - DW0 of the next posted completion
+   * - 0x020C
+     - ADM_CPL_POST
+     - WO
+     - none
+     - 14:0 status (CQE DW3 bits 31:17), 24:16 slot. The write posts the completion
+   * - 0x0240 + 4i
+     - ADM_SQE
+     - RO
+     - 0
+     - dword i (0 to 15) of the oldest admin SQE
+   * - 0x1000 + 64n
+     - namespace n
+     - RW
+     - 0
+     - see below (n = NSID - 1)
+   * - 0x1800 + 16t
+     - tenant t
+     - RW
+     - see below
+     - see below
+   * - 0x2000 + 4v
+     - VEC_CFG v
+     - RW
+     - 0
+     - 7:0 aggregation threshold (zero-based), 15:8 aggregation time, 16 coalescing disable
+
+Queue management
+~~~~~~~~~~~~~~~~
+
+Firmware creates and deletes I/O queues (1 to 128) by filling QCMD_QID, QCMD_SIZE,
+QCMD_BASE and QCMD_ATTR and writing QCMD_OP. QCMD_STATUS shows busy until the
+operation ends, and the end raises QCMD_DONE with argument
+{status[3:0], 0, op[2:0], qid[7:0]}. A write to QCMD_OP while busy is ignored. Queue 0
+can't be created or deleted this way.
+
+.. list-table:: Queue operation status
+   :header-rows: 1
+
+   * - Code
+     - Meaning
+   * - 0
+     - done
+   * - 1
+     - queue number is 0 or past the last queue
+   * - 2
+     - the queue already exists
+   * - 3
+     - the queue does not exist
+   * - 4
+     - delete CQ while an SQ still uses it
+   * - 5
+     - create SQ whose CQ does not exist
+   * - 6
+     - size below 1 (two entries)
+   * - 7
+     - base address bits 11:0 not zero
+   * - 8
+     - controller not ready
+
+Every queue is physically contiguous. Deleting an SQ stops its fetch at once, then
+waits until every command fetched from it has completed. Commands from it that
+have not yet been admitted complete with Command Aborted due to SQ Deletion.
+Commands already admitted run to their end. The delete then ends with
+SQ_DELETED (argument qid) followed by QCMD_DONE. Deleting a CQ discards nothing,
+because no SQ can still use it.
+
+Namespace table
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Bits
+     - Field
+   * - +0x00
+     - 0
+     - VALID
+   * -
+     - 1
+     - EXTENDED: metadata interleaved with data in the host buffer (extended LBA)
+   * -
+     - 2
+     - LBA4K: 4096-byte blocks, else 512-byte blocks
+   * -
+     - 3
+     - BOUNDARY_EN: atomic boundaries of 2^GRANULE_SHIFT blocks from NABO
+   * -
+     - 5:4
+     - PI_TYPE: 0 none, 1 to 3 Type 1 to 3
+   * -
+     - 6
+     - GUARD32: 32b Guard (16-byte PI), else 16b Guard (8-byte PI)
+   * -
+     - 7
+     - DULBE: report deallocated blocks as errors
+   * -
+     - 12:8
+     - TENANT
+   * -
+     - 22:16
+     - MD_BYTES: metadata bytes per block, a multiple of 8 up to 64
+   * -
+     - 28:24
+     - GRANULE_SHIFT: lock granule of 2^GRANULE_SHIFT blocks
+   * - +0x04, +0x08
+     - 47:0
+     - NSZE, namespace size in blocks
+   * - +0x0C
+     - 15:0, 31:16
+     - NABO, AWUN (blocks minus one)
+   * - +0x10
+     - 15:0, 25:16, 31:28
+     - ACWU (blocks minus one), BUCKET_BASE, BUCKET_SHIFT
+   * - +0x14
+     - 31:0
+     - READ_PATTERN, returned for deallocated blocks when DULBE is clear
+   * - +0x18
+     - 0, 1, 15:8, 23:16
+     - RATE_EN, RATE_HARD, WRBWR, WRIOPSR
+   * - +0x1C
+     - 23:0
+     - RATE_BW, bytes per 1024 cycles
+   * - +0x20
+     - 23:0
+     - RATE_IOPS, commands per 2^20 cycles
+
+A namespace's format is usable when MD_BYTES is a multiple of 8 no greater than 64
+and PI_TYPE is 0. PI formats are not supported in this release. Firmware changes
+a namespace entry only while no command of that namespace is outstanding, or the
+outcome for those commands is undefined.
+
+Tenant table
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Bits
+     - Field
+     - Reset
+   * - +0x0
+     - 9:0
+     - SLOT_QUOTA, command slots the tenant may hold
+     - 16
+   * - +0x4
+     - 9:0
+     - CREDIT_CAP, buffer chunks of 512 bytes the tenant may hold
+     - 512
+   * - +0x8
+     - 19:0
+     - READ_CAP, host data-read bytes in flight
+     - 40960
+
+Events
+~~~~~~
+
+Events wait in a 16-entry queue that firmware empties through EVT_POP. When the
+queue is full a new event is dropped and EVT_STATUS bit 8 is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Argument
+   * - 01h
+     - DB_INVALID_REG
+     - doorbell word index
+   * - 02h
+     - DB_INVALID_VALUE
+     - doorbell word index
+   * - 03h
+     - SQ_FETCH_ERROR
+     - SQ number
+   * - 04h
+     - CQ_WRITE_ERROR
+     - CQ number
+   * - 05h
+     - QCMD_DONE
+     - {status, 0, op, qid}
+   * - 06h
+     - SQ_DELETED
+     - SQ number
+   * - 08h
+     - CTRL_STOPPED
+     - 0
+   * - 09h
+     - CTRL_CLEARED
+     - 0
+   * - 0Ah
+     - CTRL_READY
+     - 0
+   * - 0Bh
+     - MSIX_WRITE_ERROR
+     - vector
+
+Admin mailbox
+~~~~~~~~~~~~~
+
+Admin SQEs are fetched like I/O ones and wait in a 16-entry mailbox. Firmware reads
+the oldest through ADM_STATUS and ADM_SQE and removes it with ADM_POP. It posts the
+completion at any later time by writing ADM_CPL_DW0 and then ADM_CPL_POST with the
+slot that ADM_STATUS gave. The block writes the CQE to the admin CQ as for any
+command. Posting a slot that does not hold an admin command waiting for completion
+is a firmware error with undefined result. While the mailbox is full, admin SQ
+fetch waits.
+
+Command processing
+------------------
+
+Arbitration and fetch
+~~~~~~~~~~~~~~~~~~~~~
+
+An SQ is eligible when it exists, is not being deleted or stopped, is not empty,
+and its tenant holds fewer slots than its SLOT_QUOTA. The admin SQ is served first
+whenever it is eligible. With weighted round robin, the urgent class is served
+next, then high, medium and low in the proportion HPW + 1, MPW + 1 and LPW + 1
+commands. With round robin every I/O SQ is one class. Inside a class the block
+takes tenants with eligible SQs in round robin, then that tenant's SQs in round
+robin, so the SQ count of a tenant does not raise its share.
+
+One fetch reads up to 2^AB entries (at most 8, and AB = 7 means 8) of one SQ in one
+read burst, ending at the tail, at the end of the queue, and at every 64-entry
+boundary of the queue (which is a 4 KiB address boundary). Up to 16 fetches are in
+flight. Entries of one SQ reach decode in SQ order, and entries of different SQs
+in any order. Exact interleaving across SQs is free within these rules.
+
+A read error response on a fetch stops that SQ: the entries of that burst are
+dropped without completions, no more entries are fetched from it, and SQ_FETCH_ERROR
+is raised. Other queues go on. Firmware recovers by deleting the SQ.
+
+Each fetched command holds a slot from the moment it is fetched until its CQE
+write response has returned. The block keeps one slot per tenant in reserve for
+the command that follows a held first fused command, so a tenant whose first
+fused commands fill its quota can still fetch their second halves.
+
+Validation
+~~~~~~~~~~
+
+Admin SQEs go to the mailbox unchecked. Decode checks each I/O command in the order
+below. The first failing check gives the completion status, and the command then
+touches nothing else. Every status in this table is generic (SCT 0) and has DNR
+set, except where noted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Condition
+     - Status
+   * - 1
+     - FUSE = 11b, or FUSE = 01b with an opcode other than Compare (05h)
+     - Invalid Field in Command (02h)
+   * - 2
+     - FUSE = 10b that does not pair with a held first command (see Fused commands)
+     - Command Aborted due to Missing Fused Command (0Ah), DNR clear
+   * - 3
+     - opcode is not Flush (00h), Write (01h) or Read (02h)
+     - Invalid Command Opcode (01h)
+   * - 4
+     - Flush with NSID FFFFFFFFh: accepted. Otherwise NSID is 0, above 32, the namespace is not VALID, or it belongs to another tenant than the SQ's
+     - Invalid Namespace or Format (0Bh)
+   * - 5
+     - the namespace's format is not usable
+     - Invalid Namespace or Format (0Bh)
+   * - 6
+     - PSDT is not 00b
+     - Invalid Field in Command (02h)
+   * - 7
+     - Read or Write with SLBA + NLB + 1 greater than NSZE
+     - LBA Out of Range (80h)
+   * - 8
+     - Read or Write transferring more than 4 KiB times 2^MDTS bytes (data, plus metadata when EXTENDED)
+     - Invalid Field in Command (02h)
+   * - 9
+     - Read or Write with PRP1 bits 1:0 not zero
+     - PRP Offset Invalid (13h)
+   * - 10
+     - Read or Write of a namespace with separate metadata (MD_BYTES > 0, EXTENDED = 0) and MPTR bits 1:0 not zero
+     - Invalid Field in Command (02h)
+
+NLB is zero-based, so NLB = 0 transfers one block. A range that ends at block
+NSZE - 1 is accepted and one that ends one block further is not.
+
+Fused commands
+~~~~~~~~~~~~~~
+
+A first fused command (FUSE = 01b, Compare) is held in decode, with its slot, until
+the next entry of its SQ arrives. It pairs with that entry when the entry has
+FUSE = 10b, opcode Write, and the same NSID, SLBA and NLB. Otherwise the held first
+completes with Missing Fused Command (DNR clear) and the entry is checked on its
+own, so an unpaired second command also completes with Missing Fused Command. A
+first fused command that was the last entry before the tail when it was fetched
+completes with Missing Fused Command at once. A held first command completes with
+Missing Fused Command when its SQ is deleted, and is dropped without a CQE on a
+controller reset.
+
+Compare-and-Write is not executed in this release. A formed pair completes with
+Invalid Command Opcode (DNR set) for the Compare and Command Aborted due to Failed
+Fused Command (09h, DNR clear) for the Write, and neither touches host memory or
+the media.
+
+Flush, Read and Write
+~~~~~~~~~~~~~~~~~~~~~
+
+Flush sends one media flush request for its namespace, or, with NSID FFFFFFFFh, one
+for every valid namespace of the SQ's tenant, and completes after all responses.
+
+A Read or Write transfers (NLB + 1) blocks. With EXTENDED set, each block's data and
+metadata are adjacent in the host buffer (block 0 data, block 0 metadata, block 1
+data, and so on) and the buffer is described by PRP1 and PRP2. With separate
+metadata, the data buffer is described by PRP1 and PRP2 and the metadata of all
+blocks lies packed and contiguous from MPTR.
+
+PRP1 gives the first page and its offset. If the transfer ends within that page,
+PRP2 is not used. If it ends within the next page, PRP2 is that page's address. If
+it needs more, PRP2 points to a PRP list. Each list entry is 8 bytes and names one
+page. When a list page is full and more entries are needed, its last entry points
+to the next list page. A PRP2 page pointer or list entry whose bits 11:0 are not
+zero ends the command with PRP Offset Invalid. A PRP list pointer's bits 2:0 must
+be zero, or the command ends with PRP Offset Invalid. Pages are 4 KiB.
+
+A Write reads its data from host memory and writes it to the media. A Read reads the
+media and writes the data to host memory. Host writes of a command may be issued
+in any order and in any split that keeps the AXI rules. The host buffer bytes
+outside the transfer are never written.
+
+Errors during data transfer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Completion status
+   * - Error response on a data, metadata or PRP list read, or on a data write
+     - Data Transfer Error (generic 04h)
+   * - Media response WRITE_FAULT or UNRECOVERED_READ
+     - media error status as in the media status table
+   * - A read block flagged uncorrectable
+     - Unrecovered Read Error (media error 81h)
+   * - A read block flagged deallocated, DULBE set
+     - Deallocated or Unwritten Logical Block (media error 87h)
+   * - A read block flagged deallocated, DULBE clear
+     - none; the block's data is READ_PATTERN repeated and its metadata zero
+
+After an error the rest of the command is cancelled and the command completes
+once, with the status of its first failing piece in LBA order. On a failed Read,
+host bytes of blocks before the first failing block hold their data, and bytes of
+the failing block and later blocks are undefined. On a failed Write, blocks of
+pieces that were written hold new data and the others keep old data.
+
+Completion and interrupts
+-------------------------
+
+A CQE is written only after every data and metadata write of its command has
+had its write response. Its fields are DW0 command specific (0 unless stated), DW1
+zero, DW2 SQ head (bits 15:0) and SQ number (bits 31:16), DW3 command identifier
+(bits 15:0), phase (bit 16) and status (bits 31:17). The SQ head is the fetch head
+of the SQ when the CQE is assembled.
+
+A CQ with N entries is full when its tail plus one equals its head, modulo N. While
+a CQ is full, completions for it wait in the order they arrived and completions for
+other CQs go on. The phase starts at 1 and flips each time the tail wraps to 0.
+
+CQEs are written in the order their CQ entries were reserved. A slot is freed when
+its CQE's write response returns and may be reused at once. An error response on a
+CQE write raises CQ_WRITE_ERROR, the slot is still freed, and no message is sent
+for that CQE.
+
+Each CQ with interrupts enabled has a vector. For vectors other than 0 without
+coalescing disable, a message is due when THRESHOLD + 1 CQEs have been posted on
+the vector since its last message, or when TIME times COAL_TICK cycles have passed
+since the first of them, whichever comes first. With TIME = 0, coalescing disable,
+or vector 0, every posted CQE makes a message due. A due message is sent when
+``msix_enable`` is set and neither ``msix_function_mask`` nor the vector's mask is
+set, after the write response of the last CQE that it covers. While it can't be
+sent, the vector's PBA bit is set, and it is sent when the masks clear. Messages
+due on one vector while one is pending merge into it.
+
+Admission and isolation
+-----------------------
+
+Every I/O command that passes decode waits in its namespace's admission queue. A
+command is admitted when its bytes fit the admission window (bytes admitted and
+not yet completed, plus its own, at most ADMIT_WINDOW), except that a command is
+always admitted when nothing else is admitted. The namespaces with waiting commands
+are served by deficit round robin on normalized cost, the cost of a command being
+the larger of its bytes times 2^20 over RATE_BW and 2^20 over RATE_IOPS (scaled to
+a common unit), or its bytes alone when RATE_EN is clear. A namespace is not
+admitted two cycles in a row. Token buckets and Hard and Soft limits are not built
+in this release.
+
+Behind admission each tenant is bounded by CREDIT_CAP chunks of buffer and
+READ_CAP bytes of host data reads in flight, and all tenants together by READ_CAP
+of the firmware window.
+
+Ordering where requests meet
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Two commands whose LBA ranges overlap, not fused
+     - Order free. This release takes no range locks, so overlapping writes may interleave at block granularity, and a read overlapping a write may return old or new data for each block.
+   * - Completions of commands from one SQ
+     - Order free
+   * - CQEs for one CQ
+     - written in reservation order with consecutive entries
+   * - A doorbell write and a fetch of the same SQ
+     - the fetch uses the tail before or after the write, order free
+   * - A CQ head doorbell and a completion waiting on a full CQ
+     - the completion is written in the entry freed by the doorbell
+   * - Data writes of a command and its CQE
+     - the CQE write is issued after every data write's response
+   * - A CQE write and its MSI-X message
+     - the message is issued after the CQE's write response
+   * - Two AXI-Lite writes
+     - take effect in order
+   * - An AXI-Lite read and write waiting together
+     - the write is taken first
+   * - A namespace entry write and commands of that namespace
+     - undefined; firmware changes an entry only when the namespace is idle
+
+Testbench models and targets
+----------------------------
+
+The performance targets are measured with these models.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Behaviour
+   * - Host memory
+     - 450 cycles (1 µs) from read address to first data beat, one beat a cycle per ID, responses of different IDs interleaved at random, writes accepted at full rate with responses 450 cycles later
+   * - Media backend
+     - 900 cycles (2 µs) from read request to first packet, 450 cycles (1 µs) from a write's last data beat to its response, unlimited concurrency, 64 bytes a cycle on each stream
+   * - Backend shortage mode
+     - the backend accepts at most a set number of bytes per 1,000 cycles over all requests
