@@ -1,0 +1,99 @@
+# Flaxen-NVMe build
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+.DELETE_ON_ERROR:
+
+BUILD := build
+JOBS ?= $(shell nproc)
+
+# Design and shipped builds
+DESIGN_F := rtl/fxn.f
+TOP := fxn_top
+REDUCED_TOP := fxn_top_reduced
+REDUCED_SV := rtl/top/fxn_top_reduced.sv
+LINT_WAIVERS := rtl/lint.vlt
+
+# Tests
+TEST_LIST := dv/tests.list
+KNOWN_FAILING := dv/known_failing.list
+TEST ?=
+
+# Layout, one unit at a time
+UNIT ?=
+
+include tools/tools.mk
+
+.PHONY: ci lint lint-verilator lint-slang test elab mutants model synth pnr clean check-design check-tools
+
+ci: lint test elab mutants
+
+# Fail early on a missing command
+check-tools:
+	@missing=0; \
+	for command in make bash awk sed grep shuf timeout rsync nproc verilator slang $(TOOL_COMMANDS); do \
+	  if ! command -v $$command > /dev/null; then echo "error: required command $$command is not installed" >&2; missing=1; fi; \
+	done; \
+	exit $$missing
+
+check-design:
+	@test -f $(DESIGN_F) || { echo "error: $(DESIGN_F) is missing" >&2; exit 1; }
+	@missing=0; \
+	for file in $$(grep -v '^\s*\(#\|//\|$$\)' $(DESIGN_F) | grep -v '^\s*[-+]'); do \
+	  if [ ! -f "$$file" ]; then echo "error: $(DESIGN_F) names $$file, which does not exist" >&2; missing=1; fi; \
+	done; \
+	exit $$missing
+
+# Lint both shipped builds
+LINT_REDUCED_EXTRA = $(if $(shell grep -s -F '$(REDUCED_SV)' $(DESIGN_F)),,$(REDUCED_SV))
+
+lint: lint-verilator lint-slang
+
+lint-verilator: check-design
+	@test -f $(REDUCED_SV) || { echo "error: $(REDUCED_SV) is missing" >&2; exit 1; }
+	@echo "lint: verilator, $(TOP)"
+	@verilator --lint-only -Wall $(wildcard $(LINT_WAIVERS)) -f $(DESIGN_F) --top-module $(TOP)
+	@echo "lint: verilator, $(REDUCED_TOP)"
+	@verilator --lint-only -Wall $(wildcard $(LINT_WAIVERS)) -f $(DESIGN_F) $(LINT_REDUCED_EXTRA) --top-module $(REDUCED_TOP)
+
+lint-slang: check-design
+	@test -f $(REDUCED_SV) || { echo "error: $(REDUCED_SV) is missing" >&2; exit 1; }
+	@echo "lint: slang, $(TOP)"
+	@slang --quiet -f $(DESIGN_F) --top $(TOP)
+	@echo "lint: slang, $(REDUCED_TOP)"
+	@slang --quiet -f $(DESIGN_F) $(LINT_REDUCED_EXTRA) --top $(REDUCED_TOP)
+
+# Simulate every listed test, or TEST=name
+test:
+	@TEST_COMMAND='$(SIM_TEST)' $(TEST_RUNNER) --list $(TEST_LIST) --known $(KNOWN_FAILING) \
+	  --out $(BUILD)/test --jobs $(JOBS) $(TEST)
+
+# Structural checks of the whole design in the synthesis front end
+elab: check-design
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: $(TOP)"
+	@$(ELAB_LINT) > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
+	@cat $(BUILD)/elab/elab.log
+	@echo "elab: clean"
+
+# Mutants of the units listed in dv/mutants/units.enabled
+mutants:
+	@dv/mutants/run.sh
+
+# Lock protocol and lock pipeline models, outside CI
+model:
+	@$(MAKE) --no-print-directory -C model BUILD=$(abspath $(BUILD))/model
+
+# Full design synthesis
+synth: check-design
+	@mkdir -p $(BUILD)/synth
+	@$(SYNTH_FULL)
+
+# One unit through synthesis, layout and equivalence, outside CI
+pnr: check-design
+	@test -n "$(UNIT)" || { echo "error: give a unit, for example make pnr UNIT=fxn_rate" >&2; exit 1; }
+	@$(PNR_UNIT)
+
+clean:
+	rm -rf $(BUILD)
