@@ -1,0 +1,193 @@
+#!/usr/bin/env bash
+# Simulator test runner
+set -euo pipefail
+
+usage() {
+  echo "usage: $0 --list FILE --known FILE --out DIR [--jobs N] [--timeout S] [--elab-first] [NAME...]" >&2
+  exit 2
+}
+
+list=""
+known=""
+out=""
+jobs=$(nproc)
+timeout_s=${TEST_TIMEOUT:-600}
+elab_first=0
+selected=()
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --list) list=$2; shift 2 ;;
+    --known) known=$2; shift 2 ;;
+    --out) out=$2; shift 2 ;;
+    --jobs) jobs=$2; shift 2 ;;
+    --timeout) timeout_s=$2; shift 2 ;;
+    --elab-first) elab_first=1; shift ;;
+    -*) usage ;;
+    *) selected+=("$1"); shift ;;
+  esac
+done
+[ -n "$list" ] && [ -n "$out" ] || usage
+
+sim_command=${TEST_COMMAND:-poppy sim --threads 1}
+elab_command=${ELAB_COMMAND:-poppy elab}
+
+# Read the known-failing names
+declare -A known_reason=()
+if [ -n "$known" ] && [ -f "$known" ]; then
+  while read -r name reason; do
+    case "$name" in ''|'#'*) continue ;; esac
+    known_reason[$name]=${reason:-listed}
+  done < "$known"
+fi
+
+# Read the test list
+names=()
+declare -A spec=()
+if [ -f "$list" ]; then
+  while read -r line; do
+    line=${line%%#*}
+    read -r -a words <<< "$line" || true
+    [ ${#words[@]} -eq 0 ] && continue
+    if [ ${#words[@]} -lt 4 ]; then
+      echo "error: $list: test line needs NAME FILELIST TOP SEED: $line" >&2
+      exit 2
+    fi
+    name=${words[0]}
+    if [ -n "${spec[$name]+set}" ]; then
+      echo "error: $list: test $name is listed twice" >&2
+      exit 2
+    fi
+    names+=("$name")
+    spec[$name]="${words[*]:1}"
+  done < "$list"
+else
+  echo "warning: $list does not exist" >&2
+fi
+
+# Pick the requested tests
+if [ ${#selected[@]} -gt 0 ]; then
+  for name in "${selected[@]}"; do
+    if [ -z "${spec[$name]+set}" ]; then
+      echo "error: test $name is not in $list" >&2
+      exit 2
+    fi
+  done
+  names=("${selected[@]}")
+fi
+
+mkdir -p "$out"
+
+# Run one test and leave its verdict in DIR/result
+run_one() {
+  local name=$1
+  local dir="$out/$name"
+  local -a words
+  read -r -a words <<< "${spec[$name]}"
+  local filelist=${words[0]} top=${words[1]} seed=${words[2]}
+  local -a plusargs=("${words[@]:3}")
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  local log="$dir/sim.log"
+  local start end rc verdict detail
+  start=$(date +%s.%N)
+
+  if [ "$elab_first" = 1 ]; then
+    if ! $elab_command -f "$filelist" --top "$top" > "$dir/elab.log" 2>&1; then
+      end=$(date +%s.%N)
+      printf '%s %s %s\n' BUILD-ERROR "$(awk -v a="$start" -v b="$end" 'BEGIN { printf "%.2f", b - a }')" "see $dir/elab.log" > "$dir/result"
+      return 0
+    fi
+  fi
+
+  rc=0
+  timeout --kill-after=10 "$timeout_s" \
+    $sim_command -f "$filelist" --top "$top" --seed "$seed" "${plusargs[@]}" \
+    > "$log" 2>&1 < /dev/null || rc=$?
+  end=$(date +%s.%N)
+
+  verdict=PASS
+  detail=""
+  if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
+    verdict=TIMEOUT
+    detail="no end after ${timeout_s} s"
+  elif [ $rc -ne 0 ]; then
+    verdict=FAIL
+    detail="exit code $rc"
+  fi
+  if [ "$verdict" = PASS ] && grep -q -E '^(ERROR|FATAL):|ProcAssertFail' "$log"; then
+    verdict=FAIL
+    detail="error or assertion failure in the log"
+  fi
+  if [ "$verdict" = PASS ] && ! grep -q -E '^[[:space:]]*TEST PASSED[[:space:]]*$' "$log"; then
+    verdict=FAIL
+    detail="no TEST PASSED line"
+  fi
+  if [ "$verdict" = FAIL ]; then
+    local first
+    first=$(grep -m1 -E '^(ERROR|FATAL):|error:' "$log" || true)
+    [ -n "$first" ] && detail="$detail: ${first:0:160}"
+  fi
+  printf '%s %s %s\n' "$verdict" "$(awk -v a="$start" -v b="$end" 'BEGIN { printf "%.2f", b - a }')" "$detail" > "$dir/result"
+}
+
+if [ ${#names[@]} -eq 0 ]; then
+  echo "no test to run"
+  echo "0 passed, 0 failed"
+  exit 1
+fi
+
+echo "running ${#names[@]} tests, $jobs at a time, logs in $out"
+
+passed=0
+failed=0
+known_failed=0
+declare -A pid_name=()
+
+# Report one finished test
+report() {
+  local name=$1
+  local verdict seconds detail
+  read -r verdict seconds detail < "$out/$name/result"
+  seconds=$(printf '%.1f' "$seconds")
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+    if [ -n "${known_reason[$name]+set}" ]; then
+      printf 'PASS        %-36s %7ss  listed as known-failing: remove it from the list\n' "$name" "$seconds"
+    else
+      printf 'PASS        %-36s %7ss\n' "$name" "$seconds"
+    fi
+  elif [ -n "${known_reason[$name]+set}" ]; then
+    known_failed=$((known_failed + 1))
+    printf 'KNOWN-FAIL  %-36s %7ss  %s (%s)\n' "$name" "$seconds" "$verdict" "${known_reason[$name]}"
+  else
+    failed=$((failed + 1))
+    printf 'FAIL        %-36s %7ss  %s %s\n' "$name" "$seconds" "$verdict" "$detail"
+  fi
+}
+
+# Run up to JOBS at once
+running=0
+for name in "${names[@]}"; do
+  while [ $running -ge "$jobs" ]; do
+    wait -n -p done_pid || true
+    report "${pid_name[$done_pid]}"
+    unset "pid_name[$done_pid]"
+    running=$((running - 1))
+  done
+  run_one "$name" &
+  pid_name[$!]=$name
+  running=$((running + 1))
+done
+while [ $running -gt 0 ]; do
+  wait -n -p done_pid || true
+  report "${pid_name[$done_pid]}"
+  unset "pid_name[$done_pid]"
+  running=$((running - 1))
+done
+
+# Summarize
+if [ $known_failed -gt 0 ]; then
+  echo ", $known_failed known-failing"
+fi
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]

@@ -1,0 +1,38 @@
+# Tool command lines
+
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_WC_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                 $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                 $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                 $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                 $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+ASAP7_MACRO_LIBS := $(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
+                    $(ASAP7_LIB_DIR)/fakeram_256x64.lib
+ASAP7_DONT_USE := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
+
+# Simulator, one thread a test because tests run side by side
+SIM_TEST := poppy sim --threads 1
+SIM_ELAB := poppy elab
+TEST_RUNNER := tools/run_tests.sh
+
+# Structural lint in the synthesis front end
+ELAB_LINT = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(DESIGN_F)
+
+# Full design synthesis at the slow corner
+SYNTH_FULL = gatesyn --top $(TOP) \
+  $(foreach lib,$(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
+  $(foreach cell,$(ASAP7_DONT_USE),--dont-use $(cell)) \
+  --sdc syn/fxn.sdc --same-polarity --threads $(JOBS) \
+  --stat $(BUILD)/synth/cells.txt \
+  -o $(BUILD)/synth/$(TOP).v -f $(DESIGN_F) 2>&1 | tee $(BUILD)/synth/synth.log
+
+# Unit layout: synthesis from the flow variables, the router in the stock flow, then equivalence
+PNR_DIR = $(abspath $(BUILD))/pnr/$(UNIT)
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$(UNIT) FXN_ROOT=$(CURDIR) \
+  WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(JOBS)
+PNR_UNIT = tools/pnr_unit.sh $(UNIT) $(PNR_DIR) '$(PNR_FLOW)'
+
+# Commands that CI checks for
+TOOL_COMMANDS := poppy gatesyn
