@@ -1,0 +1,8 @@
+rtl/pkg/fxn_pkg.sv
+rtl/lib/fxn_lib_fifo.sv
+rtl/lib/fxn_lib_skid.sv
+rtl/lib/fxn_lib_ram_1r1w.sv
+rtl/walk/fxn_walk_iter.sv
+rtl/walk/fxn_walk_emit.sv
+rtl/walk/fxn_walk.sv
+dv/unit/walk/tb_walk.sv

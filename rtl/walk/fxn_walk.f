@@ -1,0 +1,3 @@
+rtl/walk/fxn_walk_iter.sv
+rtl/walk/fxn_walk_emit.sv
+rtl/walk/fxn_walk.sv
