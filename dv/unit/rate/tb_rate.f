@@ -1,0 +1,6 @@
+rtl/pkg/fxn_pkg.sv
+rtl/lib/fxn_lib_fifo.sv
+rtl/lib/fxn_lib_ram_1r1w.sv
+rtl/lib/fxn_lib_rr_arb.sv
+-f rtl/rate/fxn_rate.f
+dv/unit/rate/tb_rate.sv

@@ -1,0 +1,3 @@
+rtl/rate/fxn_rate_recip.sv
+rtl/rate/fxn_rate_cost.sv
+rtl/rate/fxn_rate.sv
