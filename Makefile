@@ -83,7 +83,7 @@ mutants:
 
 # Lock protocol and lock pipeline models, outside CI
 model:
-	@$(MAKE) --no-print-directory -C model BUILD=$(abspath $(BUILD))/model
+	@model/run.sh $(BUILD)/model
 
 # Full design synthesis
 synth: check-design
