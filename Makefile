@@ -66,8 +66,9 @@ lint-slang: check-design
 
 # Simulate every listed test, or TEST=name
 test:
-	@TEST_COMMAND='$(SIM_TEST)' $(TEST_RUNNER) --list $(TEST_LIST) --known $(KNOWN_FAILING) \
-	  --out $(BUILD)/test --jobs $(JOBS) $(TEST)
+	@TEST_COMMAND='$(SIM_TEST)' ELAB_COMMAND='$(SIM_ELAB)' $(TEST_RUNNER) --list $(TEST_LIST) \
+	  --known $(KNOWN_FAILING) --out $(BUILD)/test --jobs $(JOBS) \
+	  $(if $(TEST_TIMEOUT),--timeout $(TEST_TIMEOUT)) $(if $(TEST_ELAB_FIRST),--elab-first) $(TEST)
 
 # Structural checks of the whole design in the synthesis front end
 elab: check-design
