@@ -1,0 +1,3 @@
+rtl/fetch/fxn_fetch_arb.sv
+rtl/fetch/fxn_fetch_slot_pool.sv
+rtl/fetch/fxn_fetch.sv

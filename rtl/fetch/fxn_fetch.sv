@@ -1,0 +1,851 @@
+// SQ arbitration and fetch
+
+module fxn_fetch
+  import fxn_pkg::*;
+#(
+    parameter fxn_cfg_t CFG = FXN_CFG_FULL,
+    parameter type FETCH_REQ_T = fetch_req_t,
+    parameter type FETCH_GNT_T = fetch_gnt_t,
+    parameter type AR_T = axi_ar_t,
+    parameter type R_T = axi_r_t,
+    parameter type SQE_T = sqe_t,
+    parameter type SLOT_FREE_T = slot_free_t,
+    parameter type EVENT_T = event_t
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  ctrl_en,
+    input  arb_cfg_t              arb_cfg,
+    input  tenant_cfg_t           tenant_cfg      [CFG.num_tenant],
+    // SQ state
+    input  logic [CFG.num_qp-1:0] sq_ready,
+    input  tenant_t               sq_tenant       [CFG.num_qp],
+    input  prio_e                 sq_prio         [CFG.num_qp],
+    input  logic [CFG.num_qp-1:0] fused_held,
+    // Grants from queue context
+    output logic                  fetch_req_valid,
+    input  logic                  fetch_req_ready,
+    output FETCH_REQ_T            fetch_req,
+    input  logic                  fetch_gnt_valid,
+    input  FETCH_GNT_T            fetch_gnt,
+    output logic                  sq_stop_valid,
+    output qid_t                  sq_stop_qid,
+    output logic [BURST_W-1:0]    sq_stop_count,
+    // Host reads, IDs 0 to 15
+    output logic                  ar_valid,
+    input  logic                  ar_ready,
+    output AR_T                   ar,
+    input  logic                  r_valid,
+    output logic                  r_ready,
+    input  R_T                    r,
+    // Entries toward decode
+    output logic                  sqe_valid,
+    input  logic                  sqe_ready,
+    output SQE_T                  sqe,
+    // Slot release from completion
+    input  logic                  slot_free_valid,
+    input  SLOT_FREE_T            slot_free,
+    output logic                  idle,
+    // Firmware events
+    output logic                  evt_valid,
+    input  logic                  evt_ready,
+    output EVENT_T                evt
+);
+
+  localparam int unsigned NQ = CFG.num_qp;
+  localparam int unsigned NT = CFG.num_tenant;
+  localparam int unsigned NS = CFG.num_slot;
+  localparam int unsigned NB = CFG.fetch_slots;
+  localparam int unsigned BUF_W = (NB > 1) ? $clog2(NB) : 1;
+  localparam int unsigned TIDX_W = (NT > 1) ? $clog2(NT) : 1;
+  localparam int unsigned SQ_INDEX_W = $clog2(NQ);
+  localparam int unsigned ENTRY_W = $clog2(CFG.max_burst);
+  localparam int unsigned RAM_DEPTH = NB * CFG.max_burst;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned COUNT_W = SLOT_W + 1;
+  localparam int unsigned ADMIN_MAX = 16;
+  localparam int unsigned ADMIN_W = 6;
+  localparam int unsigned NORMAL_LIMIT = NS - NT;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned QUIET_CYCLES = 7;
+
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [BURST_W-1:0] burst_t;
+
+  typedef struct packed {
+    logic [BUF_W-1:0] buffer;
+    qid_t qid;
+    logic [1:0] class_id;
+    logic admin;
+    logic reserve;
+    tenant_t tenant;
+    burst_t count;
+  } request_t;
+
+  typedef struct packed {
+    qid_t qid;
+    qidx_t index;
+    slot_t slot;
+    tenant_t tenant;
+    qid_t cqid;
+    logic at_tail;
+  } entry_info_t;
+
+  // Slot accounting
+  count_t tenant_used[NT];
+  logic [NT-1:0] reserve_flag;
+  count_t normal_used;
+  logic [ADMIN_W-1:0] admin_used;
+  logic [NS-1:0] slot_reserve;
+
+  logic [NT-1:0] tenant_normal_ok;
+  logic [NT-1:0] tenant_reserve_ok;
+  logic admin_ok;
+
+  // SQ stop state
+  logic [NQ-1:0] sq_stopped;
+  logic [NQ-1:0] sq_seen_low;
+  logic [2:0] stop_quiet;
+
+  // Fetch buffers
+  logic [NB-1:0] buf_busy;
+  logic [NB-1:0] buf_granted;
+  logic [NB-1:0] buf_landed;
+  logic [NB-1:0] buf_err;
+  logic [NB-1:0] buf_drop;
+  logic [NB-1:0] buf_reserve;
+  logic [NB-1:0] buf_admin;
+  qid_t buf_qid[NB];
+  burst_t buf_count[NB];
+  qidx_t buf_first[NB];
+  logic [NB-1:0] buf_to_tail;
+  tenant_t buf_tenant[NB];
+  qid_t buf_cqid[NB];
+  logic [ENTRY_W-1:0] buf_beat[NB];
+  logic [NB-1:0] buf_after[NB];
+
+  // Candidate from the arbiter
+  logic arb_enable;
+  logic cand_valid;
+  qid_t cand_qid;
+  logic cand_admin;
+  logic [1:0] cand_class;
+  tenant_t cand_tenant;
+  logic cand_fused;
+  logic cand_done;
+  logic cand_take;
+
+  // Request stage
+  burst_t burst_max;
+  logic [TIDX_W-1:0] cand_tenant_index;
+  count_t pool_room;
+  count_t tenant_room;
+  count_t admin_room;
+  count_t room;
+  burst_t normal_count;
+  logic take_reserve;
+  burst_t take_count;
+  logic [NB-1:0] buffer_free;
+  logic buffer_any;
+  logic [BUF_W-1:0] buffer_pick;
+
+  logic request_in_ready;
+  logic request_out_valid;
+  request_t request_in;
+  request_t request_head;
+  logic [$clog2(NB+1)-1:0] request_count;
+
+  // Grant stage
+  logic grant_fire;
+  burst_t grant_release;
+  logic [NB-1:0] grant_match;
+  logic grant_drop;
+  logic ar_push;
+  logic ar_in_ready;
+  AR_T ar_in;
+  logic [$clog2(NB+1)-1:0] ar_count;
+
+  // Read data stage
+  logic beat_valid;
+  logic [BUF_W-1:0] beat_buffer;
+  logic [SQE_W-1:0] beat_data;
+  logic beat_err;
+  logic beat_last;
+  logic [RAM_ADDR_W-1:0] beat_addr;
+
+  // Delivery stage
+  logic deliver_active;
+  logic [BUF_W-1:0] deliver_buffer;
+  logic [ENTRY_W-1:0] deliver_index;
+  logic [BUF_W-1:0] deliver_last;
+  logic [NB-1:0] ready_vector;
+  logic select_any;
+  logic [BUF_W-1:0] select_buffer;
+  logic select_drop;
+  logic event_needed;
+  logic drop_fire;
+  logic drop_error;
+  logic load_fire;
+  logic issue;
+  logic issue_last;
+  logic out_space;
+  logic [NB-1:0] free_mask;
+
+  logic slot_valid;
+  slot_t slot_pick;
+
+  logic [RAM_ADDR_W-1:0] read_addr;
+  logic [SQE_W-1:0] read_data;
+  logic read_pending;
+  entry_info_t read_info;
+  SQE_T out_entry;
+  logic out_in_ready;
+  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
+
+  logic event_push;
+  logic event_in_ready;
+  EVENT_T event_in;
+  logic [1:0] event_count;
+
+  // Registered slot release
+  logic free_valid;
+  SLOT_FREE_T free_entry;
+  logic free_admin;
+  logic free_is_reserve;
+
+  // Arbiter
+  assign arb_enable = ctrl_en && buffer_any && request_in_ready;
+
+  fxn_fetch_arb #(
+      .CFG(CFG)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wrr_en(arb_cfg.wrr_en),
+      .high_weight(arb_cfg.high_weight),
+      .medium_weight(arb_cfg.medium_weight),
+      .low_weight(arb_cfg.low_weight),
+      .enable(arb_enable),
+      .sq_ready(sq_ready),
+      .sq_tenant(sq_tenant),
+      .sq_prio(sq_prio),
+      .fused_held(fused_held),
+      .sq_stopped(sq_stopped),
+      .tenant_normal_ok(tenant_normal_ok),
+      .tenant_reserve_ok(tenant_reserve_ok),
+      .admin_ok(admin_ok),
+      .cand_valid(cand_valid),
+      .cand_qid(cand_qid),
+      .cand_admin(cand_admin),
+      .cand_class(cand_class),
+      .cand_tenant(cand_tenant),
+      .cand_fused(cand_fused),
+      .cand_done(cand_done),
+      .cand_take(cand_take),
+      .take_count(take_count),
+      .refund_valid(grant_fire && !request_head.admin && grant_release != '0),
+      .refund_class(request_head.class_id),
+      .refund_count(grant_release)
+  );
+
+  // Register quota headroom per tenant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tenant_normal_ok <= '0;
+      tenant_reserve_ok <= '0;
+      admin_ok <= 1'b0;
+    end else begin
+      for (int t = 0; t < NT; t++) begin
+        tenant_normal_ok[t] <= (normal_used < count_t'(NORMAL_LIMIT)) &&
+            (tenant_used[t] < count_t'(tenant_cfg[t].slot_quota));
+        tenant_reserve_ok[t] <= !reserve_flag[t];
+      end
+      admin_ok <= (normal_used < count_t'(NORMAL_LIMIT)) && (admin_used < ADMIN_W'(ADMIN_MAX));
+    end
+  end
+
+  // Size the request
+  always_comb begin
+    burst_max = (arb_cfg.burst >= 3'd3) ? burst_t'(CFG.max_burst) : burst_t'(1 << arb_cfg.burst);
+    cand_tenant_index = cand_tenant[TIDX_W-1:0];
+    pool_room = (normal_used < count_t'(NORMAL_LIMIT)) ? count_t'(NORMAL_LIMIT) - normal_used : '0;
+    tenant_room = (tenant_used[cand_tenant_index] <
+                   count_t'(tenant_cfg[cand_tenant_index].slot_quota)) ?
+        count_t'(tenant_cfg[cand_tenant_index].slot_quota) - tenant_used[cand_tenant_index] : '0;
+    admin_room = count_t'(ADMIN_MAX) - count_t'(admin_used);
+    if (cand_admin) begin
+      room = (admin_room < pool_room) ? admin_room : pool_room;
+    end else begin
+      room = (tenant_room < pool_room) ? tenant_room : pool_room;
+    end
+    normal_count = (room < count_t'(burst_max)) ? burst_t'(room) : burst_max;
+    take_reserve = !cand_admin && normal_count == '0 && cand_fused &&
+        !reserve_flag[cand_tenant_index];
+    take_count = take_reserve ? burst_t'(1) : normal_count;
+  end
+
+  // Pick a free fetch buffer
+  always_comb begin
+    buffer_free = ~buf_busy;
+    buffer_any  = |buffer_free;
+    buffer_pick = '0;
+    for (int b = NB - 1; b >= 0; b--) begin
+      if (buffer_free[b]) begin
+        buffer_pick = BUF_W'(b);
+      end
+    end
+  end
+
+  assign cand_done = cand_valid && !fetch_req_valid;
+  assign cand_take = cand_done && ctrl_en && buffer_any && request_in_ready &&
+      !sq_stopped[cand_qid[SQ_INDEX_W-1:0]] && take_count != '0;
+
+  // Issue the request to queue context
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_req_valid <= 1'b0;
+      fetch_req <= '0;
+    end else if (cand_take) begin
+      fetch_req_valid <= 1'b1;
+      fetch_req.qid <= cand_qid;
+      fetch_req.max_count <= take_count;
+    end else if (fetch_req_ready) begin
+      fetch_req_valid <= 1'b0;
+    end
+  end
+
+  // Remember requests until their grants return
+  always_comb begin
+    request_in.buffer = buffer_pick;
+    request_in.qid = cand_qid;
+    request_in.class_id = cand_class;
+    request_in.admin = cand_admin;
+    request_in.reserve = take_reserve;
+    request_in.tenant = cand_tenant;
+    request_in.count = take_count;
+  end
+
+  fxn_lib_fifo #(
+      .T(request_t),
+      .DEPTH(NB)
+  ) u_requests (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cand_take),
+      .in_ready(request_in_ready),
+      .in_data(request_in),
+      .out_valid(request_out_valid),
+      .out_ready(fetch_gnt_valid),
+      .out_data(request_head),
+      .count(request_count)
+  );
+
+  // Take the grant
+  always_comb begin
+    grant_fire = fetch_gnt_valid;
+    grant_release = request_head.count - fetch_gnt.count;
+    for (int b = 0; b < NB; b++) begin
+      grant_match[b] = buf_busy[b] && buf_granted[b] && !free_mask[b] &&
+          buf_qid[b] == fetch_gnt.qid;
+    end
+    grant_drop = sq_stopped[fetch_gnt.qid[SQ_INDEX_W-1:0]] || (drop_error && buf_qid[select_buffer] == fetch_gnt.qid);
+    ar_push = grant_fire && fetch_gnt.count != '0 && !grant_drop;
+    ar_in.id = AXI_ID_W'(AXI_ID_FETCH_BASE) + AXI_ID_W'(request_head.buffer);
+    ar_in.addr = fetch_gnt.addr;
+    ar_in.len = AXI_LEN_W'(fetch_gnt.count - 1'b1);
+  end
+
+  // Queue read addresses toward the host port
+  fxn_lib_fifo #(
+      .T(AR_T),
+      .DEPTH(NB)
+  ) u_ar (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ar_push),
+      .in_ready(ar_in_ready),
+      .in_data(ar_in),
+      .out_valid(ar_valid),
+      .out_ready(ar_ready),
+      .out_data(ar),
+      .count(ar_count)
+  );
+
+  // Register read data
+  assign r_ready = 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid <= 1'b0;
+      beat_buffer <= '0;
+      beat_err <= 1'b0;
+      beat_last <= 1'b0;
+    end else begin
+      beat_valid <= r_valid;
+      beat_buffer <= BUF_W'(r.id - AXI_ID_W'(AXI_ID_FETCH_BASE));
+      beat_err <= r.resp != AXI_RESP_OKAY;
+      beat_last <= r.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid) begin
+      beat_data <= r.data;
+    end
+  end
+
+  assign beat_addr = {beat_buffer, buf_beat[beat_buffer]};
+
+  // Buffer RAM, written by read data and read by delivery
+  fxn_lib_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(SQE_W)
+  ) u_ram (
+      .clk(clk),
+      .write_en(beat_valid),
+      .write_addr(beat_addr),
+      .write_data(beat_data),
+      .read_en(issue),
+      .read_addr(read_addr),
+      .read_data(read_data)
+  );
+
+  // Select the next burst for delivery
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      ready_vector[b] = buf_busy[b] && buf_granted[b] && buf_landed[b] && buf_after[b] == '0 &&
+          !(deliver_active && deliver_buffer == BUF_W'(b));
+    end
+    select_any = |ready_vector;
+    select_buffer = '0;
+    for (int b = NB - 1; b >= 0; b--) begin
+      if (ready_vector[b]) begin
+        select_buffer = BUF_W'(b);
+      end
+    end
+    for (int b = NB - 1; b >= 0; b--) begin
+      if (ready_vector[b] && BUF_W'(b) > deliver_last) begin
+        select_buffer = BUF_W'(b);
+      end
+    end
+    select_drop  = buf_err[select_buffer] || buf_drop[select_buffer];
+    event_needed = buf_err[select_buffer] && !buf_drop[select_buffer];
+  end
+
+  assign out_space = 32'(out_count) + 32'(read_pending) < OUT_DEPTH;
+  assign issue = deliver_active && out_space && slot_valid;
+  assign issue_last = issue && (burst_t'(deliver_index) == buf_count[deliver_buffer] - 1'b1);
+  assign drop_fire = !deliver_active && select_any && select_drop &&
+      (!event_needed || event_in_ready);
+  assign drop_error = drop_fire && buf_err[select_buffer];
+  assign load_fire = (!deliver_active || issue_last) && select_any && !select_drop;
+  assign read_addr = {deliver_buffer, deliver_index};
+
+  always_comb begin
+    free_mask = '0;
+    if (issue_last) begin
+      free_mask[deliver_buffer] = 1'b1;
+    end
+    if (drop_fire) begin
+      free_mask[select_buffer] = 1'b1;
+    end
+  end
+
+  // Step through the entries of the current burst
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deliver_active <= 1'b0;
+      deliver_buffer <= '0;
+      deliver_index  <= '0;
+      deliver_last   <= '1;
+    end else begin
+      if (load_fire) begin
+        deliver_active <= 1'b1;
+        deliver_buffer <= select_buffer;
+        deliver_index  <= '0;
+        deliver_last   <= select_buffer;
+      end else if (issue_last) begin
+        deliver_active <= 1'b0;
+      end else if (issue) begin
+        deliver_index <= deliver_index + 1'b1;
+      end
+      if (drop_fire) begin
+        deliver_last <= select_buffer;
+      end
+    end
+  end
+
+  // Take a slot for every delivered entry
+  fxn_fetch_slot_pool #(
+      .NUM_SLOT(NS)
+  ) u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(slot_valid),
+      .alloc_take(issue),
+      .alloc_slot(slot_pick),
+      .free_valid(free_valid),
+      .free_slot(free_entry.slot)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pending <= 1'b0;
+      read_info <= '0;
+    end else begin
+      read_pending <= issue;
+      if (issue) begin
+        read_info.qid <= buf_qid[deliver_buffer];
+        read_info.index <= buf_first[deliver_buffer] + qidx_t'(deliver_index);
+        read_info.slot <= slot_pick;
+        read_info.tenant <= buf_tenant[deliver_buffer];
+        read_info.cqid <= buf_cqid[deliver_buffer];
+        read_info.at_tail <= buf_to_tail[deliver_buffer] &&
+            (burst_t'(deliver_index) == buf_count[deliver_buffer] - 1'b1);
+      end
+    end
+  end
+
+  // Queue entries toward decode
+  always_comb begin
+    out_entry = '0;
+    out_entry.sqe = read_data;
+    out_entry.qid = read_info.qid;
+    out_entry.index = read_info.index;
+    out_entry.slot = read_info.slot;
+    out_entry.tenant = read_info.tenant;
+    out_entry.cqid = read_info.cqid;
+    out_entry.at_tail = read_info.at_tail;
+  end
+
+  fxn_lib_fifo #(
+      .T(SQE_T),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(read_pending),
+      .in_ready(out_in_ready),
+      .in_data(out_entry),
+      .out_valid(sqe_valid),
+      .out_ready(sqe_ready),
+      .out_data(sqe),
+      .count(out_count)
+  );
+
+  // Track every fetch buffer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_busy <= '0;
+      buf_granted <= '0;
+      buf_landed <= '0;
+      buf_err <= '0;
+      buf_drop <= '0;
+      buf_reserve <= '0;
+      buf_admin <= '0;
+      buf_to_tail <= '0;
+      for (int b = 0; b < NB; b++) begin
+        buf_qid[b] <= '0;
+        buf_count[b] <= '0;
+        buf_first[b] <= '0;
+        buf_tenant[b] <= '0;
+        buf_cqid[b] <= '0;
+        buf_beat[b] <= '0;
+        buf_after[b] <= '0;
+      end
+    end else begin
+      for (int b = 0; b < NB; b++) begin
+        buf_after[b] <= buf_after[b] & ~free_mask;
+      end
+
+      if (cand_take) begin
+        buf_busy[buffer_pick] <= 1'b1;
+        buf_granted[buffer_pick] <= 1'b0;
+        buf_landed[buffer_pick] <= 1'b0;
+        buf_err[buffer_pick] <= 1'b0;
+        buf_drop[buffer_pick] <= 1'b0;
+        buf_reserve[buffer_pick] <= take_reserve;
+        buf_admin[buffer_pick] <= cand_admin;
+        buf_tenant[buffer_pick] <= cand_tenant;
+      end
+
+      if (beat_valid) begin
+        buf_beat[beat_buffer] <= buf_beat[beat_buffer] + 1'b1;
+        if (beat_err) begin
+          buf_err[beat_buffer] <= 1'b1;
+        end
+        if (beat_last) begin
+          buf_landed[beat_buffer] <= 1'b1;
+        end
+      end
+
+      if (drop_error) begin
+        for (int b = 0; b < NB; b++) begin
+          if (buf_busy[b] && buf_granted[b] && buf_qid[b] == buf_qid[select_buffer]) begin
+            buf_drop[b] <= 1'b1;
+          end
+        end
+      end
+
+      if (grant_fire) begin
+        if (fetch_gnt.count == '0) begin
+          buf_busy[request_head.buffer] <= 1'b0;
+        end else begin
+          buf_granted[request_head.buffer] <= 1'b1;
+          buf_landed[request_head.buffer] <= grant_drop;
+          buf_drop[request_head.buffer] <= grant_drop;
+          buf_qid[request_head.buffer] <= fetch_gnt.qid;
+          buf_count[request_head.buffer] <= fetch_gnt.count;
+          buf_first[request_head.buffer] <= fetch_gnt.first_index;
+          buf_to_tail[request_head.buffer] <= fetch_gnt.to_tail;
+          buf_cqid[request_head.buffer] <= fetch_gnt.cqid;
+          buf_beat[request_head.buffer] <= '0;
+          buf_after[request_head.buffer] <= grant_match;
+        end
+      end
+
+      if (issue_last) begin
+        buf_busy[deliver_buffer] <= 1'b0;
+        buf_granted[deliver_buffer] <= 1'b0;
+      end
+      if (drop_fire) begin
+        buf_busy[select_buffer] <= 1'b0;
+        buf_granted[select_buffer] <= 1'b0;
+      end
+    end
+  end
+
+  // Report a stopped SQ
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_stop_valid <= 1'b0;
+      sq_stop_qid   <= '0;
+      sq_stop_count <= '0;
+    end else begin
+      sq_stop_valid <= drop_fire;
+      if (drop_fire) begin
+        sq_stop_qid   <= buf_qid[select_buffer];
+        sq_stop_count <= buf_count[select_buffer];
+      end
+    end
+  end
+
+  always_comb begin
+    event_push = drop_fire && event_needed;
+    event_in = '0;
+    event_in.code = EVT_SQ_FETCH_ERROR;
+    event_in.arg = EVT_ARG_W'(buf_qid[select_buffer]);
+  end
+
+  fxn_lib_fifo #(
+      .T(EVENT_T),
+      .DEPTH(2)
+  ) u_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(event_push),
+      .in_ready(event_in_ready),
+      .in_data(event_in),
+      .out_valid(evt_valid),
+      .out_ready(evt_ready),
+      .out_data(evt),
+      .count(event_count)
+  );
+
+  // Keep an SQ stopped until queue context has shown it gone and back
+  // The low level only counts once a few quiet cycles have passed after the last stop, because
+  // sq_ready lags the stop pulse.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_stopped  <= '0;
+      sq_seen_low <= '0;
+      stop_quiet  <= '0;
+    end else begin
+      if (drop_fire) begin
+        stop_quiet <= 3'(QUIET_CYCLES);
+      end else if (stop_quiet != '0) begin
+        stop_quiet <= stop_quiet - 1'b1;
+      end
+      for (int q = 0; q < NQ; q++) begin
+        if (sq_stopped[q] && sq_seen_low[q] && sq_ready[q]) begin
+          sq_stopped[q]  <= 1'b0;
+          sq_seen_low[q] <= 1'b0;
+        end else if (sq_stopped[q] && !sq_ready[q] && stop_quiet == '0) begin
+          sq_seen_low[q] <= 1'b1;
+        end
+      end
+      if (drop_error) begin
+        sq_stopped[buf_qid[select_buffer][SQ_INDEX_W-1:0]]  <= 1'b1;
+        sq_seen_low[buf_qid[select_buffer][SQ_INDEX_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  // Register slot releases
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid <= 1'b0;
+      free_entry <= '0;
+    end else begin
+      free_valid <= slot_free_valid;
+      if (slot_free_valid) begin
+        free_entry <= slot_free;
+      end
+    end
+  end
+
+  assign free_admin = free_entry.sqid == '0;
+  assign free_is_reserve = slot_reserve[free_entry.slot[$clog2(NS)-1:0]];
+
+  // Mark slots taken through the fused reserve
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_reserve <= '0;
+    end else begin
+      if (free_valid) begin
+        slot_reserve[free_entry.slot[$clog2(NS)-1:0]] <= 1'b0;
+      end
+      if (issue) begin
+        slot_reserve[slot_pick[$clog2(NS)-1:0]] <= buf_reserve[deliver_buffer];
+      end
+    end
+  end
+
+  // Count slots per tenant, for admin and in the shared pool
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NT; t++) begin
+        tenant_used[t] <= '0;
+      end
+      reserve_flag <= '0;
+      normal_used  <= '0;
+      admin_used   <= '0;
+    end else begin
+      count_t pool_next;
+      logic [ADMIN_W-1:0] admin_next;
+      pool_next  = normal_used;
+      admin_next = admin_used;
+
+      if (cand_take && !take_reserve) begin
+        pool_next = pool_next + count_t'(take_count);
+        if (cand_admin) begin
+          admin_next = admin_next + ADMIN_W'(take_count);
+        end
+      end
+      if (grant_fire && !request_head.reserve) begin
+        pool_next = pool_next - count_t'(grant_release);
+        if (request_head.admin) begin
+          admin_next = admin_next - ADMIN_W'(grant_release);
+        end
+      end
+      if (drop_fire && !buf_reserve[select_buffer]) begin
+        pool_next = pool_next - count_t'(buf_count[select_buffer]);
+        if (buf_admin[select_buffer]) begin
+          admin_next = admin_next - ADMIN_W'(buf_count[select_buffer]);
+        end
+      end
+      if (free_valid && !free_is_reserve) begin
+        pool_next = pool_next - 1'b1;
+        if (free_admin) begin
+          admin_next = admin_next - 1'b1;
+        end
+      end
+      normal_used <= pool_next;
+      admin_used  <= admin_next;
+
+      for (int t = 0; t < NT; t++) begin
+        count_t used_next;
+        used_next = tenant_used[t];
+        if (cand_take && !take_reserve && !cand_admin && cand_tenant_index == TIDX_W'(t)) begin
+          used_next = used_next + count_t'(take_count);
+        end
+        if (grant_fire && !request_head.reserve && !request_head.admin &&
+            request_head.tenant[TIDX_W-1:0] == TIDX_W'(t)) begin
+          used_next = used_next - count_t'(grant_release);
+        end
+        if (drop_fire && !buf_reserve[select_buffer] && !buf_admin[select_buffer] &&
+            buf_tenant[select_buffer][TIDX_W-1:0] == TIDX_W'(t)) begin
+          used_next = used_next - count_t'(buf_count[select_buffer]);
+        end
+        if (free_valid && !free_is_reserve && !free_admin &&
+            free_entry.tenant[TIDX_W-1:0] == TIDX_W'(t)) begin
+          used_next = used_next - 1'b1;
+        end
+        tenant_used[t] <= used_next;
+      end
+
+      if (cand_take && take_reserve) begin
+        reserve_flag[cand_tenant_index] <= 1'b1;
+      end
+      if (grant_fire && request_head.reserve && fetch_gnt.count == '0) begin
+        reserve_flag[request_head.tenant[TIDX_W-1:0]] <= 1'b0;
+      end
+      if (drop_fire && buf_reserve[select_buffer]) begin
+        reserve_flag[buf_tenant[select_buffer][TIDX_W-1:0]] <= 1'b0;
+      end
+      if (free_valid && free_is_reserve) begin
+        reserve_flag[free_entry.tenant[TIDX_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  // Report idle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle <= 1'b0;
+    end else begin
+      idle <= buf_busy == '0 && request_count == '0 && !fetch_req_valid && !cand_valid &&
+          normal_used == '0 && reserve_flag == '0 && !cand_take;
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_req_valid && !fetch_req_ready |=>
+                   fetch_req_valid && $stable(
+      fetch_req
+  ))
+  else $error("fxn_fetch: request changed under backpressure");
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_gnt_valid |-> request_out_valid)
+  else $error("fxn_fetch: grant without request");
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_gnt_valid |->
+                   fetch_gnt.qid == request_head.qid && fetch_gnt.count <= request_head.count)
+  else $error("fxn_fetch: grant does not match its request");
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_gnt_valid && !request_head.admin &&
+                   fetch_gnt.count != '0 |-> fetch_gnt.tenant == request_head.tenant)
+  else $error("fxn_fetch: grant does not match its request");
+  assert property (@(posedge clk) disable iff (!rst_n) ar_push |-> ar_in_ready &&
+                   32'(ar_count) < NB)
+  else $error("fxn_fetch: read address queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && !ar_ready |=>
+                   ar_valid && $stable(
+      ar
+  ))
+  else $error("fxn_fetch: read address changed under backpressure");
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid |->
+                   r.id < AXI_ID_W'(AXI_ID_FETCH_BASE + NB))
+  else $error("fxn_fetch: read data with a foreign ID");
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |->
+                   buf_busy[beat_buffer] && buf_granted[beat_buffer] && !buf_landed[beat_buffer])
+  else $error("fxn_fetch: read data for an idle buffer");
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && beat_last |->
+                   burst_t'(buf_beat[beat_buffer]) == buf_count[beat_buffer] - 1'b1)
+  else $error("fxn_fetch: burst length does not match the grant");
+  assert property (@(posedge clk) disable iff (!rst_n) read_pending |-> out_in_ready)
+  else $error("fxn_fetch: entry queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) sqe_valid && !sqe_ready |=>
+                   sqe_valid && $stable(
+      sqe
+  ))
+  else $error("fxn_fetch: entry changed under backpressure");
+  assert property (@(posedge clk) disable iff (!rst_n) event_push |-> event_in_ready &&
+                   event_count < 2'd2)
+  else $error("fxn_fetch: event dropped");
+  assert property (@(posedge clk) disable iff (!rst_n) admin_used <= ADMIN_W'(ADMIN_MAX))
+  else $error("fxn_fetch: admin commands past the mailbox size");
+  assert property (@(posedge clk) disable iff (!rst_n) normal_used <= count_t'(NORMAL_LIMIT))
+  else $error("fxn_fetch: shared slots past the limit");
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_fire && drop_fire))
+  else $error("fxn_fetch: delivery and drop in one cycle");
+`endif
+
+endmodule
