@@ -1,0 +1,342 @@
+// Host read channels
+
+module fxn_hif_rd
+  import fxn_pkg::*;
+#(
+    parameter fxn_cfg_t CFG = FXN_CFG_FULL,
+    parameter type AR_T = axi_ar_t,
+    parameter type R_T = axi_r_t,
+    parameter type HRD_REQ_T = hrd_req_t,
+    parameter type HRD_BEAT_T = hrd_beat_t
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic        [         19:0] read_cap,
+    input  tenant_cfg_t                 tenant_cfg    [CFG.num_tenant],
+    // Host read address and data
+    output logic        [ AXI_ID_W-1:0] m_arid,
+    output addr_t                       m_araddr,
+    output logic        [AXI_LEN_W-1:0] m_arlen,
+    output logic        [          2:0] m_arsize,
+    output logic        [          1:0] m_arburst,
+    output logic                        m_arvalid,
+    input  logic                        m_arready,
+    input  logic        [ AXI_ID_W-1:0] m_rid,
+    input  logic        [  HDATA_W-1:0] m_rdata,
+    input  logic        [          1:0] m_rresp,
+    input  logic                        m_rlast,
+    input  logic                        m_rvalid,
+    output logic                        m_rready,
+    // Clients
+    input  logic                        fetch_ar_valid,
+    output logic                        fetch_ar_ready,
+    input  AR_T                         fetch_ar,
+    output logic                        fetch_r_valid,
+    input  logic                        fetch_r_ready,
+    output R_T                          fetch_r,
+    input  logic                        walk_ar_valid,
+    output logic                        walk_ar_ready,
+    input  AR_T                         walk_ar,
+    output logic                        walk_r_valid,
+    input  logic                        walk_r_ready,
+    output R_T                          walk_r,
+    input  logic                        hrd_valid,
+    output logic                        hrd_ready,
+    input  HRD_REQ_T                    hrd,
+    output logic                        hrd_beat_valid,
+    input  logic                        hrd_beat_ready,
+    output HRD_BEAT_T                   hrd_beat
+);
+
+  localparam int unsigned NT = CFG.num_tenant;
+  localparam int unsigned TIDX_W = (NT > 1) ? $clog2(NT) : 1;
+  localparam int unsigned NUM_ID = AXI_ID_DATA_NUM;
+  localparam int unsigned IDX_W = $clog2(NUM_ID);
+  localparam int unsigned FLIGHT_W = 21;
+  localparam int unsigned BURST_BYTES_W = 15;
+
+  typedef logic [FLIGHT_W-1:0] flight_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    addr_t addr;
+    logic [AXI_LEN_W-1:0] len;
+  } ar_beat_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [HDATA_W-1:0] data;
+    logic [1:0] resp;
+    logic last;
+  } r_beat_t;
+
+  // Data read ID pool and byte caps
+  logic [NUM_ID-1:0] id_busy;
+  tenant_t id_tenant[NUM_ID];
+  logic [CTAG_W-1:0] id_ctag[NUM_ID];
+  logic [BURST_BYTES_W-1:0] id_bytes[NUM_ID];
+  logic [AXI_LEN_W-1:0] id_beat[NUM_ID];
+  flight_t global_flight;
+  flight_t tenant_flight[NT];
+
+  // Data request stage
+  logic data_valid;
+  logic data_ready;
+  HRD_REQ_T data_req;
+  logic [TIDX_W-1:0] data_tenant;
+  logic [BURST_BYTES_W-1:0] data_bytes;
+  logic global_ok;
+  logic tenant_ok;
+  logic id_any;
+  logic [IDX_W-1:0] id_pick;
+  logic data_issue;
+
+  // Read address mux
+  logic ar_in_ready;
+  logic ar_in_valid;
+  ar_beat_t ar_in;
+  logic ar_out_valid;
+  ar_beat_t ar_out;
+
+  // Read data routing
+  logic r_in_ready;
+  r_beat_t r_in;
+  logic r_out_valid;
+  logic r_out_ready;
+  r_beat_t r_out;
+  logic route_fetch;
+  logic route_walk;
+  logic route_data;
+  logic [IDX_W-1:0] r_index;
+  logic data_beat_fire;
+  logic data_release;
+  logic [TIDX_W-1:0] release_tenant;
+  logic [BURST_BYTES_W-1:0] release_bytes;
+
+  // Register data requests
+  fxn_lib_skid #(
+      .T(HRD_REQ_T)
+  ) u_hrd_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(hrd_valid),
+      .in_ready(hrd_ready),
+      .in_data(hrd),
+      .out_valid(data_valid),
+      .out_ready(data_ready),
+      .out_data(data_req)
+  );
+
+  // Check caps and find a free ID
+  // A request is let through whenever nothing is in flight, so a cap below one burst can't hang the port.
+  always_comb begin
+    data_tenant = data_req.tenant[TIDX_W-1:0];
+    data_bytes = (BURST_BYTES_W'(data_req.len) + 1'b1) << 6;
+    global_ok = (global_flight == '0) ||
+        (global_flight + flight_t'(data_bytes) <= flight_t'(read_cap));
+    tenant_ok = (tenant_flight[data_tenant] == '0) ||
+        (tenant_flight[data_tenant] + flight_t'(data_bytes) <=
+         flight_t'(tenant_cfg[data_tenant].read_cap));
+    id_any = !(&id_busy);
+    id_pick = '0;
+    for (int i = NUM_ID - 1; i >= 0; i--) begin
+      if (!id_busy[i]) begin
+        id_pick = IDX_W'(i);
+      end
+    end
+  end
+
+  // Pick fetch, then walker, then data
+  always_comb begin
+    ar_in = '0;
+    ar_in_valid = 1'b0;
+    data_issue = 1'b0;
+    if (fetch_ar_valid) begin
+      ar_in_valid = 1'b1;
+      ar_in.id = fetch_ar.id;
+      ar_in.addr = fetch_ar.addr;
+      ar_in.len = fetch_ar.len;
+    end else if (walk_ar_valid) begin
+      ar_in_valid = 1'b1;
+      ar_in.id = walk_ar.id;
+      ar_in.addr = walk_ar.addr;
+      ar_in.len = walk_ar.len;
+    end else if (data_valid && global_ok && tenant_ok && id_any) begin
+      ar_in_valid = 1'b1;
+      data_issue = ar_in_ready;
+      ar_in.id = AXI_ID_W'(AXI_ID_DATA_BASE) + AXI_ID_W'(id_pick);
+      ar_in.addr = data_req.addr;
+      ar_in.len = data_req.len;
+    end
+  end
+
+  assign fetch_ar_ready = ar_in_ready;
+  assign walk_ar_ready = ar_in_ready && !fetch_ar_valid;
+  assign data_ready = data_issue;
+
+  fxn_lib_skid #(
+      .T(ar_beat_t)
+  ) u_ar_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ar_in_valid),
+      .in_ready(ar_in_ready),
+      .in_data(ar_in),
+      .out_valid(ar_out_valid),
+      .out_ready(m_arready),
+      .out_data(ar_out)
+  );
+
+  assign m_arvalid = ar_out_valid;
+  assign m_arid = ar_out.id;
+  assign m_araddr = ar_out.addr;
+  assign m_arlen = ar_out.len;
+  assign m_arsize = 3'd6;
+  assign m_arburst = 2'b01;
+
+  // Register read data
+  assign r_in.id = m_rid;
+  assign r_in.data = m_rdata;
+  assign r_in.resp = m_rresp;
+  assign r_in.last = m_rlast;
+  assign m_rready = r_in_ready;
+
+  fxn_lib_skid #(
+      .T(r_beat_t)
+  ) u_r_in (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(m_rvalid),
+      .in_ready(r_in_ready),
+      .in_data(r_in),
+      .out_valid(r_out_valid),
+      .out_ready(r_out_ready),
+      .out_data(r_out)
+  );
+
+  // Route read data by ID
+  always_comb begin
+    route_fetch = r_out.id < AXI_ID_W'(AXI_ID_WALK_BASE);
+    route_walk = !route_fetch && r_out.id < AXI_ID_W'(AXI_ID_DATA_BASE);
+    route_data = !route_fetch && !route_walk;
+    r_index = IDX_W'(r_out.id - AXI_ID_W'(AXI_ID_DATA_BASE));
+    r_out_ready = route_fetch ? fetch_r_ready : route_walk ? walk_r_ready : hrd_beat_ready;
+
+    fetch_r_valid = r_out_valid && route_fetch;
+    fetch_r = '0;
+    fetch_r.id = r_out.id;
+    fetch_r.data = r_out.data;
+    fetch_r.resp = r_out.resp;
+    fetch_r.last = r_out.last;
+
+    walk_r_valid = r_out_valid && route_walk;
+    walk_r = '0;
+    walk_r.id = r_out.id;
+    walk_r.data = r_out.data;
+    walk_r.resp = r_out.resp;
+    walk_r.last = r_out.last;
+
+    hrd_beat_valid = r_out_valid && route_data;
+    hrd_beat = '0;
+    hrd_beat.ctag = id_ctag[r_index];
+    hrd_beat.beat = id_beat[r_index];
+    hrd_beat.data = r_out.data;
+    hrd_beat.resp = r_out.resp;
+    hrd_beat.last = r_out.last;
+
+    data_beat_fire = hrd_beat_valid && hrd_beat_ready;
+    data_release = data_beat_fire && r_out.last;
+    release_tenant = id_tenant[r_index][TIDX_W-1:0];
+    release_bytes = id_bytes[r_index];
+  end
+
+  // Track data read IDs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_busy <= '0;
+      for (int i = 0; i < NUM_ID; i++) begin
+        id_tenant[i] <= '0;
+        id_ctag[i]   <= '0;
+        id_bytes[i]  <= '0;
+        id_beat[i]   <= '0;
+      end
+    end else begin
+      if (data_beat_fire) begin
+        id_beat[r_index] <= id_beat[r_index] + 1'b1;
+      end
+      if (data_release) begin
+        id_busy[r_index] <= 1'b0;
+      end
+      if (data_issue) begin
+        id_busy[id_pick]   <= 1'b1;
+        id_tenant[id_pick] <= data_req.tenant;
+        id_ctag[id_pick]   <= data_req.ctag;
+        id_bytes[id_pick]  <= data_bytes;
+        id_beat[id_pick]   <= '0;
+      end
+    end
+  end
+
+  // Count data-read bytes in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      global_flight <= '0;
+      for (int t = 0; t < NT; t++) begin
+        tenant_flight[t] <= '0;
+      end
+    end else begin
+      global_flight <= global_flight + (data_issue ? flight_t'(data_bytes) : '0) -
+          (data_release ? flight_t'(release_bytes) : '0);
+      for (int t = 0; t < NT; t++) begin
+        tenant_flight[t] <= tenant_flight[t] +
+            ((data_issue && data_tenant == TIDX_W'(t)) ? flight_t'(data_bytes) : '0) -
+            ((data_release && release_tenant == TIDX_W'(t)) ? flight_t'(release_bytes) : '0);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [63:0] outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      if (m_rvalid && m_rready && m_rlast) begin
+        outstanding[m_rid] <= 1'b0;
+      end
+      if (m_arvalid && m_arready) begin
+        outstanding[m_arid] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_arvalid |-> m_arlen <= AXI_LEN_W'(63))
+  else $error("fxn_hif_rd: read burst longer than 64 beats");
+  assert property (@(posedge clk) disable iff (!rst_n) m_arvalid |->
+                   7'(m_araddr[11:6]) + 7'(m_arlen) < 7'd64)
+  else $error("fxn_hif_rd: read burst crosses 4 KiB");
+  assert property (@(posedge clk) disable iff (!rst_n) m_arvalid && !m_arready |=>
+                   m_arvalid && $stable(
+      m_arid
+  ) && $stable(
+      m_araddr
+  ) && $stable(
+      m_arlen
+  ))
+  else $error("fxn_hif_rd: read address changed under backpressure");
+  assert property (@(posedge clk) disable iff (!rst_n) m_arvalid && m_arready |->
+                   !outstanding[m_arid])
+  else $error("fxn_hif_rd: second read on an outstanding ID");
+  assert property (@(posedge clk) disable iff (!rst_n) m_rvalid |-> outstanding[m_rid])
+  else $error("fxn_hif_rd: read data on an ID with no outstanding read");
+  assert property (@(posedge clk) disable iff (!rst_n) hrd_valid |-> hrd.len <= AXI_LEN_W'(63))
+  else $error("fxn_hif_rd: data read request longer than 64 beats");
+  assert property (@(posedge clk) disable iff (!rst_n) data_beat_fire |-> id_busy[r_index])
+  else $error("fxn_hif_rd: data beat on a free ID");
+  assert property (@(posedge clk) disable iff (!rst_n) data_release |->
+                   global_flight >= flight_t'(release_bytes))
+  else $error("fxn_hif_rd: byte count underflow");
+`endif
+
+endmodule
