@@ -1,0 +1,3 @@
+rtl/qctx/fxn_qctx_sq.sv
+rtl/qctx/fxn_qctx_cq.sv
+rtl/qctx/fxn_qctx.sv
