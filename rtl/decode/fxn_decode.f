@@ -1,0 +1,2 @@
+rtl/decode/fxn_decode_route.sv
+rtl/decode/fxn_decode.sv

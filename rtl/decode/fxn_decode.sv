@@ -1,0 +1,408 @@
+// Command decode and validation
+
+module fxn_decode
+  import fxn_pkg::*;
+#(
+    parameter fxn_cfg_t CFG = FXN_CFG_FULL,
+    parameter type SQE_T = sqe_t,
+    parameter type CTX_T = cmd_ctx_t,
+    parameter type CPL_T = cpl_req_t,
+    parameter type ADMIN_T = admin_cmd_t,
+    parameter type ADM_REQ_T = adm_req_t
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      ctrl_en,
+    input  ns_cfg_t                   ns_cfg     [CFG.num_ns],
+    input  io_cfg_t                   io_cfg,
+    input  logic     [CFG.num_qp-1:0] sq_deleting,
+    // Entries from fetch
+    input  logic                      sqe_valid,
+    output logic                      sqe_ready,
+    input  SQE_T                      sqe,
+    // Context broadcast
+    output logic                      ctx_valid,
+    output CTX_T                      ctx,
+    // Failed commands toward completion
+    output logic                      cpl_valid,
+    input  logic                      cpl_ready,
+    output CPL_T                      cpl,
+    // Admin commands toward the mailbox
+    output logic                      admin_valid,
+    input  logic                      admin_ready,
+    output ADMIN_T                    admin,
+    // I/O commands toward admission
+    output logic                      adm_valid,
+    input  logic                      adm_ready,
+    output ADM_REQ_T                  adm,
+    output logic     [CFG.num_qp-1:0] fused_held
+);
+
+  localparam int unsigned NUM_NS = CFG.num_ns;
+  localparam int unsigned NS_IDX_W = (NUM_NS > 1) ? $clog2(NUM_NS) : 1;
+  localparam int unsigned NSID_IDX_W = $clog2(NUM_NS + 1);
+  localparam int unsigned MD_W = 7;
+  localparam int unsigned META_RAW_W = BLKCNT_W + MD_W;
+  localparam int unsigned END_W = LBA_W + 1;
+  localparam int unsigned LIMIT_W = BYTES_W + 1;
+  localparam logic [31:0] NSID_ALL = 32'hFFFF_FFFF;
+  localparam int unsigned MD_MAX = 64;
+
+  localparam status_t STATUS_INVALID_OPCODE = make_status(SCT_GENERIC, SC_INVALID_OPCODE, 1'b1);
+  localparam status_t STATUS_INVALID_FIELD = make_status(SCT_GENERIC, SC_INVALID_FIELD, 1'b1);
+  localparam status_t STATUS_INVALID_NS = make_status(SCT_GENERIC, SC_INVALID_NS_FORMAT, 1'b1);
+  localparam status_t STATUS_LBA_RANGE = make_status(SCT_GENERIC, SC_LBA_RANGE, 1'b1);
+  localparam status_t STATUS_PRP_OFFSET = make_status(SCT_GENERIC, SC_PRP_OFFSET, 1'b1);
+
+  // Check results carried down the pipeline
+  typedef struct packed {
+    logic field_fail;
+    logic first;
+    logic opcode_fail;
+    logic ns_fail;
+    logic format_fail;
+    logic psdt_fail;
+    logic prp_fail;
+    logic mptr_fail;
+    logic is_rw;
+    logic is_write;
+    logic is_flush;
+    logic flush_all;
+    logic [NS_IDX_W-1:0] ns_index;
+  } checks_t;
+
+  typedef struct packed {
+    logic extended;
+    logic lba_4k;
+    logic [MD_W-1:0] md_bytes;
+    logic [NSZE_W-1:0] nsze;
+  } format_t;
+
+  // Stage 1, fields and namespace lookup
+  logic field_valid;
+  SQE_T field_entry;
+  logic field_free;
+  logic [7:0] field_opcode;
+  logic [1:0] field_fuse;
+  logic [31:0] field_nsid;
+  logic field_nsid_in_range;
+  logic [NS_IDX_W-1:0] field_ns_index;
+  ns_cfg_t field_ns;
+  checks_t field_checks;
+  format_t field_format;
+  blkcnt_t field_blocks;
+
+  // Stage 2, range sum and metadata product
+  logic sum_valid;
+  SQE_T sum_entry;
+  logic sum_free;
+  checks_t sum_checks;
+  format_t sum_format;
+  blkcnt_t sum_blocks;
+
+  // Stage 3, range compare and byte counts
+  logic range_valid;
+  SQE_T range_entry;
+  logic range_free;
+  checks_t range_checks;
+  format_t range_format;
+  blkcnt_t range_blocks;
+  logic [END_W-1:0] range_end;
+  bytes_t range_data_raw;
+  logic [META_RAW_W-1:0] range_meta_raw;
+  logic range_lba_fail;
+  bytes_t range_data_bytes;
+  bytes_t range_meta_bytes;
+
+  // Stage 4, transfer limit and status
+  logic status_valid;
+  SQE_T status_entry;
+  logic status_free;
+  checks_t status_checks;
+  blkcnt_t status_blocks;
+  logic status_lba_fail;
+  bytes_t status_data_bytes;
+  bytes_t status_meta_bytes;
+  logic [LIMIT_W-1:0] transfer_limit;
+  logic mdts_fail;
+  logic rest_fail;
+  status_t rest_status;
+  CTX_T ctx_next;
+  ADM_REQ_T adm_next;
+  logic route_ready;
+  logic advance;
+
+  logic running;
+  logic unused_fields;
+
+  assign unused_fields = ^{
+    io_cfg.admit_window,
+    io_cfg.read_cap,
+    io_cfg.coal_tick,
+    field_ns,
+    range_format.lba_4k,
+    range_format.md_bytes,
+    status_checks.is_flush,
+    status_checks.flush_all
+  };
+
+  // Hold ready low through reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
+  // Move the pipeline when the next stage is free
+  assign status_free = !status_valid || route_ready;
+  assign range_free = !range_valid || status_free;
+  assign sum_free = !sum_valid || range_free;
+  assign field_free = !field_valid || sum_free;
+  assign sqe_ready = running && field_free;
+  assign advance = status_valid && route_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      field_valid <= 1'b0;
+      sum_valid <= 1'b0;
+      range_valid <= 1'b0;
+      status_valid <= 1'b0;
+    end else begin
+      if (field_free) field_valid <= sqe_valid && sqe_ready;
+      if (sum_free) sum_valid <= field_valid;
+      if (range_free) range_valid <= sum_valid;
+      if (status_free) status_valid <= range_valid;
+    end
+  end
+
+  // Stage 1
+  always_ff @(posedge clk) begin
+    if (sqe_valid && sqe_ready) begin
+      field_entry <= sqe;
+    end
+  end
+
+  assign field_opcode = field_entry.sqe[7:0];
+  assign field_fuse = field_entry.sqe[9:8];
+  assign field_nsid = field_entry.sqe[63:32];
+  assign field_nsid_in_range = (field_nsid != '0) && (field_nsid <= 32'(NUM_NS));
+  assign field_ns_index = NS_IDX_W'(field_nsid[NSID_IDX_W-1:0] - 1'b1);
+  assign field_ns = ns_cfg[field_ns_index];
+
+  // Look up the namespace and run the checks that need no arithmetic
+  always_comb begin
+    field_checks = '0;
+    field_checks.is_rw = (field_opcode == OPC_READ) || (field_opcode == OPC_WRITE);
+    field_checks.is_write = (field_opcode == OPC_WRITE);
+    field_checks.is_flush = (field_opcode == OPC_FLUSH);
+    field_checks.flush_all = field_checks.is_flush && (field_nsid == NSID_ALL);
+    field_checks.ns_index = field_checks.flush_all ? '0 : field_ns_index;
+    field_checks.field_fail = (field_fuse == FUSE_RSVD) ||
+        ((field_fuse == FUSE_FIRST) && (field_opcode != OPC_COMPARE));
+    field_checks.first = (field_fuse == FUSE_FIRST) && (field_opcode == OPC_COMPARE);
+    field_checks.opcode_fail = !field_checks.is_rw && !field_checks.is_flush;
+    field_checks.ns_fail = !field_checks.flush_all &&
+        (!field_nsid_in_range || !field_ns.valid || (field_ns.tenant != field_entry.tenant));
+    field_checks.format_fail = !field_checks.flush_all &&
+        ((field_ns.md_bytes[2:0] != '0) || (field_ns.md_bytes > MD_W'(MD_MAX)) ||
+         (field_ns.pi_type != '0));
+    field_checks.psdt_fail = (field_entry.sqe[15:14] != 2'b00);
+    field_checks.prp_fail = field_checks.is_rw && (field_entry.sqe[193:192] != 2'b00);
+    field_checks.mptr_fail = field_checks.is_rw && (field_ns.md_bytes != '0) &&
+        !field_ns.extended && (field_entry.sqe[129:128] != 2'b00);
+  end
+
+  assign field_format = '{
+          extended: field_ns.extended,
+          lba_4k: field_ns.lba_4k,
+          md_bytes: field_ns.md_bytes,
+          nsze: field_ns.nsze
+      };
+  assign field_blocks = blkcnt_t'(field_entry.sqe[399:384]) + 1'b1;
+
+  // Stage 2
+  always_ff @(posedge clk) begin
+    if (field_valid && sum_free) begin
+      sum_entry  <= field_entry;
+      sum_checks <= field_checks;
+      sum_format <= field_format;
+      sum_blocks <= field_blocks;
+    end
+  end
+
+  // Add the block count to SLBA with a carry, so a range past 2^64 is caught
+  always_ff @(posedge clk) begin
+    if (sum_valid && range_free) begin
+      range_entry <= sum_entry;
+      range_checks <= sum_checks;
+      range_format <= sum_format;
+      range_blocks <= sum_blocks;
+      range_end <= END_W'(sum_entry.sqe[383:320]) + END_W'(sum_blocks);
+      range_data_raw <= bytes_t'(sum_blocks) << (sum_format.lba_4k ? 12 : 9);
+      range_meta_raw <= META_RAW_W'(sum_blocks) * META_RAW_W'(sum_format.md_bytes);
+    end
+  end
+
+  // Stage 3
+  assign range_lba_fail = range_checks.is_rw &&
+      ((range_end[END_W-1:NSZE_W] != '0) || (range_end[NSZE_W-1:0] > range_format.nsze));
+
+  always_comb begin
+    range_data_bytes = '0;
+    range_meta_bytes = '0;
+    if (range_checks.is_rw) begin
+      if (range_format.extended) begin
+        range_data_bytes = range_data_raw + bytes_t'(range_meta_raw);
+      end else begin
+        range_data_bytes = range_data_raw;
+        range_meta_bytes = bytes_t'(range_meta_raw);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (range_valid && status_free) begin
+      status_entry <= range_entry;
+      status_checks <= range_checks;
+      status_blocks <= range_blocks;
+      status_lba_fail <= range_lba_fail;
+      status_data_bytes <= range_data_bytes;
+      status_meta_bytes <= range_meta_bytes;
+    end
+  end
+
+  // Stage 4, the transfer counts metadata only when it is interleaved
+  assign transfer_limit = LIMIT_W'(HOST_PAGE_BYTES) << io_cfg.mdts;
+  assign mdts_fail = status_checks.is_rw && (LIMIT_W'(status_data_bytes) > transfer_limit);
+
+  // Take the first failing check after the fused ones
+  always_comb begin
+    rest_fail   = 1'b1;
+    rest_status = STATUS_SUCCESS;
+    if (status_checks.opcode_fail) begin
+      rest_status = STATUS_INVALID_OPCODE;
+    end else if (status_checks.ns_fail || status_checks.format_fail) begin
+      rest_status = STATUS_INVALID_NS;
+    end else if (status_checks.psdt_fail) begin
+      rest_status = STATUS_INVALID_FIELD;
+    end else if (status_lba_fail) begin
+      rest_status = STATUS_LBA_RANGE;
+    end else if (mdts_fail) begin
+      rest_status = STATUS_INVALID_FIELD;
+    end else if (status_checks.prp_fail) begin
+      rest_status = STATUS_PRP_OFFSET;
+    end else if (status_checks.mptr_fail) begin
+      rest_status = STATUS_INVALID_FIELD;
+    end else begin
+      rest_fail = 1'b0;
+    end
+  end
+
+  // Assemble the context and the admission request
+  always_comb begin
+    ctx_next = '0;
+    ctx_next.slot = status_entry.slot;
+    ctx_next.sqid = status_entry.qid;
+    ctx_next.cqid = status_entry.cqid;
+    ctx_next.cid = status_entry.sqe[31:16];
+    ctx_next.tenant = status_entry.tenant;
+    ctx_next.opcode = status_entry.sqe[7:0];
+    ctx_next.fuse = fuse_e'(status_entry.sqe[9:8]);
+    ctx_next.psdt = status_entry.sqe[15:14];
+    ctx_next.nsid = status_entry.sqe[63:32];
+    ctx_next.ns = ns_t'(status_checks.ns_index);
+    ctx_next.cdw2 = status_entry.sqe[95:64];
+    ctx_next.cdw3 = status_entry.sqe[127:96];
+    ctx_next.mptr = status_entry.sqe[191:128];
+    ctx_next.prp1 = status_entry.sqe[255:192];
+    ctx_next.prp2 = status_entry.sqe[319:256];
+    ctx_next.slba = status_entry.sqe[383:320];
+    ctx_next.nlb = status_entry.sqe[399:384];
+    ctx_next.prinfo = status_entry.sqe[413:410];
+    ctx_next.fua = status_entry.sqe[414];
+    ctx_next.lr = status_entry.sqe[415];
+    ctx_next.cdw10 = status_entry.sqe[351:320];
+    ctx_next.cdw11 = status_entry.sqe[383:352];
+    ctx_next.cdw12 = status_entry.sqe[415:384];
+    ctx_next.cdw13 = status_entry.sqe[447:416];
+    ctx_next.cdw14 = status_entry.sqe[479:448];
+    ctx_next.cdw15 = status_entry.sqe[511:480];
+    ctx_next.data_bytes = status_data_bytes;
+    ctx_next.meta_bytes = status_meta_bytes;
+  end
+
+  always_comb begin
+    adm_next = '0;
+    adm_next.slot = status_entry.slot;
+    adm_next.sqid = status_entry.qid;
+    adm_next.ns = ns_t'(status_checks.ns_index);
+    adm_next.tenant = status_entry.tenant;
+    adm_next.is_write = status_checks.is_write;
+    if (status_checks.is_rw) begin
+      adm_next.bytes  = status_data_bytes + status_meta_bytes;
+      adm_next.blocks = status_blocks;
+    end
+  end
+
+  // Broadcast the context as the entry enters routing, a cycle or more before its request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_valid <= 1'b0;
+    end else begin
+      ctx_valid <= advance;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      ctx <= ctx_next;
+    end
+  end
+
+  fxn_decode_route #(
+      .CFG(CFG),
+      .SQE_T(SQE_T),
+      .CPL_T(CPL_T),
+      .ADMIN_T(ADMIN_T),
+      .ADM_REQ_T(ADM_REQ_T)
+  ) u_route (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctrl_en(ctrl_en),
+      .sq_deleting(sq_deleting),
+      .in_valid(status_valid),
+      .in_ready(route_ready),
+      .in_entry(status_entry),
+      .in_field_fail(status_checks.field_fail),
+      .in_first(status_checks.first),
+      .in_rest_fail(rest_fail),
+      .in_rest_status(rest_status),
+      .in_adm(adm_next),
+      .cpl_valid(cpl_valid),
+      .cpl_ready(cpl_ready),
+      .cpl(cpl),
+      .admin_valid(admin_valid),
+      .admin_ready(admin_ready),
+      .admin(admin),
+      .adm_valid(adm_valid),
+      .adm_ready(adm_ready),
+      .adm(adm),
+      .fused_held(fused_held)
+  );
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sqe_valid && !sqe_ready |=> sqe_valid && $stable(
+      sqe
+  ))
+  else $error("fxn_decode: entry changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n) adm_valid |-> adm.bytes <= 32'h1FFF_FFFF)
+  else $error("fxn_decode: admission bytes out of range");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_valid && !status_checks.is_rw |-> status_data_bytes == '0)
+  else $error("fxn_decode: data bytes on a command without data");
+`endif
+
+endmodule
