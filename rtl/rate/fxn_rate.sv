@@ -62,7 +62,9 @@ module fxn_rate
   localparam int unsigned QP_IDX_W = $clog2(CFG.num_qp);
 
   function automatic logic deleting(input qid_t qid);
-    return (qid < qid_t'(CFG.num_qp)) && sq_deleting[qid[QP_IDX_W-1:0]];
+    logic [2**QP_IDX_W-1:0] deleting_bits;
+    deleting_bits = (2 ** QP_IDX_W)'(sq_deleting);
+    return deleting_bits[qid[QP_IDX_W-1:0]] && (qid < qid_t'(CFG.num_qp));
   endfunction
 
   localparam deficit_t QUANTUM = deficit_t'(1) <<< QUANTUM_SHIFT;
