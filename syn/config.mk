@@ -1,0 +1,41 @@
+# Unit layout on asap7, one unit at a time (UNIT=fxn_rate)
+
+ifeq ($(FXN_ROOT),)
+  FXN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+endif
+UNIT ?= fxn_top
+UNIT_SHORT = $(patsubst fxn_%,%,$(UNIT))
+UNIT_LIST = $(FXN_ROOT)/rtl/$(UNIT_SHORT)/$(UNIT).f
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+# Package and library first, then the files of the unit list
+UNIT_FILES = $(shell test -f $(UNIT_LIST) && grep -v -E '^[[:space:]]*(\#|//|-|\+|$$)' $(UNIT_LIST))
+export VERILOG_FILES = $(FXN_ROOT)/rtl/pkg/fxn_pkg.sv \
+                       $(sort $(wildcard $(FXN_ROOT)/rtl/lib/fxn_lib_*.sv)) \
+                       $(addprefix $(FXN_ROOT)/,$(filter-out rtl/pkg/% rtl/lib/%,$(UNIT_FILES)))
+export SYNTH_HDL_FRONTEND = slang
+export SDC_FILE = $(FXN_ROOT)/syn/fxn.sdc
+
+# SRAM macros
+MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
+         fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram_256x128 \
+         fakeram_256x64 fakeram_512x8 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export SYNTH_MEMORY_MAX_BITS = 4096
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+export TNS_END_PERCENT = 100
