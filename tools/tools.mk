@@ -23,7 +23,7 @@ ELAB_LINT = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(DESIGN_F)
 SYNTH_FULL = gatesyn --top $(TOP) \
   $(foreach lib,$(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
   $(foreach cell,$(ASAP7_DONT_USE),--dont-use $(cell)) \
-  --sdc syn/fxn.sdc --same-polarity --threads $(JOBS) \
+  --sdc syn/fxn.sdc --reset rst_n --same-polarity --threads $(JOBS) \
   --stat $(BUILD)/synth/cells.txt \
   -o $(BUILD)/synth/$(TOP).v -f $(DESIGN_F) 2>&1 | tee $(BUILD)/synth/synth.log
 
