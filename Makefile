@@ -32,16 +32,24 @@ ci: lint test elab mutants
 # Fail early on a missing command
 check-tools:
 	@missing=0; \
-	for command in make bash awk sed grep shuf timeout rsync nproc verilator slang $(TOOL_COMMANDS); do \
+	for command in make bash awk sed grep perl shuf timeout rsync nproc verilator slang $(TOOL_COMMANDS); do \
 	  if ! command -v $$command > /dev/null; then echo "error: required command $$command is not installed" >&2; missing=1; fi; \
 	done; \
 	exit $$missing
 
 check-design:
 	@test -f $(DESIGN_F) || { echo "error: $(DESIGN_F) is missing" >&2; exit 1; }
-	@missing=0; \
-	for file in $$(grep -v '^\s*\(#\|//\|$$\)' $(DESIGN_F) | grep -v '^\s*[-+]'); do \
-	  if [ ! -f "$$file" ]; then echo "error: $(DESIGN_F) names $$file, which does not exist" >&2; missing=1; fi; \
+	@missing=0; lists=$(DESIGN_F); \
+	while [ -n "$$lists" ]; do \
+	  set -- $$lists; list=$$1; shift; lists="$$*"; \
+	  while read -r word rest; do \
+	    case "$$word" in \
+	      ''|'#'*|'//'*|+*) ;; \
+	      -f|-F) if [ -f "$$rest" ]; then lists="$$lists $$rest"; else echo "error: $$list names $$rest, which does not exist" >&2; missing=1; fi ;; \
+	      -*) ;; \
+	      *) [ -f "$$word" ] || { echo "error: $$list names $$word, which does not exist" >&2; missing=1; } ;; \
+	    esac; \
+	  done < "$$list"; \
 	done; \
 	exit $$missing
 
