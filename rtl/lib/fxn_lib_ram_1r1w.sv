@@ -13,20 +13,98 @@ module fxn_lib_ram_1r1w #(
     output logic [WIDTH-1:0]         read_data
 );
 
-  logic [WIDTH-1:0] storage[DEPTH];
+  localparam int unsigned FLOP_LIMIT_BITS = 4096;
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned MACRO_DEPTH = 128;
+  localparam int unsigned MACRO_WIDTH = 64;
+  localparam int unsigned MACRO_ADDR_W = 7;
+  localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned PAD_WIDTH = COLUMNS * MACRO_WIDTH;
 
-  // Write port
-  always_ff @(posedge clk) begin
-    if (write_en) begin
-      storage[write_addr] <= write_data;
+  if (DEPTH * WIDTH <= FLOP_LIMIT_BITS) begin : g_flops
+
+    logic [WIDTH-1:0] storage[DEPTH];
+
+    // Write port
+    always_ff @(posedge clk) begin
+      if (write_en) begin
+        storage[write_addr] <= write_data;
+      end
     end
+
+    // Read port, one cycle latency, old data on a same-address write
+    always_ff @(posedge clk) begin
+      if (read_en) begin
+        read_data <= storage[read_addr];
+      end
+    end
+
+  end else begin : g_macros
+
+    logic [PAD_WIDTH-1:0] write_padded;
+    logic [PAD_WIDTH-1:0] row_data[ROWS];
+    logic [ROW_W-1:0] read_row_q;
+    logic [ROW_W-1:0] read_row;
+    logic [ROW_W-1:0] write_row;
+    logic [MACRO_ADDR_W-1:0] read_index;
+    logic [MACRO_ADDR_W-1:0] write_index;
+    logic [WIDTH-1:0] read_hold;
+    logic read_en_q;
+
+    assign write_padded = PAD_WIDTH'(write_data);
+    assign read_index = MACRO_ADDR_W'(read_addr);
+    assign write_index = MACRO_ADDR_W'(write_addr);
+
+    if (ROWS > 1) begin : g_row_select
+      assign read_row = ROW_W'(read_addr >> MACRO_ADDR_W);
+      assign write_row = ROW_W'(write_addr >> MACRO_ADDR_W);
+    end else begin : g_one_row
+      assign read_row = '0;
+      assign write_row = '0;
+    end
+
+    // Tile the array over register-file macros
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        fakeregfile_128x64 u_macro (
+            .rclk(clk),
+            .wclk(clk),
+            .ren_in(read_en && (read_row == ROW_W'(row))),
+            .raddr_in(read_index),
+            .rdata_out(row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wen_in(write_en && (write_row == ROW_W'(row))),
+            .waddr_in(write_index),
+            .wdata_in(write_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in({MACRO_WIDTH{1'b1}})
+        );
+      end
+    end
+
+    // Hold the last read word, since a macro output is only valid after its own read
+    always_ff @(posedge clk) begin
+      read_en_q <= read_en;
+      if (read_en) begin
+        read_row_q <= read_row;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_en_q) begin
+        read_hold <= WIDTH'(row_data[read_row_q]);
+      end
+    end
+
+    assign read_data = read_en_q ? WIDTH'(row_data[read_row_q]) : read_hold;
+
   end
 
-  // Read port, one cycle latency, old data on a same-address write
-  always_ff @(posedge clk) begin
-    if (read_en) begin
-      read_data <= storage[read_addr];
-    end
+`ifndef SYNTHESIS
+  initial begin
+    assert (ADDR_W > 0)
+    else $error("fxn_lib_ram_1r1w: depth must be at least 2");
   end
+`endif
 
 endmodule
