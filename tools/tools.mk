@@ -8,7 +8,8 @@ ASAP7_WC_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 ASAP7_MACRO_LIBS := $(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
-                    $(ASAP7_LIB_DIR)/fakeram_256x64.lib
+                    $(ASAP7_LIB_DIR)/fakeram_256x64.lib \
+                    $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
 ASAP7_DONT_USE := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
 
 # Simulator, one thread a test because tests run side by side
@@ -25,7 +26,7 @@ SYNTH_FULL = gatesyn --top $(TOP) \
   $(foreach cell,$(ASAP7_DONT_USE),--dont-use $(cell)) \
   --sdc syn/fxn.sdc --reset rst_n --same-polarity --threads $(JOBS) \
   --stat $(BUILD)/synth/cells.txt \
-  -o $(BUILD)/synth/$(TOP).v -f $(DESIGN_F) 2>&1 | tee $(BUILD)/synth/synth.log
+  -o $(BUILD)/synth/$(TOP).v -f rtl/fxn_synth.f 2>&1 | tee $(BUILD)/synth/synth.log
 
 # Unit layout: synthesis from the flow variables, the router in the stock flow, then equivalence
 PNR_DIR = $(abspath $(BUILD))/pnr/$(UNIT)
