@@ -433,6 +433,9 @@ module fxn_walk
 
   assign iter_cache_data.valid = 1'b1;
 
+  logic unused_cache_slot;
+  assign unused_cache_slot = ^iter_cache_slot;
+
   // Work queue toward the emitter
   logic op_valid;
   logic op_ready;

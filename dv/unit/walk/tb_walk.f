@@ -2,6 +2,7 @@ rtl/pkg/fxn_pkg.sv
 rtl/lib/fxn_lib_fifo.sv
 rtl/lib/fxn_lib_skid.sv
 rtl/lib/fxn_lib_ram_1r1w.sv
+rtl/lib/macro/fakeregfile_128x64.sv
 rtl/walk/fxn_walk_iter.sv
 rtl/walk/fxn_walk_emit.sv
 rtl/walk/fxn_walk.sv
