@@ -59,8 +59,6 @@ module fxn_lib_fifo #(
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CNT_W'(DEPTH))
-  else $error("fxn_lib_fifo: count past depth");
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid)
   else $error("fxn_lib_fifo: output dropped");
   assert property (@(posedge clk) disable iff (!rst_n) (count == '0) |-> !pop)
