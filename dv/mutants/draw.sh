@@ -44,11 +44,12 @@ line_class() {
 candidates() {
   local file
   for unit in "${units[@]}"; do
-    if ! ls rtl/"$unit"/fxn_"$unit"_*.sv > /dev/null 2>&1; then
+    if ! ls rtl/"$unit"/fxn_"$unit"*.sv > /dev/null 2>&1; then
       echo "draw: error: no files for unit $unit" >&2
       exit 1
     fi
-    for file in rtl/"$unit"/fxn_"$unit"_*.sv; do
+    for file in rtl/"$unit"/fxn_"$unit".sv rtl/"$unit"/fxn_"$unit"_*.sv; do
+      [ -f "$file" ] || continue
       awk -v unit="$unit" -v file="$file" '
         /^[[:space:]]*`ifndef SYNTHESIS/ { skip = 1 }
         skip && /^[[:space:]]*`endif/ { skip = 0; next }
