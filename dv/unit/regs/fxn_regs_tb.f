@@ -1,0 +1,13 @@
+rtl/pkg/fxn_pkg.sv
+rtl/lib/fxn_lib_fifo.sv
+rtl/lib/fxn_lib_ram_1r1w.sv
+rtl/lib/fxn_lib_rr_arb.sv
+rtl/regs/fxn_regs_events.sv
+rtl/regs/fxn_regs_mailbox.sv
+rtl/regs/fxn_regs_msix.sv
+rtl/regs/fxn_regs_ctrl.sv
+rtl/regs/fxn_regs.sv
+rtl/qctx/fxn_qctx_sq.sv
+rtl/qctx/fxn_qctx_cq.sv
+rtl/qctx/fxn_qctx.sv
+dv/unit/regs/fxn_regs_tb.sv

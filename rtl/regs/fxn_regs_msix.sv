@@ -1,0 +1,100 @@
+// MSI-X table
+
+module fxn_regs_msix
+  import fxn_pkg::*;
+#(
+    parameter int unsigned VECTORS = 129
+) (
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    // Register writes and reads
+    input  logic                                                  write_en,
+    input  logic        [(VECTORS > 1 ? $clog2(VECTORS) : 1)-1:0] write_vector,
+    input  logic        [                                    1:0] write_word,
+    input  logic        [                        LITE_DATA_W-1:0] write_data,
+    input  logic        [                      LITE_DATA_W/8-1:0] write_strb,
+    input  logic                                                  read_en,
+    input  logic        [(VECTORS > 1 ? $clog2(VECTORS) : 1)-1:0] read_vector,
+    output logic                                                  read_busy,
+    output logic        [                        LITE_DATA_W-1:0] read_words       [3],
+    // Completion unit read, one cycle latency
+    input  logic                                                  entry_read_valid,
+    input  vec_t                                                  entry_read_vector,
+    output msix_entry_t                                           entry,
+    output logic        [                            VECTORS-1:0] mask
+);
+
+  localparam int unsigned VSEL_W = (VECTORS > 1) ? $clog2(VECTORS) : 1;
+  localparam int unsigned LANES = 12;
+  localparam int unsigned MASK_WORD = 3;
+
+  logic [VECTORS-1:0] written;
+  logic [LANES*8-1:0] lane_data;
+  logic [LANES-1:0] lane_write;
+  logic [LANES*8-1:0] lane_write_data;
+  logic [VSEL_W-1:0] read_addr;
+  logic port_read;
+  logic read_written;
+  logic entry_vector_ok;
+
+  // Give the completion unit the read port, so the register read waits a cycle
+  assign entry_vector_ok = (entry_read_vector < VEC_W'(VECTORS));
+  assign read_busy = entry_read_valid;
+  assign port_read = entry_read_valid || read_en;
+  assign read_addr = entry_read_valid ? entry_read_vector[VSEL_W-1:0] : read_vector;
+
+  // Write every lane of an entry on its first write, so unwritten bytes read as zero
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic hit;
+      hit = (write_word == 2'(lane / 4)) && write_strb[lane%4];
+      lane_write[lane] = write_en && (write_word != 2'(MASK_WORD)) && (hit || !written[write_vector]);
+      lane_write_data[lane*8+:8] = hit ? write_data[(lane%4)*8+:8] : 8'h00;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    fxn_lib_ram_1r1w #(
+        .DEPTH(VECTORS),
+        .WIDTH(8)
+    ) u_lane_ram (
+        .clk(clk),
+        .write_en(lane_write[lane]),
+        .write_addr(write_vector),
+        .write_data(lane_write_data[lane*8+:8]),
+        .read_en(port_read),
+        .read_addr(read_addr),
+        .read_data(lane_data[lane*8+:8])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written <= '0;
+      mask <= '1;
+      read_written <= 1'b0;
+    end else begin
+      if (write_en && (write_word != 2'(MASK_WORD))) begin
+        written[write_vector] <= 1'b1;
+      end
+      if (write_en && (write_word == 2'(MASK_WORD)) && write_strb[0]) begin
+        mask[write_vector] <= write_data[0];
+      end
+      if (port_read) begin
+        read_written <= written[read_addr] && (!entry_read_valid || entry_vector_ok);
+      end
+    end
+  end
+
+  assign read_words[0] = read_written ? lane_data[31:0] : '0;
+  assign read_words[1] = read_written ? lane_data[63:32] : '0;
+  assign read_words[2] = read_written ? lane_data[95:64] : '0;
+  assign entry.addr = {read_words[1], read_words[0]};
+  assign entry.data = read_words[2];
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) entry_read_valid |-> entry_vector_ok)
+  else $error("fxn_regs_msix: read of a vector past the table");
+`endif
+
+endmodule
