@@ -379,20 +379,20 @@ Clearing SHN sets SHST back to 00b.
 Doorbells
 ~~~~~~~~~
 
-A doorbell write takes bits 15:0 of the data and needs both wstrb[0] and wstrb[1].
-It is checked, in this order:
+A doorbell write takes bits 15:0 of the data. It is checked in this order, and the
+first failing check decides the event:
 
-1. The controller is not ready (CSTS.RDY = 0), the queue number q is 129 or more,
-   or the queue does not exist or is being deleted: the write is ignored and the
-   DB_INVALID_REG event is raised with the word index (offset minus 0x1000, over 4)
-   as its argument.
-2. The strobes do not cover bits 15:0, or the value is not below the queue's number
-   of entries: the write is ignored and DB_INVALID_VALUE is raised with the word
-   index.
-3. For a CQ head doorbell, the new head must lie on the way from the current head
-   to the CQ tail, the tail being the next entry the block will reserve, both
-   ends included. A value outside that range is ignored and raises
-   DB_INVALID_VALUE.
+1. The controller is not ready (CSTS.RDY = 0) or the queue number q is 129 or more:
+   DB_INVALID_REG.
+2. The strobes do not cover bits 15:0 (wstrb[0] or wstrb[1] low): DB_INVALID_VALUE.
+3. The queue does not exist or is being deleted: DB_INVALID_REG.
+4. The value is not below the queue's number of entries: DB_INVALID_VALUE.
+5. For a CQ head doorbell, the new head must lie on the way from the current head
+   to the CQ tail, the tail being the next entry the block will reserve, both ends
+   included. A value outside that range raises DB_INVALID_VALUE.
+
+A failing write is ignored. The event's argument is the doorbell word index (offset
+minus 0x1000, over 4, which is 2q for an SQ and 2q + 1 for a CQ).
 
 A valid SQ tail doorbell sets the tail. Entries between the fetch head and the
 tail are then fetched. A valid CQ head doorbell sets the head, which frees CQ
