@@ -1,3 +1,4 @@
+-f rtl/lib/macro/macro_models.f
 rtl/pkg/fxn_pkg.sv
 rtl/lib/fxn_lib_fifo.sv
 rtl/lib/fxn_lib_ram_1r1w.sv
