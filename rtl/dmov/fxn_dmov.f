@@ -1,0 +1,14 @@
+rtl/dmov/fxn_dmov_pkg.sv
+rtl/dmov/fxn_dmov_bank.sv
+rtl/dmov/fxn_dmov_buf.sv
+rtl/dmov/fxn_dmov_qram.sv
+rtl/dmov/fxn_dmov_xlate.sv
+rtl/dmov/fxn_dmov_alloc.sv
+rtl/dmov/fxn_dmov_hin.sv
+rtl/dmov/fxn_dmov_min.sv
+rtl/dmov/fxn_dmov_malign.sv
+rtl/dmov/fxn_dmov_mout.sv
+rtl/dmov/fxn_dmov_hwb.sv
+rtl/dmov/fxn_dmov_hwr.sv
+rtl/dmov/fxn_dmov_hout.sv
+rtl/dmov/fxn_dmov.sv

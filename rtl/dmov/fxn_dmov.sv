@@ -1,0 +1,759 @@
+// Data mover
+
+module fxn_dmov
+  import fxn_pkg::*;
+#(
+    parameter fxn_cfg_t CFG = FXN_CFG_FULL,
+    parameter type CTX_T = cmd_ctx_t,
+    parameter type PIECE_T = piece_t,
+    parameter type PEVT_T = piece_evt_t,
+    parameter type SEG_REQ_T = seg_req_t,
+    parameter type SEG_T = seg_t,
+    parameter type HRD_REQ_T = hrd_req_t,
+    parameter type HRD_BEAT_T = hrd_beat_t,
+    parameter type HWR_REQ_T = hwr_req_t,
+    parameter type HWR_BEAT_T = hwr_beat_t,
+    parameter type MBEAT_T = med_beat_t
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  ns_cfg_t                   ns_cfg            [    CFG.num_ns],
+    input  tenant_cfg_t               tenant_cfg        [CFG.num_tenant],
+    // Context broadcast
+    input  logic                      ctx_valid,
+    input  CTX_T                      ctx,
+    // Pieces from the tracker
+    input  logic                      piece_valid,
+    output logic                      piece_ready,
+    input  PIECE_T                    piece,
+    output logic                      evt_valid,
+    input  logic                      evt_ready,
+    output PEVT_T                     evt,
+    // Host segments
+    output logic                      seg_req_valid,
+    input  logic                      seg_req_ready,
+    output SEG_REQ_T                  seg_req,
+    input  logic                      seg_valid,
+    output logic                      seg_ready,
+    input  SEG_T                      seg,
+    // Host reads and writes
+    output logic                      hrd_valid,
+    input  logic                      hrd_ready,
+    output HRD_REQ_T                  hrd,
+    input  logic                      hrd_beat_valid,
+    output logic                      hrd_beat_ready,
+    input  HRD_BEAT_T                 hrd_beat,
+    output logic                      hwr_valid,
+    input  logic                      hwr_ready,
+    output HWR_REQ_T                  hwr,
+    output logic                      hwr_beat_valid,
+    input  logic                      hwr_beat_ready,
+    output HWR_BEAT_T                 hwr_beat,
+    // Media read blocks
+    input  logic                      mbeat_valid,
+    output logic                      mbeat_ready,
+    input  MBEAT_T                    mbeat,
+    // Media write stream, in the order of write go
+    input  logic                      wr_go_valid,
+    output logic                      wr_go_ready,
+    input  tag_t                      wr_go_tag,
+    output logic                      med_wr_tvalid,
+    input  logic                      med_wr_tready,
+    output logic        [HDATA_W-1:0] med_wr_tdata,
+    output logic        [ META_W-1:0] med_wr_tmeta,
+    output tag_t                      med_wr_tid,
+    output logic                      med_wr_tlast,
+    output logic                      med_wr_tuser_abort
+);
+
+  import fxn_dmov_pkg::*;
+
+  localparam int unsigned PCHUNK_W = $clog2(CFG.buf_lines) - 3;
+  localparam int unsigned VCHUNK_W = PCHUNK_W + 1;
+  localparam int unsigned LINE_AW = PCHUNK_W + 3;
+  localparam int unsigned TAG_AW = $clog2(CFG.num_tag);
+  localparam int unsigned SIDE_W = 8;
+  localparam int unsigned PIECE_DEPTH = 128;
+  localparam int unsigned ROUTE_DEPTH = 16;
+
+  typedef struct packed {
+    tag_t   tag;
+    slot_t  slot;
+    logic   is_write;
+    logic   has_meta;
+    bytes_t data_offset;
+    bytes_t data_length;
+    bytes_t meta_offset;
+    bytes_t meta_length;
+  } seg_job_t;
+
+  typedef struct packed {
+    logic is_write;
+    logic is_meta;
+    logic final_seg;
+  } route_t;
+
+  typedef struct packed {
+    logic err;
+    status_t status;
+  } summary_t;
+
+  // Credit and chunk allocation
+  logic grant_valid;
+  logic [VCHUNK_W-1:0] grant_vbase;
+  logic [DMOV_NCHUNK_W-1:0] grant_chunks;
+  logic [DMOV_NCHUNK_W-1:0] grant_data_chunks;
+  logic grant_is_write;
+  logic grant_lba_4k;
+  logic [3:0] grant_md8;
+  logic grant_extended;
+  logic grant_has_meta;
+  bytes_t grant_data_offset;
+  bytes_t grant_data_length;
+  bytes_t grant_meta_offset;
+  bytes_t grant_meta_length;
+  logic sink_ready;
+  logic [2:0] free_valid;
+  logic [2:0] free_ready;
+  logic [2:0][VCHUNK_W-1:0] free_start;
+  logic [2:0][DMOV_NCHUNK_W-1:0] free_count;
+  logic [2:0][TENANT_W-1:0] free_tenant;
+  logic [DMOV_VCHUNK_W-1:0] mout_free_start;
+  logic [DMOV_VCHUNK_W-1:0] hout_free_start;
+  logic map_write_en;
+  logic [VCHUNK_W-1:0] map_write_addr;
+  logic [PCHUNK_W-1:0] map_write_data;
+  logic [VCHUNK_W-1:0] map_tail;
+  logic [VCHUNK_W:0] map_filled;
+
+  fxn_dmov_alloc #(
+      .CFG(CFG)
+  ) u_alloc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ns_cfg(ns_cfg),
+      .tenant_cfg(tenant_cfg),
+      .piece_valid(piece_valid),
+      .piece_ready(piece_ready),
+      .piece(piece),
+      .sink_ready(sink_ready),
+      .grant_valid(grant_valid),
+      .grant_vbase(grant_vbase),
+      .grant_chunks(grant_chunks),
+      .grant_data_chunks(grant_data_chunks),
+      .grant_is_write(grant_is_write),
+      .grant_lba_4k(grant_lba_4k),
+      .grant_md8(grant_md8),
+      .grant_extended(grant_extended),
+      .grant_has_meta(grant_has_meta),
+      .grant_data_offset(grant_data_offset),
+      .grant_data_length(grant_data_length),
+      .grant_meta_offset(grant_meta_offset),
+      .grant_meta_length(grant_meta_length),
+      .free_valid(free_valid),
+      .free_ready(free_ready),
+      .free_start(free_start),
+      .free_count(free_count),
+      .free_tenant(free_tenant),
+      .map_write_en(map_write_en),
+      .map_write_addr(map_write_addr),
+      .map_write_data(map_write_data),
+      .map_tail(map_tail),
+      .map_filled(map_filled)
+  );
+
+  // Queue granted pieces per direction
+  dmov_piece_t granted;
+  logic write_piece_ready;
+  logic read_piece_ready;
+  logic job_ready;
+  logic write_piece_valid;
+  logic write_piece_take;
+  dmov_piece_t write_piece;
+  logic read_piece_valid;
+  logic read_piece_take;
+  dmov_piece_t read_piece;
+  seg_job_t job_in;
+
+  always_comb begin
+    granted = '0;
+    granted.tag = piece.tag;
+    granted.slot = piece.slot;
+    granted.tenant = piece.tenant;
+    granted.vbase = DMOV_VCHUNK_W'(grant_vbase);
+    granted.chunks = grant_chunks;
+    granted.data_chunks = grant_data_chunks;
+    granted.blocks = piece.nblk[DMOV_NBLK_W-1:0];
+    granted.lba_4k = grant_lba_4k;
+    granted.md8 = grant_md8;
+    granted.extended = grant_extended;
+    granted.has_meta = grant_has_meta;
+  end
+
+  assign sink_ready = write_piece_ready && read_piece_ready && job_ready;
+
+  fxn_dmov_qram #(
+      .T(dmov_piece_t),
+      .DEPTH(PIECE_DEPTH)
+  ) u_write_pieces (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(grant_valid && grant_is_write),
+      .in_ready(write_piece_ready),
+      .in_data(granted),
+      .out_valid(write_piece_valid),
+      .out_ready(write_piece_take),
+      .out_data(write_piece)
+  );
+
+  fxn_dmov_qram #(
+      .T(dmov_piece_t),
+      .DEPTH(PIECE_DEPTH)
+  ) u_read_pieces (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(grant_valid && !grant_is_write),
+      .in_ready(read_piece_ready),
+      .in_data(granted),
+      .out_valid(read_piece_valid),
+      .out_ready(read_piece_take),
+      .out_data(read_piece)
+  );
+
+  // Ask the walker for each piece's host segments
+  logic job_valid;
+  logic job_take;
+  seg_job_t job;
+  logic [2:0] job_count;
+  logic job_half;
+  logic route_in_ready;
+  logic route_push;
+  route_t route_in;
+  logic route_valid;
+  logic route_pop;
+  route_t route;
+  logic [$clog2(ROUTE_DEPTH+1)-1:0] route_count;
+
+  assign job_in.tag = piece.tag;
+  assign job_in.slot = piece.slot;
+  assign job_in.is_write = grant_is_write;
+  assign job_in.has_meta = grant_has_meta;
+  assign job_in.data_offset = grant_data_offset;
+  assign job_in.data_length = grant_data_length;
+  assign job_in.meta_offset = grant_meta_offset;
+  assign job_in.meta_length = grant_meta_length;
+
+  fxn_lib_fifo #(
+      .T(seg_job_t),
+      .DEPTH(4)
+  ) u_jobs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(grant_valid),
+      .in_ready(job_ready),
+      .in_data(job_in),
+      .out_valid(job_valid),
+      .out_ready(job_take),
+      .out_data(job),
+      .count(job_count)
+  );
+
+  assign seg_req_valid = job_valid && route_in_ready;
+  assign seg_req.tag = job.tag;
+  assign seg_req.slot = job.slot;
+  assign seg_req.is_meta = job_half;
+  assign seg_req.offset = job_half ? job.meta_offset : job.data_offset;
+  assign seg_req.length = job_half ? job.meta_length : job.data_length;
+  assign route_push = seg_req_valid && seg_req_ready;
+  assign route_in.is_write = job.is_write;
+  assign route_in.is_meta = job_half;
+  assign route_in.final_seg = job_half || !job.has_meta;
+  assign job_take = route_push && route_in.final_seg;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_half <= 1'b0;
+    end else if (route_push) begin
+      job_half <= !route_in.final_seg;
+    end
+  end
+
+  fxn_lib_fifo #(
+      .T(route_t),
+      .DEPTH(ROUTE_DEPTH)
+  ) u_route (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(route_push),
+      .in_ready(route_in_ready),
+      .in_data(route_in),
+      .out_valid(route_valid),
+      .out_ready(route_pop),
+      .out_data(route),
+      .count(route_count)
+  );
+
+  // Route answers to the side that asked
+  dmov_seg_t seg_entry;
+  logic write_seg_ready;
+  logic read_data_seg_ready;
+  logic read_meta_seg_ready;
+  logic summary_in_ready;
+  logic seg_take;
+  logic summary_push;
+  logic summary_err;
+  status_t summary_status;
+  summary_t summary_in;
+  logic write_seg_valid;
+  logic write_seg_take;
+  dmov_seg_t write_seg;
+  logic [1:0] read_seg_valid;
+  logic [1:0] read_seg_take;
+  seg_t read_data_seg;
+  seg_t read_meta_seg;
+  logic summary_valid;
+  logic summary_take;
+  summary_t summary;
+
+  assign seg_entry.seg = seg;
+  assign seg_entry.is_meta = route.is_meta;
+  assign seg_entry.final_seg = route.final_seg && seg.last;
+  assign summary_push = seg_take && !route.is_write && route.final_seg && seg.last;
+
+  always_comb begin
+    if (route.is_write) begin
+      seg_ready = route_valid && write_seg_ready;
+    end else begin
+      seg_ready = route_valid && (route.is_meta ? read_meta_seg_ready : read_data_seg_ready) &&
+          (!(route.final_seg && seg.last) || summary_in_ready);
+    end
+  end
+
+  assign seg_take = seg_valid && seg_ready;
+  assign route_pop = seg_take && seg.last;
+  assign summary_in.err = summary_err || seg.err;
+  assign summary_in.status = summary_err ? summary_status : seg.status;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      summary_err <= 1'b0;
+      summary_status <= STATUS_SUCCESS;
+    end else if (seg_take && !route.is_write) begin
+      if (summary_push) begin
+        summary_err <= 1'b0;
+        summary_status <= STATUS_SUCCESS;
+      end else if (seg.err && !summary_err) begin
+        summary_err <= 1'b1;
+        summary_status <= seg.status;
+      end
+    end
+  end
+
+  fxn_dmov_qram #(
+      .T(dmov_seg_t),
+      .DEPTH(64)
+  ) u_write_segs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(seg_take && route.is_write),
+      .in_ready(write_seg_ready),
+      .in_data(seg_entry),
+      .out_valid(write_seg_valid),
+      .out_ready(write_seg_take),
+      .out_data(write_seg)
+  );
+
+  fxn_dmov_qram #(
+      .T(seg_t),
+      .DEPTH(64)
+  ) u_read_data_segs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(seg_take && !route.is_write && !route.is_meta),
+      .in_ready(read_data_seg_ready),
+      .in_data(seg),
+      .out_valid(read_seg_valid[0]),
+      .out_ready(read_seg_take[0]),
+      .out_data(read_data_seg)
+  );
+
+  fxn_dmov_qram #(
+      .T(seg_t),
+      .DEPTH(16)
+  ) u_read_meta_segs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(seg_take && !route.is_write && route.is_meta),
+      .in_ready(read_meta_seg_ready),
+      .in_data(seg),
+      .out_valid(read_seg_valid[1]),
+      .out_ready(read_seg_take[1]),
+      .out_data(read_meta_seg)
+  );
+
+  fxn_dmov_qram #(
+      .T(summary_t),
+      .DEPTH(PIECE_DEPTH)
+  ) u_summaries (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(summary_push),
+      .in_ready(summary_in_ready),
+      .in_data(summary_in),
+      .out_valid(summary_valid),
+      .out_ready(summary_take),
+      .out_data(summary)
+  );
+
+  // Line buffer
+  logic [1:0] buf_wr_valid;
+  logic [1:0] buf_wr_ready;
+  logic [1:0][LINE_AW-1:0] buf_wr_line;
+  logic [1:0][HDATA_W-1:0] buf_wr_data;
+  logic [1:0][META_W-1:0] buf_wr_meta;
+  logic [1:0][SIDE_W-1:0] buf_wr_side;
+  logic [1:0] commit_valid;
+  logic [1:0][LINE_AW-1:0] commit_line;
+  logic [1:0][SIDE_W-1:0] commit_side;
+  logic [1:0] buf_rd_valid;
+  logic [1:0] buf_rd_ready;
+  logic [1:0][LINE_AW-1:0] buf_rd_line;
+  logic [1:0] buf_rd_data_valid;
+  logic [1:0] buf_rd_data_ready;
+  logic [1:0][HDATA_W-1:0] buf_rd_data;
+  logic [1:0][META_W-1:0] buf_rd_meta;
+
+  fxn_dmov_buf #(
+      .LINES (CFG.buf_lines),
+      .SIDE_W(SIDE_W)
+  ) u_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(buf_wr_valid),
+      .wr_ready(buf_wr_ready),
+      .wr_line(buf_wr_line),
+      .wr_data(buf_wr_data),
+      .wr_meta(buf_wr_meta),
+      .wr_side(buf_wr_side),
+      .commit_valid(commit_valid),
+      .commit_line(commit_line),
+      .commit_side(commit_side),
+      .rd_valid(buf_rd_valid),
+      .rd_ready(buf_rd_ready),
+      .rd_line(buf_rd_line),
+      .rd_data_valid(buf_rd_data_valid),
+      .rd_data_ready(buf_rd_data_ready),
+      .rd_data(buf_rd_data),
+      .rd_meta(buf_rd_meta)
+  );
+
+  // Host-in: write piece data from the host
+  logic landed_write_en;
+  logic [TAG_AW-1:0] landed_write_tag;
+  dmov_landed_t landed_write_data;
+  logic hin_evt_valid;
+  logic hin_evt_ready;
+  piece_evt_t hin_evt;
+
+  fxn_dmov_hin #(
+      .CFG(CFG),
+      .SIDE_W(SIDE_W)
+  ) u_hin (
+      .clk(clk),
+      .rst_n(rst_n),
+      .piece_valid(write_piece_valid),
+      .piece_ready(write_piece_take),
+      .piece(write_piece),
+      .seg_valid(write_seg_valid),
+      .seg_ready(write_seg_take),
+      .seg(write_seg),
+      .hrd_valid(hrd_valid),
+      .hrd_ready(hrd_ready),
+      .hrd(hrd),
+      .hrd_beat_valid(hrd_beat_valid),
+      .hrd_beat_ready(hrd_beat_ready),
+      .hrd_beat(hrd_beat),
+      .map_write_en(map_write_en),
+      .map_write_addr(map_write_addr),
+      .map_write_data(map_write_data),
+      .map_tail(map_tail),
+      .map_filled(map_filled),
+      .wr_valid(buf_wr_valid[0]),
+      .wr_ready(buf_wr_ready[0]),
+      .wr_line(buf_wr_line[0]),
+      .wr_data(buf_wr_data[0]),
+      .wr_meta(buf_wr_meta[0]),
+      .wr_side(buf_wr_side[0]),
+      .commit_valid(commit_valid[0]),
+      .commit_side(commit_side[0]),
+      .landed_write_en(landed_write_en),
+      .landed_write_tag(landed_write_tag),
+      .landed_write_data(landed_write_data),
+      .evt_valid(hin_evt_valid),
+      .evt_ready(hin_evt_ready),
+      .evt(hin_evt),
+      .free_valid(free_valid[0]),
+      .free_ready(free_ready[0]),
+      .free_start(free_start[0]),
+      .free_count(free_count[0]),
+      .free_tenant(free_tenant[0])
+  );
+
+  // Media-out: landed write pieces to the media
+  fxn_dmov_mout #(
+      .CFG(CFG)
+  ) u_mout (
+      .clk(clk),
+      .rst_n(rst_n),
+      .landed_write_en(landed_write_en),
+      .landed_write_tag(landed_write_tag),
+      .landed_write_data(landed_write_data),
+      .wr_go_valid(wr_go_valid),
+      .wr_go_ready(wr_go_ready),
+      .wr_go_tag(wr_go_tag),
+      .map_write_en(map_write_en),
+      .map_write_addr(map_write_addr),
+      .map_write_data(map_write_data),
+      .map_tail(map_tail),
+      .map_filled(map_filled),
+      .rd_valid(buf_rd_valid[0]),
+      .rd_ready(buf_rd_ready[0]),
+      .rd_line(buf_rd_line[0]),
+      .rd_data_valid(buf_rd_data_valid[0]),
+      .rd_data_ready(buf_rd_data_ready[0]),
+      .rd_data(buf_rd_data[0]),
+      .med_wr_tvalid(med_wr_tvalid),
+      .med_wr_tready(med_wr_tready),
+      .med_wr_tdata(med_wr_tdata),
+      .med_wr_tmeta(med_wr_tmeta),
+      .med_wr_tid(med_wr_tid),
+      .med_wr_tlast(med_wr_tlast),
+      .med_wr_tuser_abort(med_wr_tuser_abort),
+      .free_valid(free_valid[1]),
+      .free_ready(free_ready[1]),
+      .free_start(mout_free_start),
+      .free_count(free_count[1]),
+      .free_tenant(free_tenant[1])
+  );
+
+  assign free_start[1] = VCHUNK_W'(mout_free_start);
+
+  // Media-in: read blocks land in media format
+  fxn_dmov_min #(
+      .CFG(CFG),
+      .SIDE_W(SIDE_W)
+  ) u_min (
+      .clk(clk),
+      .rst_n(rst_n),
+      .table_write_en(grant_valid && !grant_is_write),
+      .table_write_tag(piece.tag[TAG_AW-1:0]),
+      .table_write_vbase(grant_vbase),
+      .table_write_lba_4k(grant_lba_4k),
+      .mbeat_valid(mbeat_valid),
+      .mbeat_ready(mbeat_ready),
+      .mbeat(mbeat),
+      .map_write_en(map_write_en),
+      .map_write_addr(map_write_addr),
+      .map_write_data(map_write_data),
+      .map_tail(map_tail),
+      .map_filled(map_filled),
+      .wr_valid(buf_wr_valid[1]),
+      .wr_ready(buf_wr_ready[1]),
+      .wr_line(buf_wr_line[1]),
+      .wr_data(buf_wr_data[1]),
+      .wr_meta(buf_wr_meta[1]),
+      .wr_side(buf_wr_side[1])
+  );
+
+  // Host-out: read pieces to host memory
+  logic data_chunk_valid;
+  logic data_chunk_ready;
+  dmov_chunk_t data_chunk;
+  logic meta_chunk_valid;
+  logic meta_chunk_ready;
+  dmov_chunk_t meta_chunk;
+  logic done_valid;
+  logic done_ready;
+  tag_t done_tag;
+  status_t done_status;
+  logic done_has_meta;
+
+  fxn_dmov_hout #(
+      .CFG(CFG),
+      .SIDE_W(SIDE_W)
+  ) u_hout (
+      .clk(clk),
+      .rst_n(rst_n),
+      .piece_valid(read_piece_valid),
+      .piece_ready(read_piece_take),
+      .piece(read_piece),
+      .summary_valid(summary_valid),
+      .summary_ready(summary_take),
+      .summary_err(summary.err),
+      .summary_status(summary.status),
+      .map_write_en(map_write_en),
+      .map_write_addr(map_write_addr),
+      .map_write_data(map_write_data),
+      .map_tail(map_tail),
+      .map_filled(map_filled),
+      .commit_valid(commit_valid[1]),
+      .commit_line(commit_line[1]),
+      .commit_side(commit_side[1]),
+      .rd_valid(buf_rd_valid[1]),
+      .rd_ready(buf_rd_ready[1]),
+      .rd_line(buf_rd_line[1]),
+      .rd_data_valid(buf_rd_data_valid[1]),
+      .rd_data_ready(buf_rd_data_ready[1]),
+      .rd_data(buf_rd_data[1]),
+      .rd_meta(buf_rd_meta[1]),
+      .data_valid(data_chunk_valid),
+      .data_ready(data_chunk_ready),
+      .data_chunk(data_chunk),
+      .meta_valid(meta_chunk_valid),
+      .meta_ready(meta_chunk_ready),
+      .meta_chunk(meta_chunk),
+      .done_valid(done_valid),
+      .done_ready(done_ready),
+      .done_tag(done_tag),
+      .done_status(done_status),
+      .done_has_meta(done_has_meta),
+      .free_valid(free_valid[2]),
+      .free_ready(free_ready[2]),
+      .free_start(hout_free_start),
+      .free_count(free_count[2]),
+      .free_tenant(free_tenant[2])
+  );
+
+  assign free_start[2] = VCHUNK_W'(hout_free_start);
+
+  // Host write builders for data and separate metadata
+  logic [1:0] burst_valid;
+  logic [1:0] burst_ready;
+  dmov_burst_t [1:0] burst;
+  logic [1:0] line_valid;
+  logic [1:0] line_ready;
+  dmov_hline_t [1:0] line;
+  logic hwr_evt_valid;
+  logic hwr_evt_ready;
+  piece_evt_t hwr_evt;
+
+  fxn_dmov_hwb u_data_builder (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(data_chunk_valid),
+      .in_ready(data_chunk_ready),
+      .in_chunk(data_chunk),
+      .seg_valid(read_seg_valid[0]),
+      .seg_ready(read_seg_take[0]),
+      .seg(read_data_seg),
+      .burst_valid(burst_valid[0]),
+      .burst_ready(burst_ready[0]),
+      .burst(burst[0]),
+      .line_valid(line_valid[0]),
+      .line_ready(line_ready[0]),
+      .line(line[0])
+  );
+
+  fxn_dmov_hwb u_meta_builder (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(meta_chunk_valid),
+      .in_ready(meta_chunk_ready),
+      .in_chunk(meta_chunk),
+      .seg_valid(read_seg_valid[1]),
+      .seg_ready(read_seg_take[1]),
+      .seg(read_meta_seg),
+      .burst_valid(burst_valid[1]),
+      .burst_ready(burst_ready[1]),
+      .burst(burst[1]),
+      .line_valid(line_valid[1]),
+      .line_ready(line_ready[1]),
+      .line(line[1])
+  );
+
+  fxn_dmov_hwr u_hwr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .burst_valid(burst_valid),
+      .burst_ready(burst_ready),
+      .burst(burst),
+      .line_valid(line_valid),
+      .line_ready(line_ready),
+      .line(line),
+      .done_valid(done_valid),
+      .done_ready(done_ready),
+      .done_tag(done_tag),
+      .done_status(done_status),
+      .done_has_meta(done_has_meta),
+      .hwr_valid(hwr_valid),
+      .hwr_ready(hwr_ready),
+      .hwr(hwr),
+      .hwr_beat_valid(hwr_beat_valid),
+      .hwr_beat_ready(hwr_beat_ready),
+      .hwr_beat(hwr_beat),
+      .evt_valid(hwr_evt_valid),
+      .evt_ready(hwr_evt_ready),
+      .evt(hwr_evt)
+  );
+
+  // Merge the two event sources
+  logic [1:0] evt_request;
+  logic [1:0] evt_grant;
+  logic evt_index;
+  logic evt_pick;
+  logic evt_in_ready;
+
+  assign evt_request = {hwr_evt_valid, hin_evt_valid} & {2{evt_in_ready}};
+
+  fxn_lib_rr_arb #(
+      .N(2)
+  ) u_evt_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(evt_request),
+      .advance(1'b1),
+      .grant(evt_grant),
+      .grant_index(evt_index),
+      .grant_valid(evt_pick)
+  );
+
+  assign hin_evt_ready = evt_grant[0];
+  assign hwr_evt_ready = evt_grant[1];
+
+  fxn_lib_skid #(
+      .T(piece_evt_t)
+  ) u_evt_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(evt_pick),
+      .in_ready(evt_in_ready),
+      .in_data(evt_index ? hwr_evt : hin_evt),
+      .out_valid(evt_valid),
+      .out_ready(evt_ready),
+      .out_data(evt)
+  );
+
+  logic unused_status;
+  assign unused_status = ^{job_count, route_count, commit_line[0], buf_rd_meta[0], mout_free_start,
+                          hout_free_start};
+
+  logic unused_inputs;
+  assign unused_inputs = ^{ctx_valid, ctx};
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid && !evt_ready |=> evt_valid && $stable(
+      evt
+  ))
+  else $error("fxn_dmov: event changed under backpressure");
+  assert property (@(posedge clk) disable iff (!rst_n) seg_req_valid && !seg_req_ready |=>
+      seg_req_valid && $stable(
+      seg_req
+  ))
+  else $error("fxn_dmov: segment request changed under backpressure");
+  assert property (@(posedge clk) disable iff (!rst_n) seg_valid && !route_valid |-> !seg_ready)
+  else $error("fxn_dmov: segment taken without a request");
+  assert property (@(posedge clk) disable iff (!rst_n) seg_take && seg.err |-> seg.last)
+  else $error("fxn_dmov: error segment not last");
+`endif
+
+endmodule

@@ -1,0 +1,106 @@
+// Data mover shared types
+
+package fxn_dmov_pkg;
+
+  import fxn_pkg::*;
+
+  // Widths sized for the full buffer, narrower builds use the low bits
+  localparam int unsigned DMOV_VCHUNK_W = 10;
+  localparam int unsigned DMOV_NCHUNK_W = 9;
+  localparam int unsigned DMOV_NBLK_W = 11;
+
+  // Piece as granted, in arrival order per direction
+  typedef struct packed {
+    tag_t tag;
+    slot_t slot;
+    tenant_t tenant;
+    logic [DMOV_VCHUNK_W-1:0] vbase;
+    logic [DMOV_NCHUNK_W-1:0] chunks;
+    logic [DMOV_NCHUNK_W-1:0] data_chunks;
+    logic [DMOV_NBLK_W-1:0] blocks;
+    logic lba_4k;
+    logic [3:0] md8;
+    logic extended;
+    logic has_meta;
+  } dmov_piece_t;
+
+  // Landed write piece, read back at write go
+  typedef struct packed {
+    logic [DMOV_VCHUNK_W-1:0] vbase;
+    logic [DMOV_NCHUNK_W-1:0] chunks;
+    logic [DMOV_NCHUNK_W-1:0] data_chunks;
+    logic [5:0] data_offset;
+    logic [5:0] meta_offset;
+    logic [DMOV_NBLK_W-1:0] blocks;
+    logic lba_4k;
+    logic [3:0] md8;
+    logic extended;
+    logic has_meta;
+    tenant_t tenant;
+  } dmov_landed_t;
+
+  // Host segment with its place in the answer
+  typedef struct packed {
+    seg_t seg;
+    logic is_meta;
+    logic final_seg;
+  } dmov_seg_t;
+
+  // Line register moves of the media write aligner
+  typedef enum logic [1:0] {
+    LOAD_NONE = 2'd0,
+    LOAD_DATA = 2'd1,
+    LOAD_META = 2'd2
+  } dmov_load_e;
+
+  typedef enum logic [1:0] {
+    SOURCE_BUFFER = 2'd0,
+    SOURCE_META_PREV = 2'd1,
+    SOURCE_META_CUR = 2'd2
+  } dmov_source_e;
+
+  typedef struct packed {
+    dmov_load_e load;
+    dmov_source_e source;
+    logic extract;
+    logic meta_low_cur;
+    logic meta_high_cur;
+    logic [5:0] meta_shift;
+    logic emit;
+    logic data_low_cur;
+    logic data_high_cur;
+    logic [5:0] data_shift;
+    logic lane_valid;
+    logic [2:0] lane;
+    logic last;
+    tag_t tag;
+    logic free_valid;
+    logic [DMOV_VCHUNK_W-1:0] free_start;
+    logic [DMOV_NCHUNK_W-1:0] free_count;
+    tenant_t tenant;
+  } dmov_mstep_t;
+
+  // Bytes handed to a host write builder
+  typedef struct packed {
+    logic is_end;
+    logic [HDATA_W-1:0] data;
+    logic [6:0] length;
+    slot_t slot;
+  } dmov_chunk_t;
+
+  // Host write burst, or the end of a piece
+  typedef struct packed {
+    addr_t addr;
+    logic [AXI_LEN_W-1:0] len;
+    slot_t slot;
+    logic has_burst;
+    logic piece_end;
+  } dmov_burst_t;
+
+  // Host write line
+  typedef struct packed {
+    logic [HDATA_W-1:0] data;
+    logic [HSTRB_W-1:0] strb;
+  } dmov_hline_t;
+
+endpackage
