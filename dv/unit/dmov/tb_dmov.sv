@@ -1,0 +1,773 @@
+// Data mover unit testbench
+
+module tb_dmov;
+  import fxn_pkg::*;
+
+  localparam fxn_cfg_t CFG = FXN_CFG_FULL;
+  localparam int NUM_FORMAT = 10;
+  localparam int PAGE = 4096;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  ns_cfg_t ns_cfg[CFG.num_ns];
+  tenant_cfg_t tenant_cfg[CFG.num_tenant];
+  logic ctx_valid = 1'b0;
+  cmd_ctx_t ctx = '0;
+  logic piece_valid = 1'b0;
+  logic piece_ready;
+  piece_t piece = '0;
+  logic evt_valid;
+  logic evt_ready = 1'b0;
+  piece_evt_t evt;
+  logic seg_req_valid;
+  logic seg_req_ready = 1'b0;
+  seg_req_t seg_req;
+  logic seg_valid = 1'b0;
+  logic seg_ready;
+  seg_t seg = '0;
+  logic hrd_valid;
+  logic hrd_ready = 1'b0;
+  hrd_req_t hrd;
+  logic hrd_beat_valid = 1'b0;
+  logic hrd_beat_ready;
+  hrd_beat_t hrd_beat = '0;
+  logic hwr_valid;
+  logic hwr_ready = 1'b0;
+  hwr_req_t hwr;
+  logic hwr_beat_valid;
+  logic hwr_beat_ready = 1'b0;
+  hwr_beat_t hwr_beat;
+  logic mbeat_valid = 1'b0;
+  logic mbeat_ready;
+  med_beat_t mbeat = '0;
+  logic wr_go_valid = 1'b0;
+  logic wr_go_ready;
+  tag_t wr_go_tag = '0;
+  logic med_wr_tvalid;
+  logic med_wr_tready = 1'b0;
+  logic [HDATA_W-1:0] med_wr_tdata;
+  logic [META_W-1:0] med_wr_tmeta;
+  tag_t med_wr_tid;
+  logic med_wr_tlast;
+  logic med_wr_tuser_abort;
+
+  fxn_dmov #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ns_cfg(ns_cfg),
+      .tenant_cfg(tenant_cfg),
+      .ctx_valid(ctx_valid),
+      .ctx(ctx),
+      .piece_valid(piece_valid),
+      .piece_ready(piece_ready),
+      .piece(piece),
+      .evt_valid(evt_valid),
+      .evt_ready(evt_ready),
+      .evt(evt),
+      .seg_req_valid(seg_req_valid),
+      .seg_req_ready(seg_req_ready),
+      .seg_req(seg_req),
+      .seg_valid(seg_valid),
+      .seg_ready(seg_ready),
+      .seg(seg),
+      .hrd_valid(hrd_valid),
+      .hrd_ready(hrd_ready),
+      .hrd(hrd),
+      .hrd_beat_valid(hrd_beat_valid),
+      .hrd_beat_ready(hrd_beat_ready),
+      .hrd_beat(hrd_beat),
+      .hwr_valid(hwr_valid),
+      .hwr_ready(hwr_ready),
+      .hwr(hwr),
+      .hwr_beat_valid(hwr_beat_valid),
+      .hwr_beat_ready(hwr_beat_ready),
+      .hwr_beat(hwr_beat),
+      .mbeat_valid(mbeat_valid),
+      .mbeat_ready(mbeat_ready),
+      .mbeat(mbeat),
+      .wr_go_valid(wr_go_valid),
+      .wr_go_ready(wr_go_ready),
+      .wr_go_tag(wr_go_tag),
+      .med_wr_tvalid(med_wr_tvalid),
+      .med_wr_tready(med_wr_tready),
+      .med_wr_tdata(med_wr_tdata),
+      .med_wr_tmeta(med_wr_tmeta),
+      .med_wr_tid(med_wr_tid),
+      .med_wr_tlast(med_wr_tlast),
+      .med_wr_tuser_abort(med_wr_tuser_abort)
+  );
+
+  // Namespace formats under test: block size and metadata layout
+  int fmt_block[NUM_FORMAT] = '{512, 512, 512, 512, 512, 4096, 4096, 4096, 4096, 4096};
+  int fmt_meta [NUM_FORMAT] = '{0, 8, 8, 64, 64, 0, 8, 64, 64, 8};
+  bit fmt_ext  [NUM_FORMAT] = '{0, 1, 0, 1, 0, 0, 1, 0, 1, 0};
+
+  // Model state per piece in flight
+  typedef struct {
+    bit is_write;
+    int fmt;
+    int nblk;
+    int blk_offset;
+    int data_in_page;
+    int meta_in_page;
+    int data_pages[$];
+    int meta_pages[$];
+    int seg_err_data;
+    int seg_err_meta;
+    bit resp_err;
+    int media_err_block;
+    int epoch;
+    status_t expect_status;
+  } piece_model_t;
+
+  piece_model_t model[int];
+  int tag_pool[$];
+  int next_page = 16;
+  int epoch_count = 0;
+  int errors = 0;
+  int pieces_done = 0;
+  int pieces_sent = 0;
+  int page_owner[int];
+  bit busy_mode = 0;
+  int ready_percent = 70;
+  bit inject_errors = 0;
+
+  function automatic byte host_byte(longint addr);
+    longint mix;
+    mix = (addr * 64'h9E3779B97F4A7C15) ^ (addr >> 7);
+    return byte'(mix[39:32] ^ mix[15:8]);
+  endfunction
+
+  function automatic byte media_byte(int epoch, int block, int index);
+    int mix;
+    mix = epoch * 7919 + block * 104729 + index * 31 + (index >> 5) * 977;
+    return byte'(mix ^ (mix >> 11));
+  endfunction
+
+  function automatic int unit_bytes(int fmt);
+    return fmt_block[fmt] + (fmt_ext[fmt] ? fmt_meta[fmt] : 0);
+  endfunction
+
+  // Host address of a byte of the command's data or metadata buffer
+  function automatic longint data_addr(int tag, int offset);
+    int virt;
+    virt = model[tag].data_in_page + offset;
+    return longint'(model[tag].data_pages[virt/PAGE]) * PAGE + (virt % PAGE);
+  endfunction
+
+  function automatic longint meta_addr(int tag, int offset);
+    int virt;
+    virt = model[tag].meta_in_page + offset;
+    return longint'(model[tag].meta_pages[virt/PAGE]) * PAGE + (virt % PAGE);
+  endfunction
+
+  function automatic bit rnd(int percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  initial begin
+    for (int ns = 0; ns < CFG.num_ns; ns++) begin
+      int fmt;
+      fmt = ns % NUM_FORMAT;
+      ns_cfg[ns] = '0;
+      ns_cfg[ns].valid = 1'b1;
+      ns_cfg[ns].tenant = TENANT_W'(ns % 4);
+      ns_cfg[ns].lba_4k = (fmt_block[fmt] == 4096);
+      ns_cfg[ns].md_bytes = 7'(fmt_meta[fmt]);
+      ns_cfg[ns].extended = fmt_ext[fmt];
+    end
+    for (int tenant = 0; tenant < CFG.num_tenant; tenant++) begin
+      tenant_cfg[tenant] = '0;
+      tenant_cfg[tenant].credit_cap = 10'd512;
+      tenant_cfg[tenant].slot_quota = 10'd16;
+    end
+  end
+
+  // Tracker side: offer pieces
+  task automatic send_piece(bit is_write, int fmt, int nblk, int blk_offset);
+    int tag;
+    int data_span;
+    int meta_span;
+    piece_model_t entry;
+    while (tag_pool.size() == 0) @(posedge clk);
+    tag = tag_pool.pop_front();
+    entry.is_write = is_write;
+    entry.fmt = fmt;
+    entry.nblk = nblk;
+    entry.blk_offset = blk_offset;
+    entry.data_in_page = $urandom_range(PAGE - 1);
+    entry.meta_in_page = $urandom_range(PAGE - 1);
+    data_span = (blk_offset + nblk) * unit_bytes(fmt) + entry.data_in_page;
+    meta_span = (blk_offset + nblk) * fmt_meta[fmt] + entry.meta_in_page;
+    for (int page = 0; page <= data_span / PAGE; page++) begin
+      entry.data_pages.push_back(next_page);
+      page_owner[next_page] = tag;
+      next_page += 1 + $urandom_range(3);
+    end
+    for (int page = 0; page <= meta_span / PAGE; page++) begin
+      entry.meta_pages.push_back(next_page);
+      page_owner[next_page] = tag;
+      next_page += 1 + $urandom_range(3);
+    end
+    entry.seg_err_data = -1;
+    entry.seg_err_meta = -1;
+    entry.resp_err = 0;
+    entry.media_err_block = -1;
+    entry.expect_status = STATUS_SUCCESS;
+    if (inject_errors && rnd(30)) begin
+      case ($urandom_range(
+          2
+      ))
+        0: begin
+          entry.seg_err_data  = 0;
+          entry.expect_status = make_status(SCT_GENERIC, SC_PRP_OFFSET, 1'b1);
+        end
+        1: begin
+          if (is_write) begin
+            entry.resp_err = 1;
+            entry.expect_status = make_status(SCT_GENERIC, SC_DATA_XFER_ERROR, 1'b0);
+          end else begin
+            entry.media_err_block = $urandom_range(nblk - 1);
+          end
+        end
+        default: begin
+          if (!fmt_ext[fmt] && fmt_meta[fmt] != 0) begin
+            entry.seg_err_meta  = 0;
+            entry.expect_status = make_status(SCT_GENERIC, SC_DATA_XFER_ERROR, 1'b0);
+          end
+        end
+      endcase
+    end
+    entry.epoch = ++epoch_count;
+    model[tag]  = entry;
+    piece.tag <= tag_t'(tag);
+    piece.slot <= slot_t'(tag);
+    piece.ns <= ns_t'(fmt);
+    piece.tenant <= tenant_t'(fmt % 4);
+    piece.op <= is_write ? POP_WRITE : POP_READ;
+    piece.slba <= lba_t'($urandom);
+    piece.nblk <= blkcnt_t'(nblk);
+    piece.blk_offset <= blkcnt_t'(blk_offset);
+    piece.last <= 1'b1;
+    piece_valid <= 1'b1;
+    @(posedge clk);
+    while (!piece_ready) @(posedge clk);
+    piece_valid <= 1'b0;
+    pieces_sent++;
+    if (!is_write) begin
+      start_media_read(tag);
+    end
+  endtask
+
+  // Walker stub: split each request at host pages
+  seg_req_t walk_queue[$];
+
+  always @(posedge clk) begin
+    if (seg_req_valid && seg_req_ready) begin
+      walk_queue.push_back(seg_req);
+    end
+    seg_req_ready <= rnd(ready_percent);
+  end
+
+  initial begin
+    forever begin
+      seg_req_t request;
+      int tag;
+      int done_bytes;
+      int index;
+      @(posedge clk);
+      if (walk_queue.size() == 0) continue;
+      request = walk_queue.pop_front();
+      tag = int'(request.tag);
+      done_bytes = 0;
+      index = 0;
+      while (done_bytes < int'(request.length)) begin
+        longint addr;
+        int chunk;
+        bit fail;
+        addr = request.is_meta ? meta_addr(tag, int'(request.offset) + done_bytes) :
+            data_addr(tag, int'(request.offset) + done_bytes);
+        chunk = PAGE - int'(addr % PAGE);
+        if (chunk > int'(request.length) - done_bytes) chunk = int'(request.length) - done_bytes;
+        fail = request.is_meta ? (model[tag].seg_err_meta == index) :
+                                 (model[tag].seg_err_data == index);
+        while (!rnd(ready_percent)) @(posedge clk);
+        seg.tag <= request.tag;
+        seg.addr <= addr_t'(addr);
+        seg.length <= SEG_LEN_W'(chunk);
+        seg.err <= fail;
+        seg.last <= fail || (done_bytes + chunk == int'(request.length));
+        seg.status <= fail ? (request.is_meta ? make_status(
+            SCT_GENERIC, SC_DATA_XFER_ERROR, 1'b0
+        ) : make_status(
+            SCT_GENERIC, SC_PRP_OFFSET, 1'b1
+        )) : STATUS_SUCCESS;
+        seg_valid <= 1'b1;
+        @(posedge clk);
+        while (!seg_ready) @(posedge clk);
+        seg_valid <= 1'b0;
+        if (fail) break;
+        done_bytes += chunk;
+        index++;
+      end
+    end
+  end
+
+  // Host reads answered out of order across reads
+  typedef struct {
+    hrd_req_t request;
+    int next_beat;
+  } host_read_t;
+
+  host_read_t host_reads[$];
+
+  always @(posedge clk) begin
+    if (hrd_valid && hrd_ready) begin
+      host_read_t entry;
+      entry.request   = hrd;
+      entry.next_beat = 0;
+      host_reads.push_back(entry);
+      if (int'(hrd.addr % PAGE) + (int'(hrd.len) + 1) * 64 > PAGE + 63) begin
+        $error("host read crosses a page: addr %h len %0d", hrd.addr, hrd.len);
+        errors++;
+      end
+    end
+    hrd_ready <= rnd(ready_percent);
+  end
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (hrd_beat_valid && !hrd_beat_ready) continue;
+      hrd_beat_valid <= 1'b0;
+      if (host_reads.size() != 0 && rnd(busy_mode ? 100 : ready_percent)) begin
+        int pick;
+        longint line_addr;
+        pick = $urandom_range(host_reads.size() - 1);
+        line_addr = (longint'(host_reads[pick].request.addr) & ~64'd63) +
+            64 * host_reads[pick].next_beat;
+        for (int lane = 0; lane < 64; lane++) begin
+          hrd_beat.data[lane*8+:8] <= host_byte(line_addr + lane);
+        end
+        hrd_beat.ctag <= host_reads[pick].request.ctag;
+        hrd_beat.beat <= AXI_LEN_W'(host_reads[pick].next_beat);
+        hrd_beat.last <= (host_reads[pick].next_beat == int'(host_reads[pick].request.len));
+        hrd_beat.resp <= (page_owner.exists(
+            int'(line_addr / PAGE)
+        ) && model[page_owner[int'(line_addr/PAGE)]].resp_err) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        hrd_beat_valid <= 1'b1;
+        host_reads[pick].next_beat++;
+        if (host_reads[pick].next_beat > int'(host_reads[pick].request.len)) begin
+          host_reads.delete(pick);
+        end
+      end
+    end
+  end
+
+  // Media read stub: packets of all pieces in random order
+  typedef struct {
+    int tag;
+    int block;
+  } packet_t;
+
+  packet_t packets[$];
+
+  task automatic start_media_read(int tag);
+    for (int block = 0; block < model[tag].nblk; block++) begin
+      packet_t entry;
+      entry.tag   = tag;
+      entry.block = block;
+      packets.insert($urandom_range(packets.size()), entry);
+    end
+  endtask
+
+  int media_beats_left[int];
+
+  initial begin
+    forever begin
+      packet_t entry;
+      int fmt;
+      int beats;
+      @(posedge clk);
+      if (packets.size() == 0) continue;
+      entry = packets.pop_front();
+      fmt   = model[entry.tag].fmt;
+      beats = fmt_block[fmt] / 64;
+      for (int beat = 0; beat < beats; beat++) begin
+        while (!rnd(busy_mode ? 100 : ready_percent)) @(posedge clk);
+        for (int lane = 0; lane < 64; lane++) begin
+          mbeat.data[lane*8+:8] <=
+              media_byte(model[entry.tag].epoch, entry.block, beat * 64 + lane);
+        end
+        for (int lane = 0; lane < 8; lane++) begin
+          mbeat.meta[lane*8+:8] <= (beat * 8 < fmt_meta[fmt]) ?
+              media_byte(model[entry.tag].epoch, entry.block, 8192 + beat * 8 + lane) : 8'h00;
+        end
+        mbeat.tag <= tag_t'(entry.tag);
+        mbeat.blk_idx <= NLB_W'(entry.block);
+        mbeat.err <= (entry.block == model[entry.tag].media_err_block);
+        mbeat.last <= (beat == beats - 1);
+        mbeat_valid <= 1'b1;
+        @(posedge clk);
+        while (!mbeat_ready) @(posedge clk);
+        mbeat_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Host writes checked against the expected host image
+  byte expect_byte[longint];
+  bit expect_known[longint];
+  int expect_tag[longint];
+  bit written[longint];
+  hwr_req_t write_bursts[$];
+  int write_beat = 0;
+
+  task automatic expect_read_piece(int tag);
+    int fmt;
+    int block_bytes;
+    int meta_bytes;
+    int good_blocks;
+    fmt = model[tag].fmt;
+    block_bytes = fmt_block[fmt];
+    meta_bytes = fmt_meta[fmt];
+    good_blocks = (model[tag].media_err_block >= 0) ? model[tag].media_err_block : model[tag].nblk;
+    for (int block = 0; block < model[tag].nblk; block++) begin
+      int base;
+      base = (model[tag].blk_offset + block) * unit_bytes(fmt);
+      for (int index = 0; index < block_bytes + (fmt_ext[fmt] ? meta_bytes : 0); index++) begin
+        longint addr;
+        byte value;
+        addr = data_addr(tag, base + index);
+        value = (index < block_bytes) ? media_byte(model[tag].epoch, block, index) :
+            media_byte(model[tag].epoch, block, 8192 + index - block_bytes);
+        expect_byte[addr] = value;
+        expect_known[addr] = (block < good_blocks);
+        expect_tag[addr] = tag;
+      end
+      if (!fmt_ext[fmt]) begin
+        for (int index = 0; index < meta_bytes; index++) begin
+          longint addr;
+          addr = meta_addr(tag, (model[tag].blk_offset + block) * meta_bytes + index);
+          expect_byte[addr] = media_byte(model[tag].epoch, block, 8192 + index);
+          expect_known[addr] = (block < good_blocks);
+          expect_tag[addr] = tag;
+        end
+      end
+    end
+  endtask
+
+  task automatic check_read_piece(int tag);
+    longint addrs[$];
+    foreach (expect_tag[addr]) begin
+      if (expect_tag[addr] == tag) addrs.push_back(addr);
+    end
+    foreach (addrs[index]) begin
+      longint addr;
+      addr = addrs[index];
+      if (expect_known[addr] && model[tag].seg_err_data < 0 && model[tag].seg_err_meta < 0 &&
+          !written.exists(
+              addr
+          )) begin
+        $error("tag %0d: host byte %h never written", tag, addr);
+        errors++;
+        break;
+      end
+    end
+    foreach (addrs[index]) begin
+      expect_byte.delete(addrs[index]);
+      expect_known.delete(addrs[index]);
+      expect_tag.delete(addrs[index]);
+      written.delete(addrs[index]);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (hwr_valid && hwr_ready) begin
+      write_bursts.push_back(hwr);
+      if (int'(hwr.addr % PAGE) / 64 + int'(hwr.len) >= PAGE / 64) begin
+        $error("host write crosses a page: addr %h len %0d", hwr.addr, hwr.len);
+        errors++;
+      end
+    end
+    if (hwr_beat_valid && hwr_beat_ready) begin
+      longint line_addr;
+      if (write_bursts.size() == 0) begin
+        $error("write beat before its address");
+        errors++;
+      end else begin
+        line_addr = (longint'(write_bursts[0].addr) & ~64'd63) + 64 * write_beat;
+        if (write_beat == 0 && hwr_beat.strb[write_bursts[0].addr[5:0]] !== 1'b1) begin
+          $error("first strobe does not match the burst address %h", write_bursts[0].addr);
+          errors++;
+        end
+        for (int lane = 0; lane < 64; lane++) begin
+          if (hwr_beat.strb[lane]) begin
+            longint addr;
+            addr = line_addr + lane;
+            if (!expect_byte.exists(addr)) begin
+              if (errors < 20) $error("host write outside any transfer at %h", addr);
+              errors++;
+            end else if (expect_known[addr] && expect_byte[addr] !== hwr_beat.data[lane*8+:8]) begin
+              if (errors < 20) begin
+                $error("tag %0d: host byte %h is %h, expected %h", expect_tag[addr], addr,
+                       hwr_beat.data[lane*8+:8], expect_byte[addr]);
+              end
+              errors++;
+            end else begin
+              written[addr] = 1'b1;
+            end
+          end
+        end
+        if (hwr_beat.last !== (write_beat == int'(write_bursts[0].len))) begin
+          $error("write last flag wrong at beat %0d of %0d", write_beat, write_bursts[0].len);
+          errors++;
+        end
+        if (hwr_beat.last) begin
+          void'(write_bursts.pop_front());
+          write_beat = 0;
+        end else begin
+          write_beat++;
+        end
+      end
+    end
+    hwr_ready <= rnd(ready_percent);
+    hwr_beat_ready <= rnd(busy_mode ? 100 : ready_percent);
+  end
+
+  // Media write stream checked against the host buffer
+  int go_queue[$];
+  int stream_queue[$];
+  int stream_beat = 0;
+
+  always @(posedge clk) begin
+    if (wr_go_valid && wr_go_ready) begin
+      stream_queue.push_back(int'(wr_go_tag));
+    end
+    if (!wr_go_valid || wr_go_ready) begin
+      wr_go_valid <= 1'b0;
+      if (go_queue.size() != 0 && rnd(50)) begin
+        wr_go_tag   <= tag_t'(go_queue[0]);
+        wr_go_valid <= 1'b1;
+        void'(go_queue.pop_front());
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (med_wr_tvalid && med_wr_tready) begin
+      if (stream_queue.size() == 0) begin
+        $error("media write beat without write go");
+        errors++;
+      end else begin
+        int tag;
+        int fmt;
+        int beats;
+        int block;
+        int beat;
+        int base;
+        logic [HDATA_W-1:0] want_data;
+        logic [META_W-1:0] want_meta;
+        tag   = stream_queue[0];
+        fmt   = model[tag].fmt;
+        beats = fmt_block[fmt] / 64;
+        block = stream_beat / beats;
+        beat  = stream_beat % beats;
+        base  = (model[tag].blk_offset + block) * unit_bytes(fmt);
+        for (int lane = 0; lane < 64; lane++) begin
+          want_data[lane*8+:8] = host_byte(data_addr(tag, base + beat * 64 + lane));
+        end
+        for (int lane = 0; lane < 8; lane++) begin
+          if (beat * 8 >= fmt_meta[fmt]) begin
+            want_meta[lane*8+:8] = 8'h00;
+          end else if (fmt_ext[fmt]) begin
+            want_meta[lane*8+:8] =
+                host_byte(data_addr(tag, base + fmt_block[fmt] + beat * 8 + lane));
+          end else begin
+            want_meta[lane*8+:8] = host_byte(
+                meta_addr(tag, (model[tag].blk_offset + block) * fmt_meta[fmt] + beat * 8 + lane));
+          end
+        end
+        if (med_wr_tdata !== want_data || med_wr_tmeta !== want_meta) begin
+          if (errors < 20) begin
+            $error(
+                "tag %0d fmt %0d block %0d beat %0d: media write data mismatch (meta %h want %h)",
+                tag, fmt, block, beat, med_wr_tmeta, want_meta);
+          end
+          errors++;
+        end
+        if (med_wr_tid !== tag_t'(tag) || med_wr_tuser_abort !== 1'b0) begin
+          $error("media write id %0d, expected %0d", med_wr_tid, tag);
+          errors++;
+        end
+        if (med_wr_tlast !== (stream_beat == model[tag].nblk * beats - 1)) begin
+          $error("tag %0d: media write last wrong at beat %0d", tag, stream_beat);
+          errors++;
+        end
+        stream_beat++;
+        if (stream_beat == model[tag].nblk * beats) begin
+          stream_beat = 0;
+          void'(stream_queue.pop_front());
+          finish_piece(tag);
+        end
+      end
+    end
+    med_wr_tready <= rnd(busy_mode ? 100 : ready_percent);
+  end
+
+  task automatic finish_piece(int tag);
+    model.delete(tag);
+    tag_pool.push_back(tag);
+    pieces_done++;
+  endtask
+
+  // Events from the data mover
+  always @(posedge clk) begin
+    if (evt_valid && evt_ready) begin
+      int tag;
+      tag = int'(evt.tag);
+      if (!model.exists(tag)) begin
+        $error("event for unknown tag %0d", tag);
+        errors++;
+      end else if (model[tag].is_write) begin
+        if (evt.kind !== PEV_WR_LANDED || evt.status !== model[tag].expect_status) begin
+          $error("tag %0d: write event kind %0d status %h, expected landed %h", tag, evt.kind,
+                 evt.status, model[tag].expect_status);
+          errors++;
+        end
+        if (evt.status == STATUS_SUCCESS) begin
+          go_queue.push_back(tag);
+        end else begin
+          finish_piece(tag);
+        end
+      end else begin
+        if (evt.kind !== PEV_HOST_DONE || evt.status !== model[tag].expect_status) begin
+          $error("tag %0d: read event kind %0d status %h, expected host done %h", tag, evt.kind,
+                 evt.status, model[tag].expect_status);
+          errors++;
+        end
+        check_read_piece(tag);
+        finish_piece(tag);
+      end
+    end
+    evt_ready <= rnd(busy_mode ? 100 : ready_percent);
+  end
+
+  // Read pieces register their expected host image when sent
+  always @(posedge clk) begin
+    if (piece_valid && piece_ready && piece.op == POP_READ) begin
+      expect_read_piece(int'(piece.tag));
+    end
+  end
+
+  task automatic wait_idle(int limit);
+    int waited;
+    waited = 0;
+    while (model.size() != 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (model.size() != 0) begin
+      $error("%0d pieces still in flight after %0d cycles", model.size(), limit);
+      errors++;
+      $display("  gate %0d piece %0d summary %0d block %0d landed %0d tokens %0d steps %0d",
+               u_dut.u_hout.gate_state, u_dut.read_piece_valid, u_dut.summary_valid,
+               u_dut.u_hout.gate_block, u_dut.u_hout.gate_landed, u_dut.u_hout.token_count,
+               u_dut.u_hout.step_count);
+      $display("  route %0d packets %0d", u_dut.route_valid, packets.size());
+      $display(
+          "  step kind %0d rd %0d data_ready %0d meta_ready %0d seg_loaded %0d seg_valid %0d discard %0d rdv %0d",
+          u_dut.u_hout.step.kind, u_dut.u_hout.rd_data_valid, u_dut.u_hout.data_ready,
+          u_dut.u_hout.meta_ready, u_dut.u_data_builder.seg_loaded, u_dut.u_data_builder.seg_valid,
+          u_dut.u_data_builder.discard, u_dut.u_hout.rd_valid);
+      foreach (model[tag]) begin
+        $display("  tag %0d write %0d format %0d blocks %0d", tag, model[tag].is_write,
+                 model[tag].fmt, model[tag].nblk);
+      end
+    end
+    repeat (200) @(posedge clk);
+    if (u_dut.u_alloc.free_total != 10'd512) begin
+      $error("%0d buffer chunks not returned", 512 - int'(u_dut.u_alloc.free_total));
+      errors++;
+    end
+  endtask
+
+  task automatic random_piece(bit allow_big);
+    int fmt;
+    int nblk;
+    int limit;
+    fmt   = $urandom_range(NUM_FORMAT - 1);
+    limit = (fmt_block[fmt] == 512) ? (allow_big ? 128 : 16) : (allow_big ? 16 : 3);
+    nblk  = 1 + $urandom_range(limit - 1);
+    send_piece(rnd(50), fmt, nblk, $urandom_range(9));
+  endtask
+
+  int start_cycle;
+  int cycles;
+
+  initial begin
+    for (int tag = 0; tag < 64; tag++) tag_pool.push_back(tag);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    $display("phase 1: every format, one block, random offsets, writes then reads");
+    for (int round = 0; round < 4; round++) begin
+      for (int fmt = 0; fmt < NUM_FORMAT; fmt++) begin
+        send_piece(1'b1, fmt, 1, $urandom_range(20));
+        send_piece(1'b0, fmt, 1, $urandom_range(20));
+      end
+    end
+    wait_idle(200000);
+    $display("  %0d pieces done, %0d errors", pieces_done, errors);
+    if ($test$plusargs("short")) $finish;
+
+    $display("phase 2: random pieces up to 64 KiB with backpressure on every port");
+    for (int count = 0; count < 120; count++) begin
+      random_piece(1'b1);
+    end
+    wait_idle(400000);
+    $display("  %0d pieces done, %0d errors", pieces_done, errors);
+
+    $display("phase 3: all four ports busy, full rate host and media");
+    busy_mode = 1;
+    ready_percent = 100;
+    start_cycle = $time / 2;
+    for (int count = 0; count < 40; count++) begin
+      send_piece(count % 2 == 0, 5, 16, 0);
+    end
+    wait_idle(400000);
+    cycles = $time / 2 - start_cycle;
+    $display("  40 pieces of 64 KiB in %0d cycles, %0d errors", cycles, errors);
+    busy_mode = 0;
+    ready_percent = 70;
+
+    $display("phase 4: walker, host and media errors");
+    inject_errors = 1;
+    for (int count = 0; count < 80; count++) begin
+      random_piece(1'b0);
+    end
+    wait_idle(400000);
+    inject_errors = 0;
+    $display("  %0d pieces done, %0d errors", pieces_done, errors);
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #20000000;
+    $error("watchdog: test did not finish");
+    $display("TEST FAILED (watchdog)");
+    $finish;
+  end
+
+endmodule
