@@ -1,0 +1,362 @@
+// Host memory model
+
+module fxn_tb_host_mem
+  import fxn_tb_pkg::*;
+(
+    input  logic           clk,
+    input  logic           rst_n,
+    input  logic [    5:0] awid,
+    input  logic [   63:0] awaddr,
+    input  logic [    7:0] awlen,
+    input  logic [    2:0] awsize,
+    input  logic [    1:0] awburst,
+    input  logic           awvalid,
+    output logic           awready,
+    input  logic [  511:0] wdata,
+    input  logic [   63:0] wstrb,
+    input  logic           wlast,
+    input  logic           wvalid,
+    output logic           wready,
+    output logic [    5:0] bid,
+    output logic [    1:0] bresp,
+    output logic           bvalid,
+    input  logic           bready,
+    input  logic [    5:0] arid,
+    input  logic [   63:0] araddr,
+    input  logic [    7:0] arlen,
+    input  logic [    2:0] arsize,
+    input  logic [    1:0] arburst,
+    input  logic           arvalid,
+    output logic           arready,
+    output logic [    5:0] rid,
+    output logic [  511:0] rdata,
+    output logic [    1:0] rresp,
+    output logic           rlast,
+    output logic           rvalid,
+    input  logic           rready
+);
+
+  localparam int IdCount = 64;
+
+  // Outstanding reads, one queue per ID
+  addr_t read_addr[IdCount][$];
+  int read_len[IdCount][$];
+  longint unsigned read_ready_at[IdCount][$];
+  bit [63:0] read_error_beats[IdCount][$];
+  int read_beat[IdCount];
+  int current_id;
+
+  // Outstanding writes in issue order
+  addr_t write_addr[$];
+  int write_len[$];
+  int write_owner[$];
+  int write_pending_owners[$][$];
+  int write_beats_seen;
+  bit write_error;
+  byte_t write_bytes[addr_t];
+  addr_t response_addr[$];
+  int response_len[$];
+  bit [1:0] response_code[$];
+  longint unsigned response_ready_at[$];
+  int response_pending[$][$];
+  int response_owner[$];
+  byte_t response_bytes[$][addr_t];
+
+  // Counters for the data port figures
+  longint unsigned read_beats;
+  longint unsigned write_beats;
+
+  function automatic bit chance(int percent);
+    return $urandom_range(0, 99) < percent;
+  endfunction
+
+  function automatic bit is_cq_address(addr_t address, output int cqid, output int unsigned index);
+    for (int q = 0; q < QueueCount; q++) begin
+      fxn_tb_cq cq = env.cqs[q];
+      if (cq.exists && address >= cq.base && address < cq.base + 16 * cq.entries) begin
+        cqid = q;
+        index = (address - cq.base) / 16;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit is_sq_address(addr_t address);
+    for (int q = 0; q < QueueCount; q++) begin
+      fxn_tb_sq sq = env.sqs[q];
+      if (sq.exists && address >= sq.base && address < sq.base + 64 * sq.entries) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int owner_of(addr_t address);
+    foreach (env.allowed_writes[i])
+    if (env.allowed_writes[i].low <= address && address < env.allowed_writes[i].high)
+      return env.allowed_writes[i].owner;
+    return -1;
+  endfunction
+
+  // Check one read request
+  function automatic void check_read(int id, addr_t address, int len);
+    addr_t first = address & ~addr_t'(63);
+    addr_t last_excl = first + 64 * (len + 1);
+    if (read_addr[id].size() != 0)
+      env.fail($sformatf("host read ID %0d issued while one with that ID is outstanding", id));
+    if ((address & ~(PageBytes - 1)) != ((last_excl - 1) & ~(PageBytes - 1)))
+      env.fail($sformatf("host read %0h length %0d crosses a 4 KiB boundary", address, len + 1));
+    if (is_sq_address(address)) begin
+      if (id >= 16) env.fail($sformatf("SQ fetch at %0h uses ID %0d", address, id));
+    end else if (id < 16) env.fail($sformatf("read at %0h outside every SQ uses ID %0d", address, id));
+    if (env.check_host_access && !is_sq_address(address)) begin
+      for (addr_t beat = first; beat < last_excl; beat += 64) begin
+        bit found = 0;
+        foreach (env.allowed_reads[i])
+        if (env.allowed_reads[i].low < beat + 64 && beat < env.allowed_reads[i].high) found = 1;
+        if (!found) begin
+          env.fail($sformatf("host read of %0h (ID %0d, %0d beats) outside every open transfer",
+                             beat, id, len + 1));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // Check one write request
+  function automatic void check_write(int id, addr_t address, int len);
+    addr_t last_excl = (address & ~addr_t'(63)) + 64 * (len + 1);
+    if (id != 0) env.fail($sformatf("host write %0h uses ID %0d", address, id));
+    if ((address & ~(PageBytes - 1)) != ((last_excl - 1) & ~(PageBytes - 1)))
+      env.fail($sformatf("host write %0h length %0d crosses a 4 KiB boundary", address, len + 1));
+  endfunction
+
+  // Check and store one write beat
+  function automatic void take_beat(logic [511:0] data, logic [63:0] strobe, logic last);
+    addr_t base = (write_addr[0] & ~addr_t'(63)) + 64 * write_beats_seen;
+    int cqid;
+    int unsigned index;
+    bit is_cq = is_cq_address(base, cqid, index);
+    bit outside = 0;
+    if (strobe == 0) env.fail($sformatf("host write beat at %0h has no strobe set", base));
+    if (write_beats_seen == 0 && (strobe & ((64'd1 << write_addr[0][5:0]) - 1)) != 0)
+      env.fail($sformatf("host write %0h strobes bytes below its start", write_addr[0]));
+    if (last != (write_beats_seen == write_len[0]))
+      env.fail($sformatf("host write %0h: WLAST %0d on beat %0d of %0d", write_addr[0], last,
+                         write_beats_seen, write_len[0] + 1));
+    for (int i = 0; i < 64; i++) begin
+      if (!strobe[i]) continue;
+      if (!is_cq && env.check_host_access && !outside &&
+          !env.in_ranges(env.allowed_writes, base + i, base + i + 1)) begin
+        env.fail($sformatf("host write of byte %0h outside every open Read transfer", base + i));
+        outside = 1;
+      end
+      write_bytes[base+i] = data[8*i+:8];
+    end
+    write_beats_seen++;
+    write_beats++;
+  endfunction
+
+  // Deliver completions and count interrupts once a write response is given
+  function automatic void deliver(int burst_len, addr_t address, bit [1:0] code, int pending[$],
+                                  byte_t bytes[addr_t]);
+    int cqid;
+    int unsigned index;
+    if (code != RespOkay) return;
+    foreach (bytes[a]) env.host_mem[a] = bytes[a];
+    for (addr_t entry = address & ~addr_t'(15); entry < (address & ~addr_t'(63)) + 64 * (burst_len + 1);
+         entry += 16) begin
+      bit [31:0] dw[4];
+      bit whole = 1;
+      int cmd_id;
+      if (!is_cq_address(entry, cqid, index)) continue;
+      for (int i = 0; i < 16; i++) if (!bytes.exists(entry + i)) whole = 0;
+      if (!whole) continue;
+      for (int d = 0; d < 4; d++) dw[d] = env.host_dword(entry + 4 * d);
+      cmd_id = env.completion_arrived(cqid, index, dw);
+      foreach (pending[p])
+      if (cmd_id >= 0 && pending[p] == cmd_id)
+        env.fail($sformatf("CQ %0d entry %0d was issued before a data write of its command had its response",
+                           cqid, index));
+      if (env.cqs[cqid].interrupts) env.msix_covered[env.cqs[cqid].vector]++;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awready <= 0;
+      wready <= 0;
+      arready <= 0;
+      bvalid <= 0;
+      rvalid <= 0;
+      rlast <= 0;
+      bid <= 0;
+      bresp <= 0;
+      rid <= 0;
+      rresp <= 0;
+      rdata <= 0;
+      for (int i = 0; i < IdCount; i++) begin
+        read_addr[i].delete();
+        read_len[i].delete();
+        read_ready_at[i].delete();
+        read_error_beats[i].delete();
+        read_beat[i] = 0;
+      end
+      write_addr.delete();
+      write_len.delete();
+      write_owner.delete();
+      write_pending_owners.delete();
+      write_beats_seen = 0;
+      write_bytes.delete();
+      response_addr.delete();
+      response_len.delete();
+      response_code.delete();
+      response_ready_at.delete();
+      response_pending.delete();
+      response_owner.delete();
+      response_bytes.delete();
+    end else begin
+      // Accept a read request
+      if (arvalid && arready) begin
+        automatic bit [63:0] error_beats = 0;
+        automatic int id = arid;
+        check_read(id, araddr, arlen);
+        for (int b = 0; b <= arlen; b++) begin
+          automatic addr_t beat = (araddr & ~addr_t'(63)) + 64 * b;
+          if (env.take_error(env.host_read_errors, beat, beat + 64)) error_beats[b] = 1;
+        end
+        read_addr[id].push_back(araddr);
+        read_len[id].push_back(arlen);
+        read_ready_at[id].push_back(env.cycle + env.host_read_latency);
+        read_error_beats[id].push_back(error_beats);
+      end
+
+      // Send a read beat, picking a ready ID at random
+      if (rvalid && rready) begin
+        read_beats++;
+        read_beat[current_id]++;
+        if (rlast) begin
+          read_addr[current_id].pop_front();
+          read_len[current_id].pop_front();
+          read_ready_at[current_id].pop_front();
+          read_error_beats[current_id].pop_front();
+          read_beat[current_id] = 0;
+        end
+      end
+      if (!rvalid || rready) begin
+        automatic int ready_ids[$];
+        rvalid <= 0;
+        for (int i = 0; i < IdCount; i++)
+        if (read_addr[i].size() > 0 && read_ready_at[i][0] <= env.cycle) ready_ids.push_back(i);
+        if (ready_ids.size() > 0 && chance(env.host_ready_percent)) begin
+          automatic int id = ready_ids[$urandom_range(0, ready_ids.size() - 1)];
+          automatic addr_t beat = (read_addr[id][0] & ~addr_t'(63)) + 64 * read_beat[id];
+          automatic logic [511:0] data;
+          for (int i = 0; i < 64; i++) data[8*i+:8] = env.host_byte(beat + i);
+          current_id <= id;
+          rid <= id;
+          rdata <= data;
+          rresp <= read_error_beats[id][0][read_beat[id]] ? RespSlverr : RespOkay;
+          rlast <= read_beat[id] == read_len[id][0];
+          rvalid <= 1;
+        end
+      end
+
+      // Accept a write request
+      if (awvalid && awready) begin
+        automatic int pending[$];
+        check_write(awid, awaddr, awlen);
+        foreach (write_owner[i]) pending.push_back(write_owner[i]);
+        foreach (response_owner[i]) pending.push_back(response_owner[i]);
+        write_addr.push_back(awaddr);
+        write_len.push_back(awlen);
+        write_owner.push_back(owner_of(awaddr));
+        write_pending_owners.push_back(pending);
+      end
+
+      // Accept write data, in request order
+      if (wvalid && wready) begin
+        if (write_addr.size() == 0) env.fail("host write data arrived before its address");
+        else begin
+          take_beat(wdata, wstrb, wlast);
+          if (write_beats_seen > write_len[0]) begin
+            automatic addr_t address = write_addr[0];
+            automatic addr_t last_excl = (address & ~addr_t'(63)) + 64 * (write_len[0] + 1);
+            response_owner.push_back(write_owner[0]);
+            response_addr.push_back(address);
+            response_len.push_back(write_len[0]);
+            response_code.push_back(env.take_error(env.host_write_errors, address, last_excl) ?
+                                        RespSlverr : RespOkay);
+            response_ready_at.push_back(env.cycle + env.host_write_latency);
+            response_bytes.push_back(write_bytes);
+            response_pending.push_back(write_pending_owners[0]);
+            write_bytes.delete();
+            write_addr.pop_front();
+            write_len.pop_front();
+            write_owner.pop_front();
+            write_pending_owners.pop_front();
+            write_beats_seen = 0;
+          end
+        end
+      end
+
+      // Return write responses in order
+      if (bvalid && bready) begin
+        deliver(response_len[0], response_addr[0], response_code[0], response_pending[0],
+                response_bytes[0]);
+        response_addr.pop_front();
+        response_len.pop_front();
+        response_code.pop_front();
+        response_ready_at.pop_front();
+        response_bytes.pop_front();
+        response_pending.pop_front();
+        response_owner.pop_front();
+      end
+      if (!bvalid || bready) begin
+        bvalid <= 0;
+        if (response_addr.size() > 0 && response_ready_at[0] <= env.cycle) begin
+          bvalid <= 1;
+          bid <= 0;
+          bresp <= response_code[0];
+        end
+      end
+
+      // Draw ready signals
+      arready <= chance(env.host_ready_percent);
+      awready <= chance(env.host_ready_percent);
+      wready <= chance(env.host_ready_percent);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Request rules
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arsize == 3'd6 && arburst == 2'b01)
+  else env.fail("host read with AxSIZE other than 6 or a burst other than INCR");
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awsize == 3'd6 && awburst == 2'b01)
+  else env.fail("host write with AxSIZE other than 6 or a burst other than INCR");
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arlen <= 8'd63)
+  else env.fail($sformatf("host read with ARLEN %0d", arlen));
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awlen <= 8'd63)
+  else env.fail($sformatf("host write with AWLEN %0d", awlen));
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awid == 0)
+  else env.fail($sformatf("host write with AWID %0d", awid));
+
+  // Requests hold until taken
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      {arid, araddr, arlen}
+  ))
+  else env.fail("host read request changed before it was accepted");
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      {awaddr, awlen}
+  ))
+  else env.fail("host write request changed before it was accepted");
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb, wlast}
+  ))
+  else env.fail("host write data changed before it was accepted");
+
+  // Nothing moves in reset
+  assert property (@(posedge clk) !rst_n |-> !arvalid && !awvalid && !wvalid)
+  else env.fail("host request valid while in reset");
+`endif
+
+endmodule

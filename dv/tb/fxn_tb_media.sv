@@ -1,0 +1,336 @@
+// Media backend model
+
+module fxn_tb_media
+  import fxn_tb_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         req_valid,
+    output logic         req_ready,
+    input  logic [  8:0] req_tag,
+    input  logic [  3:0] req_op,
+    input  logic [  4:0] req_ns,
+    input  logic [ 63:0] req_slba,
+    input  logic [ 15:0] req_nlb,
+    input  logic         req_fua,
+    input  logic         req_lr,
+    input  logic         req_deac,
+    output logic         rsp_valid,
+    input  logic         rsp_ready,
+    output logic [  8:0] rsp_tag,
+    output logic [  3:0] rsp_status,
+    input  logic         wr_tvalid,
+    output logic         wr_tready,
+    input  logic [511:0] wr_tdata,
+    input  logic [ 63:0] wr_tmeta,
+    input  logic [  8:0] wr_tid,
+    input  logic         wr_tlast,
+    input  logic         wr_tuser_abort,
+    output logic         rd_tvalid,
+    input  logic         rd_tready,
+    output logic [511:0] rd_tdata,
+    output logic [ 63:0] rd_tmeta,
+    output logic [  8:0] rd_tid,
+    output logic         rd_tlast,
+    output logic [ 15:0] rd_tuser_blk,
+    output logic         rd_tuser_dealloc,
+    output logic         rd_tuser_uncorr
+);
+
+  localparam int TagCount = 512;
+
+  // Outstanding requests by tag
+  bit busy[TagCount];
+  int op[TagCount];
+  int ns[TagCount];
+  longint unsigned slba[TagCount];
+  int nlb[TagCount];
+  int fault[TagCount];
+  longint unsigned ready_at[TagCount];
+  int blocks_left[TagCount][$];
+  int packets_sent[TagCount];
+
+  // Write stream order and assembly
+  int write_order[$];
+  int write_beat;
+  bytes_t write_images[$];
+
+  // Responses waiting
+  int response_tag[$];
+  int response_status[$];
+  longint unsigned response_at[$];
+
+  // Read stream packet in flight
+  bit packet_open;
+  int packet_tag;
+  int packet_block;
+  int packet_beat;
+  bytes_t packet_image;
+  bit packet_dealloc;
+  bit packet_uncorr;
+  int read_tags[$];
+
+  // Shortage window
+  longint unsigned window_start;
+  longint unsigned window_bytes;
+
+  // Counters
+  longint unsigned read_beats;
+  longint unsigned write_beats;
+  int outstanding_count;
+
+  function automatic bit chance(int percent);
+    return $urandom_range(0, 99) < percent;
+  endfunction
+
+  function automatic int block_bytes_of(int ns_index);
+    return env.namespaces[ns_index].block_bytes();
+  endfunction
+
+  function automatic int md_bytes_of(int ns_index);
+    return env.namespaces[ns_index].md_bytes;
+  endfunction
+
+  // Accept one request
+  function automatic void accept(int tag, int kind, int ns_index, longint unsigned first,
+                                 int count_minus_one);
+    fxn_tb_namespace space = env.namespaces[ns_index];
+    if (busy[tag]) env.fail($sformatf("media tag %0d reused while outstanding", tag));
+    if (!(kind inside {MediaRead, MediaWrite, MediaFlush, MediaWriteZeroes, MediaWriteUncorr,
+                       MediaDeallocate}))
+      env.fail($sformatf("media request tag %0d with operation %0d", tag, kind));
+    if (!space.valid) env.fail($sformatf("media request tag %0d to invalid namespace %0d", tag, ns_index + 1));
+    if (kind != MediaFlush && first + count_minus_one >= space.nsze)
+      env.fail($sformatf("media request tag %0d, blocks %0d to %0d past NSZE %0d", tag, first,
+                         first + count_minus_one, space.nsze));
+    if (!env.media_request_expected(kind, ns_index, first, count_minus_one))
+      env.fail($sformatf("media operation %0d on namespace %0d blocks %0d+%0d matches no command",
+                         kind, ns_index + 1, first, count_minus_one + 1));
+    busy[tag] = 1;
+    outstanding_count++;
+    op[tag] = kind;
+    ns[tag] = ns_index;
+    slba[tag] = first;
+    nlb[tag] = count_minus_one;
+    fault[tag] = env.take_media_fault(ns_index, first, count_minus_one, kind);
+    packets_sent[tag] = 0;
+    blocks_left[tag].delete();
+    if (kind == MediaRead) begin
+      for (int b = 0; b <= count_minus_one; b++) blocks_left[tag].push_back(b);
+      if (env.media_random_order) blocks_left[tag].shuffle();
+      ready_at[tag] = env.cycle + env.media_read_latency;
+      read_tags.push_back(tag);
+    end else if (kind == MediaWrite) begin
+      write_order.push_back(tag);
+    end else begin
+      respond(tag, fault[tag], env.cycle + env.media_write_latency);
+    end
+    if (kind == MediaRead || kind == MediaWrite)
+      window_bytes += longint'(count_minus_one + 1) * block_bytes_of(ns_index);
+  endfunction
+
+  function automatic void respond(int tag, int status, longint unsigned when);
+    response_tag.push_back(tag);
+    response_status.push_back(status);
+    response_at.push_back(when);
+  endfunction
+
+  // Take one write stream beat
+  function automatic void write_data(logic [511:0] data, logic [63:0] meta, int tid, logic last,
+                                     logic abort);
+    int tag;
+    int block_beats;
+    int total_beats;
+    int block;
+    int beat;
+    if (write_order.size() == 0) begin
+      env.fail($sformatf("media write data with TID %0d and no write request waiting", tid));
+      return;
+    end
+    tag = write_order[0];
+    block_beats = block_bytes_of(ns[tag]) / 64;
+    total_beats = (nlb[tag] + 1) * block_beats;
+    block = write_beat / block_beats;
+    beat = write_beat % block_beats;
+    if (tid != tag)
+      env.fail($sformatf("media write data TID %0d, expected %0d (requests in order)", tid, tag));
+    if (beat == 0) begin
+      bytes_t image = new[block_bytes_of(ns[tag]) + md_bytes_of(ns[tag])];
+      write_images.push_back(image);
+    end
+    for (int i = 0; i < 64; i++) write_images[block][64*beat+i] = data[8*i+:8];
+    if (beat < md_bytes_of(ns[tag]) / 8) begin
+      for (int i = 0; i < 8; i++)
+      write_images[block][block_bytes_of(ns[tag])+8*beat+i] = meta[8*i+:8];
+    end else if (meta != 0 && !abort)
+      env.fail($sformatf("media write tag %0d block %0d beat %0d: metadata lane %0h, expected 0", tag,
+                         block, beat, meta));
+    write_beat++;
+    write_beats++;
+    if (last != (write_beat == total_beats))
+      env.fail($sformatf("media write tag %0d: TLAST %0d on beat %0d of %0d", tag, last, write_beat,
+                         total_beats));
+    if (abort && !last) env.fail($sformatf("media write tag %0d: abort on a beat that is not last", tag));
+    if (last || write_beat == total_beats) begin
+      int status = fault[tag];
+      if (abort) status = MediaAborted;
+      else if (status == MediaOk) begin
+        foreach (write_images[b]) begin
+          env.media_blocks[env.block_key(ns[tag], slba[tag] + b)] = write_images[b];
+          if (env.media_uncorr.exists(env.block_key(ns[tag], slba[tag] + b)))
+            env.media_uncorr.delete(env.block_key(ns[tag], slba[tag] + b));
+        end
+      end
+      respond(tag, status, env.cycle + env.media_write_latency);
+      write_images.delete();
+      write_order.pop_front();
+      write_beat = 0;
+    end
+  endfunction
+
+  // Open the next read packet
+  function automatic void open_packet();
+    int ready_tags[$];
+    int pick;
+    addr_t key;
+    foreach (read_tags[i])
+    if (ready_at[read_tags[i]] <= env.cycle && blocks_left[read_tags[i]].size() > 0)
+      ready_tags.push_back(i);
+    if (ready_tags.size() == 0) return;
+    pick = ready_tags[env.media_random_order ? $urandom_range(0, ready_tags.size() - 1) : 0];
+    packet_tag = read_tags[pick];
+    packet_block = blocks_left[packet_tag].pop_front();
+    packet_beat = 0;
+    key = env.block_key(ns[packet_tag], slba[packet_tag] + packet_block);
+    packet_dealloc = env.block_deallocated(ns[packet_tag], slba[packet_tag] + packet_block);
+    packet_uncorr = env.media_uncorr.exists(key);
+    packet_image = env.media_block(ns[packet_tag], slba[packet_tag] + packet_block);
+    if (packet_uncorr) foreach (packet_image[i]) packet_image[i] = byte_t'($urandom);
+    packet_open = 1;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_ready <= 0;
+      rsp_valid <= 0;
+      rsp_tag <= 0;
+      rsp_status <= 0;
+      wr_tready <= 0;
+      rd_tvalid <= 0;
+      rd_tdata <= 0;
+      rd_tmeta <= 0;
+      rd_tid <= 0;
+      rd_tlast <= 0;
+      rd_tuser_blk <= 0;
+      rd_tuser_dealloc <= 0;
+      rd_tuser_uncorr <= 0;
+      foreach (busy[t]) begin
+        busy[t] = 0;
+        blocks_left[t].delete();
+      end
+      write_order.delete();
+      write_images.delete();
+      write_beat = 0;
+      response_tag.delete();
+      response_status.delete();
+      response_at.delete();
+      read_tags.delete();
+      packet_open = 0;
+      outstanding_count = 0;
+      window_bytes = 0;
+      window_start = env.cycle;
+    end else begin
+      // Accept requests
+      if (req_valid && req_ready) accept(req_tag, req_op, req_ns, req_slba, req_nlb);
+
+      // Accept write data
+      if (wr_tvalid && wr_tready) write_data(wr_tdata, wr_tmeta, wr_tid, wr_tlast, wr_tuser_abort);
+
+      // Send read data, one packet at a time
+      if (rd_tvalid && rd_tready) begin
+        read_beats++;
+        packet_beat++;
+        if (rd_tlast) begin
+          packet_open = 0;
+          packets_sent[packet_tag]++;
+          if (packets_sent[packet_tag] == nlb[packet_tag] + 1) begin
+            automatic int status = fault[packet_tag];
+            foreach (read_tags[i]) if (read_tags[i] == packet_tag) begin
+              read_tags.delete(i);
+              break;
+            end
+            respond(packet_tag, status, env.cycle);
+          end
+        end
+      end
+      if (!rd_tvalid || rd_tready) begin
+        rd_tvalid <= 0;
+        if (!packet_open && chance(env.media_ready_percent)) open_packet();
+        if (packet_open && chance(env.media_ready_percent)) begin
+          automatic int beats = block_bytes_of(ns[packet_tag]) / 64;
+          automatic int md = md_bytes_of(ns[packet_tag]);
+          automatic logic [511:0] data;
+          automatic logic [63:0] meta = 0;
+          for (int i = 0; i < 64; i++) data[8*i+:8] = packet_image[64*packet_beat+i];
+          if (packet_beat < md / 8)
+            for (int i = 0; i < 8; i++)
+            meta[8*i+:8] = packet_image[block_bytes_of(ns[packet_tag])+8*packet_beat+i];
+          rd_tvalid <= 1;
+          rd_tdata <= data;
+          rd_tmeta <= meta;
+          rd_tid <= packet_tag;
+          rd_tlast <= packet_beat == beats - 1;
+          rd_tuser_blk <= packet_block;
+          rd_tuser_dealloc <= packet_dealloc;
+          rd_tuser_uncorr <= packet_uncorr;
+        end
+      end
+
+      // Return responses
+      if (rsp_valid && rsp_ready) begin
+        busy[rsp_tag] = 0;
+        outstanding_count--;
+      end
+      if (!rsp_valid || rsp_ready) begin
+        rsp_valid <= 0;
+        foreach (response_tag[i]) begin
+          if (response_at[i] <= env.cycle) begin
+            rsp_valid <= 1;
+            rsp_tag <= response_tag[i];
+            rsp_status <= response_status[i];
+            response_tag.delete(i);
+            response_status.delete(i);
+            response_at.delete(i);
+            break;
+          end
+        end
+      end
+
+      // Limit bytes per 1,000 cycles in shortage mode
+      if (env.cycle >= window_start + 1000) begin
+        window_start = env.cycle;
+        window_bytes = 0;
+      end
+      req_ready <= chance(env.media_ready_percent) &&
+          (env.media_shortage_bytes == 0 || window_bytes < env.media_shortage_bytes);
+      wr_tready <= chance(env.media_ready_percent);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Request and stream rules
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid && $stable(
+      {req_tag, req_op, req_ns, req_slba, req_nlb}
+  ))
+  else env.fail("media request changed before it was accepted");
+  assert property (@(posedge clk) disable iff (!rst_n) wr_tvalid && !wr_tready |=> wr_tvalid && $stable(
+      {wr_tdata, wr_tmeta, wr_tid, wr_tlast}
+  ))
+  else env.fail("media write beat changed before it was accepted");
+  assert property (@(posedge clk) !rst_n |-> !req_valid && !wr_tvalid && !rsp_ready && !rd_tready)
+  else
+    env.fail($sformatf("media port in reset: req_valid %b wr_tvalid %b rsp_ready %b rd_tready %b",
+                       req_valid, wr_tvalid, rsp_ready, rd_tready));
+`endif
+
+endmodule

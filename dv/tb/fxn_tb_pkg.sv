@@ -1,0 +1,935 @@
+// Testbench constants, stores and reference model
+
+package fxn_tb_pkg;
+
+  // Host window registers
+  localparam int unsigned RegCap = 'h0000;
+  localparam int unsigned RegCapHigh = 'h0004;
+  localparam int unsigned RegVs = 'h0008;
+  localparam int unsigned RegIntms = 'h000C;
+  localparam int unsigned RegIntmc = 'h0010;
+  localparam int unsigned RegCc = 'h0014;
+  localparam int unsigned RegCsts = 'h001C;
+  localparam int unsigned RegAqa = 'h0024;
+  localparam int unsigned RegAsq = 'h0028;
+  localparam int unsigned RegAcq = 'h0030;
+  localparam int unsigned RegDoorbell = 'h1000;
+  localparam int unsigned RegMsixTable = 'h2000;
+  localparam int unsigned RegMsixPba = 'h3000;
+
+  // Firmware window registers
+  localparam int unsigned FwBase = 'h1_0000;
+  localparam int unsigned FwVersion = FwBase + 'h0000;
+  localparam int unsigned FwCtrlState = FwBase + 'h0004;
+  localparam int unsigned FwEvtStatus = FwBase + 'h0008;
+  localparam int unsigned FwIrqMask = FwBase + 'h000C;
+  localparam int unsigned FwEvtPop = FwBase + 'h0010;
+  localparam int unsigned FwIoCfg = FwBase + 'h0014;
+  localparam int unsigned FwAdmitWindow = FwBase + 'h0018;
+  localparam int unsigned FwReadCap = FwBase + 'h001C;
+  localparam int unsigned FwCoalTick = FwBase + 'h0020;
+  localparam int unsigned FwArb = FwBase + 'h0024;
+  localparam int unsigned FwQcmdQid = FwBase + 'h0100;
+  localparam int unsigned FwQcmdSize = FwBase + 'h0104;
+  localparam int unsigned FwQcmdBase = FwBase + 'h0108;
+  localparam int unsigned FwQcmdAttr = FwBase + 'h0110;
+  localparam int unsigned FwQcmdOp = FwBase + 'h0114;
+  localparam int unsigned FwQcmdStatus = FwBase + 'h0118;
+  localparam int unsigned FwAdmStatus = FwBase + 'h0200;
+  localparam int unsigned FwAdmPop = FwBase + 'h0204;
+  localparam int unsigned FwAdmCplDw0 = FwBase + 'h0208;
+  localparam int unsigned FwAdmCplPost = FwBase + 'h020C;
+  localparam int unsigned FwAdmSqe = FwBase + 'h0240;
+  localparam int unsigned FwNamespace = FwBase + 'h1000;
+  localparam int unsigned FwTenant = FwBase + 'h1800;
+  localparam int unsigned FwVecCfg = FwBase + 'h2000;
+
+  // AXI responses
+  localparam bit [1:0] RespOkay = 2'b00;
+  localparam bit [1:0] RespSlverr = 2'b10;
+  localparam bit [1:0] RespDecerr = 2'b11;
+
+  // Sizes
+  localparam int unsigned QueueCount = 129;
+  localparam int unsigned NamespaceCount = 32;
+  localparam int unsigned TenantCount = 32;
+  localparam int unsigned VectorCount = 129;
+  localparam longint unsigned PageBytes = 4096;
+
+  // Queue operations and status
+  localparam int unsigned QopCreateSq = 1;
+  localparam int unsigned QopCreateCq = 2;
+  localparam int unsigned QopDeleteSq = 3;
+  localparam int unsigned QopDeleteCq = 4;
+  localparam int unsigned QstDone = 0;
+  localparam int unsigned QstBadQid = 1;
+  localparam int unsigned QstExists = 2;
+  localparam int unsigned QstMissing = 3;
+  localparam int unsigned QstCqInUse = 4;
+  localparam int unsigned QstNoCq = 5;
+  localparam int unsigned QstBadSize = 6;
+  localparam int unsigned QstBadBase = 7;
+  localparam int unsigned QstNotReady = 8;
+
+  // Events
+  localparam int unsigned EvDbInvalidReg = 'h01;
+  localparam int unsigned EvDbInvalidValue = 'h02;
+  localparam int unsigned EvSqFetchError = 'h03;
+  localparam int unsigned EvCqWriteError = 'h04;
+  localparam int unsigned EvQcmdDone = 'h05;
+  localparam int unsigned EvSqDeleted = 'h06;
+  localparam int unsigned EvCtrlStopped = 'h08;
+  localparam int unsigned EvCtrlCleared = 'h09;
+  localparam int unsigned EvCtrlReady = 'h0A;
+  localparam int unsigned EvMsixWriteError = 'h0B;
+
+  // Opcodes
+  localparam bit [7:0] OpFlush = 8'h00;
+  localparam bit [7:0] OpWrite = 8'h01;
+  localparam bit [7:0] OpRead = 8'h02;
+  localparam bit [7:0] OpCompare = 8'h05;
+
+  // Media operations and status
+  localparam int unsigned MediaRead = 1;
+  localparam int unsigned MediaWrite = 2;
+  localparam int unsigned MediaFlush = 3;
+  localparam int unsigned MediaWriteZeroes = 4;
+  localparam int unsigned MediaWriteUncorr = 5;
+  localparam int unsigned MediaDeallocate = 6;
+  localparam int unsigned MediaOk = 0;
+  localparam int unsigned MediaWriteFault = 1;
+  localparam int unsigned MediaUnrecoveredRead = 2;
+  localparam int unsigned MediaAborted = 3;
+  localparam int unsigned MediaInternal = 4;
+
+  // Completion status, {DNR, M, CRD, SCT, SC} as in CQE bits 31:17
+  localparam bit [14:0] StSuccess = 15'h0000;
+  localparam bit [14:0] StInvalidOpcode = {1'b1, 3'b000, 3'd0, 8'h01};
+  localparam bit [14:0] StInvalidField = {1'b1, 3'b000, 3'd0, 8'h02};
+  localparam bit [14:0] StDataTransfer = {1'b0, 3'b000, 3'd0, 8'h04};
+  localparam bit [14:0] StInternal = {1'b0, 3'b000, 3'd0, 8'h06};
+  localparam bit [14:0] StAbortSqDeletion = {1'b0, 3'b000, 3'd0, 8'h08};
+  localparam bit [14:0] StFailedFused = {1'b0, 3'b000, 3'd0, 8'h09};
+  localparam bit [14:0] StMissingFused = {1'b0, 3'b000, 3'd0, 8'h0A};
+  localparam bit [14:0] StInvalidNamespace = {1'b1, 3'b000, 3'd0, 8'h0B};
+  localparam bit [14:0] StPrpOffset = {1'b1, 3'b000, 3'd0, 8'h13};
+  localparam bit [14:0] StLbaRange = {1'b1, 3'b000, 3'd0, 8'h80};
+  localparam bit [14:0] StWriteFault = {1'b0, 3'b000, 3'd2, 8'h80};
+  localparam bit [14:0] StUnrecoveredRead = {1'b0, 3'b000, 3'd2, 8'h81};
+  localparam bit [14:0] StDeallocated = {1'b0, 3'b000, 3'd2, 8'h87};
+
+  typedef bit [7:0] byte_t;
+  typedef byte_t bytes_t[];
+  typedef longint unsigned addr_t;
+
+  // Name a status for messages
+  function automatic string status_name(bit [14:0] status);
+    case (status)
+      StSuccess: return "Success";
+      StInvalidOpcode: return "Invalid Command Opcode";
+      StInvalidField: return "Invalid Field in Command";
+      StDataTransfer: return "Data Transfer Error";
+      StInternal: return "Internal Error";
+      StAbortSqDeletion: return "Aborted due to SQ Deletion";
+      StFailedFused: return "Failed Fused Command";
+      StMissingFused: return "Missing Fused Command";
+      StInvalidNamespace: return "Invalid Namespace or Format";
+      StPrpOffset: return "PRP Offset Invalid";
+      StLbaRange: return "LBA Out of Range";
+      StWriteFault: return "Write Fault";
+      StUnrecoveredRead: return "Unrecovered Read Error";
+      StDeallocated: return "Deallocated or Unwritten Logical Block";
+      default: return $sformatf("status %04h", status);
+    endcase
+  endfunction
+
+  // Address interval with an owner
+  class fxn_tb_range;
+    addr_t low;
+    addr_t high;
+    int owner;
+    int hits;
+
+    function new(addr_t low, addr_t high, int owner = -1, int hits = -1);
+      this.low = low;
+      this.high = high;
+      this.owner = owner;
+      this.hits = hits;
+    endfunction
+
+    function bit overlaps(addr_t first, addr_t last_excl);
+      return first < high && low < last_excl;
+    endfunction
+  endclass
+
+  function automatic fxn_tb_range make_range(addr_t low, addr_t high, int owner = -1, int hits = -1);
+    fxn_tb_range range = new(low, high, owner, hits);
+    return range;
+  endfunction
+
+  // Namespace entry as programmed
+  class fxn_tb_namespace;
+    bit valid;
+    bit extended;
+    bit lba4k;
+    bit boundary_en;
+    int unsigned pi_type;
+    bit guard32;
+    bit dulbe;
+    int unsigned tenant;
+    int unsigned md_bytes;
+    int unsigned granule_shift;
+    longint unsigned nsze;
+    bit [31:0] read_pattern;
+
+    function int unsigned block_bytes();
+      return lba4k ? 4096 : 512;
+    endfunction
+
+    function bit usable();
+      return md_bytes % 8 == 0 && md_bytes <= 64 && pi_type == 0;
+    endfunction
+
+    function bit [31:0] word0();
+      return {3'b0, 5'(granule_shift), 1'b0, 7'(md_bytes), 3'b0, 5'(tenant), dulbe, guard32,
+              2'(pi_type), boundary_en, lba4k, extended, valid};
+    endfunction
+  endclass
+
+  // Submission queue as the host sees it
+  class fxn_tb_sq;
+    int qid;
+    bit exists;
+    addr_t base;
+    int unsigned entries;
+    int unsigned tail;
+    int unsigned head;
+    int unsigned cq;
+    int unsigned tenant;
+    int unsigned prio;
+    bit [15:0] next_cid;
+  endclass
+
+  // Completion queue as the host sees it
+  class fxn_tb_cq;
+    int qid;
+    bit exists;
+    addr_t base;
+    int unsigned entries;
+    int unsigned expected_index;
+    bit phase;
+    int unsigned head;
+    int unsigned head_rung;
+    int unsigned vector;
+    bit interrupts;
+    bit hold;
+  endclass
+
+  // One submitted command and its prediction
+  class fxn_tb_cmd;
+    int id;
+    int sqid;
+    bit [15:0] cid;
+    int unsigned sq_index;
+    bit [31:0] dw[16];
+    bit [7:0] opcode;
+    bit [1:0] fuse;
+    bit [1:0] psdt;
+    bit [31:0] nsid;
+    longint unsigned slba;
+    int unsigned nlb;
+    addr_t prp1;
+    addr_t prp2;
+    addr_t mptr;
+
+    bit [14:0] allowed[$];
+    bit [31:0] dw0;
+    bit validated;
+    bit deletion_race;
+    bit may_vanish;
+    bit done;
+    longint unsigned submit_cycle;
+    longint unsigned done_cycle;
+
+    int unsigned ns_index;
+    int unsigned block_bytes;
+    int unsigned md_bytes;
+    bit extended;
+    bit dulbe;
+    bit [31:0] read_pattern;
+    addr_t pages[$];
+    addr_t list_pages[$];
+    longint unsigned data_length;
+    bytes_t write_image[$];
+    bytes_t old_image[$];
+
+    function string describe();
+      return $sformatf("SQ %0d CID %0d (opcode %02h fuse %0d nsid %0d slba %0d nlb %0d)", sqid, cid,
+                       opcode, fuse, nsid, slba, nlb);
+    endfunction
+
+    function bit allows(bit [14:0] status);
+      foreach (allowed[i]) if (allowed[i] == status) return 1;
+      return 0;
+    endfunction
+
+    function string allowed_text();
+      string text = "";
+      foreach (allowed[i]) text = {text, (i > 0) ? " or " : "", status_name(allowed[i])};
+      return text;
+    endfunction
+
+    // Map a logical buffer offset to a host address
+    function addr_t data_address(longint unsigned offset);
+      longint unsigned first_offset = prp1 & (PageBytes - 1);
+      longint unsigned position = first_offset + offset;
+      return pages[position/PageBytes] + position % PageBytes;
+    endfunction
+
+    // Locate block data and metadata in the host buffer
+    function addr_t block_data_address(int unsigned block, int unsigned byte_index);
+      longint unsigned stride = extended ? block_bytes + md_bytes : block_bytes;
+      return data_address(longint'(block) * stride + byte_index);
+    endfunction
+
+    function addr_t block_meta_address(int unsigned block, int unsigned byte_index);
+      if (extended) return data_address(longint'(block) * (block_bytes + md_bytes) + block_bytes +
+                                        byte_index);
+      return mptr + longint'(block) * md_bytes + byte_index;
+    endfunction
+  endclass
+
+  // Message seen by the MSI-X sink
+  typedef struct {
+    addr_t address;
+    bit [31:0] data;
+    longint unsigned cycle;
+  } msix_message_t;
+
+  // Event popped by firmware
+  typedef struct {
+    int unsigned code;
+    int unsigned argument;
+  } fw_event_t;
+
+  // Completion as seen in host memory
+  typedef struct {
+    int cq;
+    int unsigned index;
+    bit [31:0] dw[4];
+    longint unsigned cycle;
+  } cqe_t;
+
+  // Shared state of the testbench
+  class fxn_tb_env;
+    longint unsigned cycle;
+    int errors;
+    int verbosity;
+
+    // Host memory
+    byte_t host_mem[addr_t];
+    int host_write_count[addr_t];
+    fxn_tb_range host_read_errors[$];
+    fxn_tb_range host_write_errors[$];
+    fxn_tb_range allowed_writes[$];
+    fxn_tb_range allowed_reads[$];
+    int host_read_latency;
+    int host_write_latency;
+    int host_ready_percent;
+    bit check_host_access;
+    addr_t next_free;
+
+    // Media
+    bytes_t media_blocks[addr_t];
+    bit media_uncorr[addr_t];
+    int media_read_latency;
+    int media_write_latency;
+    int media_ready_percent;
+    int media_shortage_bytes;
+    int media_fault_ns[$];
+    longint unsigned media_fault_lba[$];
+    int media_fault_status[$];
+    int media_fault_op[$];
+    bit media_random_order;
+
+    // Queues and configuration
+    fxn_tb_namespace namespaces[NamespaceCount];
+    fxn_tb_sq sqs[QueueCount];
+    fxn_tb_cq cqs[QueueCount];
+    int unsigned slot_quota[TenantCount];
+    int unsigned mdts;
+    bit [63:0] msix_address[VectorCount];
+    bit [31:0] msix_data[VectorCount];
+    bit msix_masked[VectorCount];
+    int msix_covered[VectorCount];
+    msix_message_t msix_log[$];
+    int msix_vector_log[$];
+    fw_event_t events[$];
+
+    // Commands
+    fxn_tb_cmd outstanding[string];
+    fxn_tb_cmd finished[$];
+    int next_command_id;
+    int completions;
+    cqe_t cqe_log[$];
+    int admin_status[bit [7:0]];
+    bit [31:0] admin_dw0[bit [7:0]];
+    bit discard_completions;
+
+    function new();
+      verbosity = 1;
+      host_read_latency = 450;
+      host_write_latency = 450;
+      host_ready_percent = 100;
+      check_host_access = 1;
+      next_free = 64'h0000_0001_0000_0000;
+      media_read_latency = 900;
+      media_write_latency = 450;
+      media_ready_percent = 100;
+      media_shortage_bytes = 0;
+      media_random_order = 1;
+      mdts = 6;
+      foreach (namespaces[n]) namespaces[n] = new();
+      foreach (sqs[q]) begin
+        sqs[q] = new();
+        sqs[q].qid = q;
+      end
+      foreach (cqs[q]) begin
+        cqs[q] = new();
+        cqs[q].qid = q;
+      end
+      foreach (slot_quota[t]) slot_quota[t] = 16;
+      foreach (msix_masked[v]) msix_masked[v] = 1;
+    endfunction
+
+    // Report a mismatch
+    function void fail(string message);
+      errors++;
+      $error("[%0d] %s", cycle, message);
+    endfunction
+
+    function void note(string message);
+      if (verbosity > 0) $display("[%0d] %s", cycle, message);
+    endfunction
+
+    // Host memory access
+    function byte_t host_byte(addr_t address);
+      if (host_mem.exists(address)) return host_mem[address];
+      return byte_t'((address * 8'h9D) ^ (address >> 8) ^ 8'hA5);
+    endfunction
+
+    function void host_write_byte(addr_t address, byte_t value);
+      host_mem[address] = value;
+    endfunction
+
+    function bit [31:0] host_dword(addr_t address);
+      bit [31:0] value;
+      for (int i = 0; i < 4; i++) value[8*i+:8] = host_byte(address + i);
+      return value;
+    endfunction
+
+    function void host_write_dword(addr_t address, bit [31:0] value);
+      for (int i = 0; i < 4; i++) host_mem[address+i] = value[8*i+:8];
+    endfunction
+
+    function void host_write_qword(addr_t address, bit [63:0] value);
+      for (int i = 0; i < 8; i++) host_mem[address+i] = value[8*i+:8];
+    endfunction
+
+    // Allocate pages of host memory
+    function addr_t alloc_pages(int unsigned count);
+      addr_t address = next_free;
+      next_free += longint'(count) * PageBytes + PageBytes * ($urandom_range(0, 3));
+      return address;
+    endfunction
+
+    function bit in_ranges(ref fxn_tb_range ranges[$], input addr_t first, input addr_t last_excl);
+      foreach (ranges[i]) if (ranges[i].low <= first && last_excl <= ranges[i].high) return 1;
+      return 0;
+    endfunction
+
+    // Consume one hit of an error range
+    function bit take_error(ref fxn_tb_range ranges[$], input addr_t first, input addr_t last_excl);
+      foreach (ranges[i]) begin
+        if (ranges[i].overlaps(first, last_excl) && ranges[i].hits != 0) begin
+          if (ranges[i].hits > 0) ranges[i].hits--;
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function void remove_owner(ref fxn_tb_range ranges[$], input int owner);
+      for (int i = ranges.size() - 1; i >= 0; i--) if (ranges[i].owner == owner) ranges.delete(i);
+    endfunction
+
+    // Media block store
+    function addr_t block_key(int unsigned ns, longint unsigned lba);
+      return (addr_t'(ns) << 56) | lba;
+    endfunction
+
+    function bit block_deallocated(int unsigned ns, longint unsigned lba);
+      return !media_blocks.exists(block_key(ns, lba));
+    endfunction
+
+    function bytes_t media_block(int unsigned ns, longint unsigned lba);
+      bytes_t image;
+      int unsigned size = namespaces[ns].block_bytes() + namespaces[ns].md_bytes;
+      if (media_blocks.exists(block_key(ns, lba))) return media_blocks[block_key(ns, lba)];
+      image = new[size];
+      foreach (image[i]) image[i] = 0;
+      return image;
+    endfunction
+
+    // Fill media blocks with known contents
+    function void preload_blocks(int unsigned ns, longint unsigned lba, int unsigned count);
+      int unsigned size = namespaces[ns].block_bytes() + namespaces[ns].md_bytes;
+      for (int unsigned b = 0; b < count; b++) begin
+        bytes_t image = new[size];
+        foreach (image[i]) image[i] = byte_t'($urandom);
+        media_blocks[block_key(ns, lba + b)] = image;
+      end
+    endfunction
+
+    function void arm_media_fault(int ns, longint unsigned lba, int status, int op);
+      media_fault_op.push_back(op);
+      media_fault_ns.push_back(ns);
+      media_fault_lba.push_back(lba);
+      media_fault_status.push_back(status);
+    endfunction
+
+    // Take the fault armed for a media request
+    function int take_media_fault(int unsigned ns, longint unsigned slba, int unsigned nlb,
+                                  int unsigned op);
+      foreach (media_fault_ns[i]) begin
+        if (media_fault_ns[i] == ns && media_fault_lba[i] >= slba &&
+            media_fault_lba[i] <= slba + nlb && media_fault_op[i] == op) begin
+          int status = media_fault_status[i];
+          media_fault_ns.delete(i);
+          media_fault_lba.delete(i);
+          media_fault_status.delete(i);
+          media_fault_op.delete(i);
+          return status;
+        end
+      end
+      return MediaOk;
+    endfunction
+
+    function bit media_fault_armed(int unsigned ns, longint unsigned slba, int unsigned nlb,
+                                   int status, int op);
+      foreach (media_fault_ns[i])
+      if (media_fault_ns[i] == ns && media_fault_lba[i] >= slba &&
+          media_fault_lba[i] <= slba + nlb && media_fault_status[i] == status &&
+          media_fault_op[i] == op)
+        return 1;
+      return 0;
+    endfunction
+
+    // Find the command a media request belongs to
+    function bit media_request_expected(int unsigned op, int unsigned ns, longint unsigned slba,
+                                        int unsigned nlb);
+      foreach (outstanding[key]) begin
+        fxn_tb_cmd cmd = outstanding[key];
+        if (!cmd.validated) continue;
+        if (op == MediaFlush && cmd.opcode == OpFlush) begin
+          if (cmd.nsid == 32'hFFFF_FFFF) begin
+            if (namespaces[ns].valid && namespaces[ns].tenant == sqs[cmd.sqid].tenant) return 1;
+          end else if (cmd.ns_index == ns) return 1;
+        end
+        if ((op == MediaRead && cmd.opcode == OpRead) || (op == MediaWrite && cmd.opcode == OpWrite))
+          if (cmd.ns_index == ns && slba >= cmd.slba && slba + nlb <= cmd.slba + cmd.nlb)
+            return 1;
+      end
+      return 0;
+    endfunction
+
+    function string command_key(int sqid, bit [15:0] cid);
+      return $sformatf("%0d.%0d", sqid, cid);
+    endfunction
+
+    // Predict a command from the specification
+    function void predict(fxn_tb_cmd cmd);
+      fxn_tb_namespace ns;
+      fxn_tb_sq sq = sqs[cmd.sqid];
+      longint unsigned transfer;
+      bit ns_ok;
+      cmd.validated = 0;
+      cmd.allowed.delete();
+      cmd.dw0 = 0;
+
+      if (cmd.sqid == 0) begin
+        cmd.allowed.push_back(admin_status.exists(cmd.opcode) ? 15'(admin_status[cmd.opcode]) :
+                                  StSuccess);
+        cmd.dw0 = admin_dw0.exists(cmd.opcode) ? admin_dw0[cmd.opcode] : 0;
+        return;
+      end
+
+      // Fused and opcode checks
+      if (cmd.fuse == 2'b11 || (cmd.fuse == 2'b01 && cmd.opcode != OpCompare)) begin
+        cmd.allowed.push_back(StInvalidField);
+        return;
+      end
+      if (cmd.fuse == 2'b10) begin
+        cmd.allowed.push_back(StMissingFused);
+        return;
+      end
+      if (cmd.fuse == 2'b01) begin
+        cmd.allowed.push_back(StMissingFused);
+        return;
+      end
+      if (!(cmd.opcode inside {OpFlush, OpWrite, OpRead})) begin
+        cmd.allowed.push_back(StInvalidOpcode);
+        return;
+      end
+
+      // Namespace checks
+      ns_ok = cmd.nsid >= 1 && cmd.nsid <= NamespaceCount;
+      if (ns_ok) begin
+        ns = namespaces[cmd.nsid-1];
+        ns_ok = ns.valid && ns.tenant == sq.tenant;
+      end
+      if (cmd.opcode == OpFlush && cmd.nsid == 32'hFFFF_FFFF) begin
+        ns_ok = 1;
+        ns = null;
+      end
+      if (!ns_ok) begin
+        cmd.allowed.push_back(StInvalidNamespace);
+        return;
+      end
+      if (ns != null && !ns.usable()) begin
+        cmd.allowed.push_back(StInvalidNamespace);
+        return;
+      end
+      if (cmd.dw[0][15:14] != 2'b00) begin
+        cmd.allowed.push_back(StInvalidField);
+        return;
+      end
+
+      if (cmd.opcode == OpFlush) begin
+        cmd.ns_index = (ns == null) ? 0 : cmd.nsid - 1;
+        cmd.validated = 1;
+        cmd.allowed.push_back(StSuccess);
+        return;
+      end
+
+      // Range, size and pointer checks
+      cmd.ns_index = cmd.nsid - 1;
+      cmd.block_bytes = ns.block_bytes();
+      cmd.md_bytes = ns.md_bytes;
+      cmd.extended = ns.extended;
+      cmd.dulbe = ns.dulbe;
+      cmd.read_pattern = ns.read_pattern;
+      if (cmd.slba + cmd.nlb + 1 > ns.nsze || cmd.slba + cmd.nlb + 1 < cmd.slba) begin
+        cmd.allowed.push_back(StLbaRange);
+        return;
+      end
+      transfer = longint'(cmd.nlb + 1) * (ns.block_bytes() + (ns.extended ? ns.md_bytes : 0));
+      cmd.data_length = transfer;
+      if (transfer > (longint'(4096) << mdts)) begin
+        cmd.allowed.push_back(StInvalidField);
+        return;
+      end
+      if (cmd.prp1[1:0] != 0) begin
+        cmd.allowed.push_back(StPrpOffset);
+        return;
+      end
+      if (ns.md_bytes > 0 && !ns.extended && cmd.mptr[1:0] != 0) begin
+        cmd.allowed.push_back(StInvalidField);
+        return;
+      end
+      cmd.validated = 1;
+      walk_prps(cmd);
+    endfunction
+
+    // Build the page list, and predict data-phase errors
+    function void walk_prps(fxn_tb_cmd cmd);
+      longint unsigned first_offset = cmd.prp1 & (PageBytes - 1);
+      longint unsigned page_count = (first_offset + cmd.data_length + PageBytes - 1) / PageBytes;
+      bit prp_error = 0;
+      bit host_error = 0;
+      bit media_error = 0;
+      cmd.pages.delete();
+      cmd.list_pages.delete();
+      cmd.pages.push_back(cmd.prp1 & ~(PageBytes - 1));
+      if (page_count == 2) begin
+        if (cmd.prp2[11:0] != 0) prp_error = 1;
+        cmd.pages.push_back(cmd.prp2);
+      end else if (page_count > 2) begin
+        addr_t list = cmd.prp2;
+        longint unsigned needed = page_count - 1;
+        if (list[2:0] != 0) prp_error = 1;
+        while (needed > 0 && !prp_error) begin
+          longint unsigned room = (PageBytes - (list & (PageBytes - 1))) / 8;
+          cmd.list_pages.push_back(list);
+          for (longint unsigned i = 0; i < room && needed > 0; i++) begin
+            addr_t entry = {host_dword(list + 8 * i + 4), host_dword(list + 8 * i)};
+            if (needed > 1 && i == room - 1) begin
+              list = entry;
+              if (list[2:0] != 0) prp_error = 1;
+              break;
+            end
+            if (entry[11:0] != 0) prp_error = 1;
+            cmd.pages.push_back(entry);
+            needed--;
+          end
+        end
+      end
+
+      // Host error ranges on this command
+      if (!prp_error) begin
+        foreach (cmd.pages[i]) begin
+          addr_t low = (i == 0) ? cmd.prp1 : cmd.pages[i];
+          addr_t high = cmd.pages[i] + PageBytes;
+          if (cmd.opcode == OpWrite && overlaps_any(host_read_errors, low, high, cmd, 0))
+            host_error = 1;
+          if (cmd.opcode == OpRead && overlaps_any(host_write_errors, low, high, cmd, 0))
+            host_error = 1;
+        end
+        if (cmd.md_bytes > 0 && !cmd.extended) begin
+          addr_t low = cmd.mptr;
+          addr_t high = cmd.mptr + longint'(cmd.nlb + 1) * cmd.md_bytes;
+          if (cmd.opcode == OpWrite && overlaps_any(host_read_errors, low, high, cmd, 1))
+            host_error = 1;
+          if (cmd.opcode == OpRead && overlaps_any(host_write_errors, low, high, cmd, 1))
+            host_error = 1;
+        end
+        foreach (cmd.list_pages[i])
+        if (overlaps_any(
+                host_read_errors, cmd.list_pages[i], cmd.list_pages[i] + PageBytes, cmd, 0
+            ))
+          host_error = 1;
+      end
+
+      // Media outcome
+      if (cmd.opcode == OpWrite) begin
+        if (media_fault_armed(cmd.ns_index, cmd.slba, cmd.nlb, MediaWriteFault, MediaWrite)) begin
+          cmd.allowed.push_back(StWriteFault);
+          media_error = 1;
+        end
+        if (media_fault_armed(cmd.ns_index, cmd.slba, cmd.nlb, MediaInternal, MediaWrite) ||
+            media_fault_armed(cmd.ns_index, cmd.slba, cmd.nlb, MediaAborted, MediaWrite)) begin
+          cmd.allowed.push_back(StInternal);
+          media_error = 1;
+        end
+      end
+      if (cmd.opcode == OpRead) begin
+        if (media_fault_armed(cmd.ns_index, cmd.slba, cmd.nlb, MediaUnrecoveredRead, MediaRead)) begin
+          cmd.allowed.push_back(StUnrecoveredRead);
+          media_error = 1;
+        end
+        if (media_fault_armed(cmd.ns_index, cmd.slba, cmd.nlb, MediaInternal, MediaRead) ||
+            media_fault_armed(cmd.ns_index, cmd.slba, cmd.nlb, MediaAborted, MediaRead)) begin
+          cmd.allowed.push_back(StInternal);
+          media_error = 1;
+        end
+        for (int unsigned b = 0; b <= cmd.nlb; b++) begin
+          addr_t key = block_key(cmd.ns_index, cmd.slba + b);
+          if (media_uncorr.exists(key)) begin
+            cmd.allowed.push_back(StUnrecoveredRead);
+            media_error = 1;
+          end else if (!media_blocks.exists(key) && cmd.dulbe) begin
+            cmd.allowed.push_back(StDeallocated);
+            media_error = 1;
+          end
+        end
+      end
+      if (prp_error) cmd.allowed.push_back(StPrpOffset);
+      if (host_error) cmd.allowed.push_back(StDataTransfer);
+      if (!prp_error && !host_error && !media_error) cmd.allowed.push_back(StSuccess);
+    endfunction
+
+    // Check a range against error ranges, data that lies past the transfer excluded
+    function bit overlaps_any(ref fxn_tb_range ranges[$], input addr_t low, input addr_t high,
+                              input fxn_tb_cmd cmd, input bit metadata);
+      foreach (ranges[i]) begin
+        if (ranges[i].hits == 0) continue;
+        for (longint unsigned offset = 0; offset < (metadata ? high - low : cmd.data_length);
+             offset += 64) begin
+          addr_t address = metadata ? low + offset : cmd.data_address(offset);
+          if (address >= low && address < high && ranges[i].overlaps(address, address + 64)) return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // Open the host ranges a command may touch
+    function void open_ranges(fxn_tb_cmd cmd);
+      if (!cmd.validated || cmd.opcode == OpFlush) return;
+      for (longint unsigned offset = 0; offset < cmd.data_length; ) begin
+        addr_t address = cmd.data_address(offset);
+        longint unsigned chunk = PageBytes - (address & (PageBytes - 1));
+        if (chunk > cmd.data_length - offset) chunk = cmd.data_length - offset;
+        if (cmd.opcode == OpRead) allowed_writes.push_back(make_range(address, address + chunk, cmd.id));
+        else allowed_reads.push_back(make_range(address, address + chunk, cmd.id));
+        offset += chunk;
+      end
+      if (cmd.md_bytes > 0 && !cmd.extended) begin
+        addr_t high = cmd.mptr + longint'(cmd.nlb + 1) * cmd.md_bytes;
+        if (cmd.opcode == OpRead) allowed_writes.push_back(make_range(cmd.mptr, high, cmd.id));
+        else allowed_reads.push_back(make_range(cmd.mptr, high, cmd.id));
+      end
+      foreach (cmd.list_pages[i])
+      allowed_reads.push_back(make_range(cmd.list_pages[i] & ~addr_t'(7),
+                                  (cmd.list_pages[i] & ~(PageBytes - 1)) + PageBytes, cmd.id));
+    endfunction
+
+    // Capture the data a Write will send and the blocks it may replace
+    function void snapshot(fxn_tb_cmd cmd);
+      cmd.write_image.delete();
+      cmd.old_image.delete();
+      if (!cmd.validated || cmd.opcode != OpWrite) return;
+      for (int unsigned b = 0; b <= cmd.nlb; b++) begin
+        bytes_t image = new[cmd.block_bytes + cmd.md_bytes];
+        for (int unsigned i = 0; i < cmd.block_bytes; i++)
+        image[i] = host_byte(cmd.block_data_address(b, i));
+        for (int unsigned i = 0; i < cmd.md_bytes; i++)
+        image[cmd.block_bytes+i] = host_byte(cmd.block_meta_address(b, i));
+        cmd.write_image.push_back(image);
+        cmd.old_image.push_back(media_block(cmd.ns_index, cmd.slba + b));
+      end
+    endfunction
+
+    function bit same_bytes(bytes_t left, bytes_t right);
+      if (left.size() != right.size()) return 0;
+      foreach (left[i]) if (left[i] != right[i]) return 0;
+      return 1;
+    endfunction
+
+    // Check side effects once a command completes
+    function void check_effects(fxn_tb_cmd cmd, bit [14:0] status);
+      if (!cmd.validated || cmd.opcode == OpFlush) return;
+      if (cmd.opcode == OpWrite) begin
+        for (int unsigned b = 0; b <= cmd.nlb; b++) begin
+          bytes_t now = media_block(cmd.ns_index, cmd.slba + b);
+          bit is_new = same_bytes(now, cmd.write_image[b]) &&
+              !block_deallocated(cmd.ns_index, cmd.slba + b);
+          bit is_old = same_bytes(now, cmd.old_image[b]);
+          if (status == StSuccess && !is_new)
+            fail($sformatf("%s: media block %0d of namespace %0d does not hold the written data",
+                           cmd.describe(), cmd.slba + b, cmd.ns_index + 1));
+          else if (status != StSuccess && !is_new && !is_old)
+            fail($sformatf("%s: failed Write left block %0d holding neither old nor new data",
+                           cmd.describe(), cmd.slba + b));
+        end
+      end else if (status == StSuccess) begin
+        int mismatches = 0;
+        for (int unsigned b = 0; b <= cmd.nlb && mismatches < 4; b++) begin
+          bytes_t image = media_block(cmd.ns_index, cmd.slba + b);
+          bit pattern = block_deallocated(cmd.ns_index, cmd.slba + b);
+          for (int unsigned i = 0; i < cmd.block_bytes + cmd.md_bytes; i++) begin
+            byte_t expected;
+            addr_t address;
+            if (i < cmd.block_bytes) begin
+              expected = pattern ? cmd.read_pattern[8*(i%4)+:8] : image[i];
+              address = cmd.block_data_address(b, i);
+            end else begin
+              expected = pattern ? 8'h00 : image[i];
+              address = cmd.block_meta_address(b, i - cmd.block_bytes);
+            end
+            if (host_byte(address) != expected) begin
+              fail($sformatf("%s: host byte %0h (block %0d, byte %0d) expected %02h, seen %02h",
+                             cmd.describe(), address, b, i, expected, host_byte(address)));
+              mismatches++;
+              break;
+            end
+          end
+        end
+      end
+    endfunction
+
+    // Register a submitted command
+    function void add_command(fxn_tb_cmd cmd);
+      string key = command_key(cmd.sqid, cmd.cid);
+      if (outstanding.exists(key)) fail($sformatf("testbench reused CID %0d on SQ %0d", cmd.cid, cmd.sqid));
+      cmd.id = next_command_id++;
+      cmd.submit_cycle = cycle;
+      outstanding[key] = cmd;
+      open_ranges(cmd);
+      snapshot(cmd);
+    endfunction
+
+    // Check one CQE written to host memory
+    function int completion_arrived(int cqid, int unsigned index, bit [31:0] dw[4]);
+      fxn_tb_cq cq = cqs[cqid];
+      bit [14:0] status = dw[3][31:17];
+      int sqid = dw[2][31:16];
+      bit [15:0] cid = dw[3][15:0];
+      bit [15:0] head = dw[2][15:0];
+      string key = command_key(sqid, cid);
+      fxn_tb_cmd cmd;
+      cqe_t record;
+
+      record.cq = cqid;
+      record.index = index;
+      record.dw = dw;
+      record.cycle = cycle;
+      cqe_log.push_back(record);
+
+      // Entry order and phase
+      if (index != cq.expected_index)
+        fail($sformatf("CQ %0d: CQE written at entry %0d, expected entry %0d", cqid, index,
+                       cq.expected_index));
+      if (dw[3][16] != cq.phase)
+        fail($sformatf("CQ %0d entry %0d: phase %0d, expected %0d", cqid, index, dw[3][16],
+                       cq.phase));
+      if ((index + 1) % cq.entries == cq.head_rung)
+        fail($sformatf("CQ %0d: entry %0d written while the CQ was full (head %0d)", cqid, index,
+                       cq.head_rung));
+      cq.expected_index = (index + 1) % cq.entries;
+      if (cq.expected_index == 0) cq.phase = !cq.phase;
+
+      if (discard_completions) begin
+        fail($sformatf("CQ %0d: CQE for SQ %0d CID %0d written after controller disable", cqid, sqid,
+                       cid));
+        return -1;
+      end
+      if (!outstanding.exists(key)) begin
+        fail($sformatf("CQ %0d: CQE for SQ %0d CID %0d matches no outstanding command", cqid, sqid,
+                       cid));
+        return -1;
+      end
+      cmd = outstanding[key];
+      outstanding.delete(key);
+      cmd.done = 1;
+      cmd.done_cycle = cycle;
+      completions++;
+
+      // Fields
+      if (sqid >= QueueCount || sqs[sqid].cq != cqid)
+        fail($sformatf("%s: CQE on CQ %0d, expected CQ %0d", cmd.describe(), cqid, sqs[sqid].cq));
+      if (!cmd.allows(status))
+        fail($sformatf("%s: status %s (%04h), expected %s", cmd.describe(), status_name(status),
+                       status, cmd.allowed_text()));
+      if (dw[0] != cmd.dw0)
+        fail($sformatf("%s: DW0 %08h, expected %08h", cmd.describe(), dw[0], cmd.dw0));
+      if (dw[1] != 0) fail($sformatf("%s: DW1 %08h, expected 0", cmd.describe(), dw[1]));
+
+      // SQ head moves forward only, up to the tail
+      begin
+        fxn_tb_sq sq = sqs[sqid];
+        int unsigned moved = (head + sq.entries - sq.head) % sq.entries;
+        int unsigned room = (sq.tail + sq.entries - sq.head) % sq.entries;
+        int unsigned past_cmd = (head + sq.entries - cmd.sq_index - 1) % sq.entries;
+        if (head >= sq.entries || moved > room)
+          fail($sformatf("%s: SQ head %0d is not between the last head %0d and the tail %0d",
+                         cmd.describe(), head, sq.head, sq.tail));
+        else if (past_cmd > (sq.tail + sq.entries - cmd.sq_index - 1) % sq.entries)
+          fail($sformatf("%s: SQ head %0d does not cover the command at entry %0d",
+                         cmd.describe(), head, cmd.sq_index));
+        else sq.head = head;
+      end
+
+      check_effects(cmd, status);
+      remove_owner(allowed_writes, cmd.id);
+      remove_owner(allowed_reads, cmd.id);
+      finished.push_back(cmd);
+      if (verbosity > 1)
+        note($sformatf("completed %s with %s", cmd.describe(), status_name(status)));
+      return cmd.id;
+    endfunction
+  endclass
+
+  // Shared state, built before any process starts
+  fxn_tb_env env = new();
+
+endpackage
