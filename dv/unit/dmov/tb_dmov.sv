@@ -381,7 +381,11 @@ module tb_dmov;
       packet_t entry;
       entry.tag   = tag;
       entry.block = block;
-      packets.insert($urandom_range(packets.size()), entry);
+      if (busy_mode) begin
+        packets.push_back(entry);
+      end else begin
+        packets.insert($urandom_range(packets.size()), entry);
+      end
     end
   endtask
 
@@ -709,6 +713,59 @@ module tb_dmov;
   int start_cycle;
   int cycles;
 
+  // Port rates: beats between the first and last beat of a phase
+  localparam int NUM_PORT = 4;
+  string port_name[NUM_PORT] = '{"host-in", "host-out", "media-in", "media-out"};
+  int port_beats[NUM_PORT];
+  int port_first[NUM_PORT];
+  int port_last[NUM_PORT];
+  int cycle_count = 0;
+  logic [NUM_PORT-1:0] port_fire;
+
+  assign port_fire = {
+    med_wr_tvalid && med_wr_tready,
+    mbeat_valid && mbeat_ready,
+    hwr_beat_valid && hwr_beat_ready,
+    hrd_beat_valid && hrd_beat_ready
+  };
+
+  always @(posedge clk) begin
+    cycle_count++;
+    for (int port = 0; port < NUM_PORT; port++) begin
+      if (port_fire[port]) begin
+        if (port_beats[port] == 0) port_first[port] = cycle_count;
+        port_last[port] = cycle_count;
+        port_beats[port]++;
+      end
+    end
+  end
+
+  task automatic clear_rates();
+    for (int port = 0; port < NUM_PORT; port++) begin
+      port_beats[port] = 0;
+    end
+  endtask
+
+  task automatic report_rates();
+    for (int port = 0; port < NUM_PORT; port++) begin
+      if (port_beats[port] > 0) begin
+        $display("  %s: %0d beats in %0d cycles, %0d%% of one line a cycle", port_name[port],
+                 port_beats[port], port_last[port] - port_first[port] + 1,
+                 100 * port_beats[port] / (port_last[port] - port_first[port] + 1));
+      end
+    end
+  endtask
+
+  task automatic stream_phase(string title, int fmt, int nblk, int count, int mode);
+    $display("%s", title);
+    clear_rates();
+    for (int index = 0; index < count; index++) begin
+      send_piece(mode == 2 ? (index % 2 == 0) : (mode == 1), fmt, nblk, 0);
+    end
+    wait_idle(400000);
+    report_rates();
+  endtask
+
   initial begin
     for (int tag = 0; tag < 64; tag++) tag_pool.push_back(tag);
     repeat (5) @(posedge clk);
@@ -733,16 +790,14 @@ module tb_dmov;
     wait_idle(400000);
     $display("  %0d pieces done, %0d errors", pieces_done, errors);
 
-    $display("phase 3: all four ports busy, full rate host and media");
     busy_mode = 1;
     ready_percent = 100;
-    start_cycle = $time / 2;
-    for (int count = 0; count < 40; count++) begin
-      send_piece(count % 2 == 0, 5, 16, 0);
-    end
-    wait_idle(400000);
-    cycles = $time / 2 - start_cycle;
-    $display("  40 pieces of 64 KiB in %0d cycles, %0d errors", cycles, errors);
+    stream_phase("phase 3: all four ports busy, 4 KiB blocks", 5, 16, 40, 2);
+    stream_phase("phase 3a: 4 KiB writes alone", 5, 16, 20, 1);
+    stream_phase("phase 3b: 4 KiB reads alone", 5, 16, 20, 0);
+    stream_phase("phase 3c: 512 + 8 extended, both directions", 1, 64, 40, 2);
+    stream_phase("phase 3d: 512 + 8 separate, both directions", 2, 64, 40, 2);
+    $display("  %0d errors", errors);
     busy_mode = 0;
     ready_percent = 70;
 
