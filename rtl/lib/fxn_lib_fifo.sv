@@ -23,12 +23,22 @@ module fxn_lib_fifo #(
   logic [PTR_W-1:0] read_ptr;
   logic push;
   logic pop;
+  logic accepting;
 
-  assign in_ready = (count != CNT_W'(DEPTH));
+  assign in_ready = accepting && (count != CNT_W'(DEPTH));
   assign out_valid = (count != '0);
   assign out_data = storage[read_ptr];
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
+
+  // Refuse input until the cycle after reset release
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepting <= 1'b0;
+    end else begin
+      accepting <= 1'b1;
+    end
+  end
 
   // Advance pointers and count
   always_ff @(posedge clk or negedge rst_n) begin

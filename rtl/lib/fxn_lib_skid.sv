@@ -17,10 +17,20 @@ module fxn_lib_skid #(
   T spare_data;
   logic main_valid;
   logic spare_valid;
+  logic accepting;
 
-  assign in_ready = !spare_valid;
+  assign in_ready = accepting && !spare_valid;
   assign out_valid = main_valid;
   assign out_data = main_data;
+
+  // Refuse input until the cycle after reset release
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepting <= 1'b0;
+    end else begin
+      accepting <= 1'b1;
+    end
+  end
 
   // Fill main stage, spill into spare when stalled
   always_ff @(posedge clk or negedge rst_n) begin
