@@ -1,0 +1,8 @@
+rtl/pkg/fxn_pkg.sv
+rtl/lib/fxn_lib_fifo.sv
+rtl/lib/fxn_lib_skid.sv
+rtl/lib/fxn_lib_rr_arb.sv
+rtl/lib/fxn_lib_ram_1r1w.sv
+-f rtl/lib/macro/macro_models.f
+-f rtl/track/fxn_track.f
+dv/unit/track/tb_track.sv

@@ -1,0 +1,8 @@
+rtl/track/fxn_track_pkg.sv
+rtl/track/fxn_track_tagpool.sv
+rtl/track/fxn_track_queue.sv
+rtl/track/fxn_track_split.sv
+rtl/track/fxn_track_issue.sv
+rtl/track/fxn_track_event.sv
+rtl/track/fxn_track_table.sv
+rtl/track/fxn_track.sv

@@ -1,0 +1,284 @@
+// Ordering tracker
+
+module fxn_track
+  import fxn_pkg::*;
+#(
+    parameter fxn_cfg_t CFG = FXN_CFG_FULL,
+    parameter type CTX_T = cmd_ctx_t,
+    parameter type ADM_CMD_T = adm_cmd_t,
+    parameter type PIECE_T = piece_t,
+    parameter type PEVT_T = piece_evt_t,
+    parameter type MED_CMD_T = med_cmd_t,
+    parameter type CPL_T = cpl_req_t
+) (
+    input  logic     clk,
+    input  logic     rst_n,
+    input  ns_cfg_t  ns_cfg           [CFG.num_ns],
+    // Context broadcast
+    input  logic     ctx_valid,
+    input  CTX_T     ctx,
+    // Admitted commands
+    input  logic     adm_cmd_valid,
+    output logic     adm_cmd_ready,
+    input  ADM_CMD_T adm_cmd,
+    output logic     win_release_valid,
+    output bytes_t   win_release_bytes,
+    // Pieces toward the data mover
+    output logic     piece_valid,
+    input  logic     piece_ready,
+    output PIECE_T   piece,
+    input  logic     dmov_evt_valid,
+    output logic     dmov_evt_ready,
+    input  PEVT_T    dmov_evt,
+    // Media commands
+    output logic     med_cmd_valid,
+    input  logic     med_cmd_ready,
+    output MED_CMD_T med_cmd,
+    input  logic     media_evt_valid,
+    output logic     media_evt_ready,
+    input  PEVT_T    media_evt,
+    // Completions
+    output logic     cpl_valid,
+    input  logic     cpl_ready,
+    output CPL_T     cpl
+);
+
+  import fxn_track_pkg::*;
+
+  localparam int unsigned NUM_NS = CFG.num_ns;
+
+  trk_ctx_t ctx_fields;
+  adm_cmd_t adm_in;
+  logic adm_valid;
+  logic adm_ready;
+  adm_cmd_t adm;
+  logic enq_valid;
+  slot_t enq_slot;
+  ns_t enq_ns;
+
+  logic [NUM_NS-1:0] active;
+  logic load_valid;
+  ns_t load_ns;
+  trk_load_t load;
+  logic [NUM_NS-1:0] load_flush_mask;
+
+  logic tag_valid;
+  logic tag_take;
+  tag_t tag;
+  logic free_valid;
+  tag_t free_tag;
+  logic cancel_valid;
+  ns_t cancel_ns;
+  slot_t cancel_slot;
+
+  logic split_valid;
+  logic split_ready;
+  trk_piece_t split_piece;
+  logic split_end_valid;
+  logic split_end_ready;
+  trk_split_end_t split_end;
+
+  logic tag_write_valid;
+  tag_t tag_write_tag;
+  trk_tag_info_t tag_write_info;
+  logic write_go_valid;
+  logic write_go_ready;
+  med_cmd_t write_go;
+  logic done_valid;
+  logic done_ready;
+  trk_done_t done;
+
+  piece_t piece_out;
+  med_cmd_t med_cmd_out;
+  piece_evt_t dmov_evt_in;
+  piece_evt_t media_evt_in;
+  cpl_req_t cpl_out;
+  logic unused_ctx_fields;
+
+  assign piece = piece_out;
+  assign med_cmd = med_cmd_out;
+  assign dmov_evt_in = dmov_evt;
+  assign media_evt_in = media_evt;
+  assign cpl = cpl_out;
+
+  // Keep the command fields the splitter needs
+  assign unused_ctx_fields = ^ctx;
+
+  always_comb begin
+    ctx_fields.slba = ctx.slba;
+    ctx_fields.nlb = ctx.nlb;
+    ctx_fields.fua = ctx.fua;
+    ctx_fields.lr = ctx.lr;
+    ctx_fields.tenant = ctx.tenant;
+    case (ctx.opcode)
+      OPC_READ:  ctx_fields.kind = KIND_READ;
+      OPC_WRITE: ctx_fields.kind = KIND_WRITE;
+      OPC_FLUSH: ctx_fields.kind = (ctx.nsid == 32'hFFFF_FFFF) ? KIND_FLUSH_ALL : KIND_FLUSH;
+      default:   ctx_fields.kind = KIND_NONE;
+    endcase
+  end
+
+  // Register admitted commands
+  assign adm_in = adm_cmd;
+
+  fxn_lib_skid #(
+      .T(adm_cmd_t)
+  ) u_adm_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(adm_cmd_valid),
+      .in_ready(adm_cmd_ready),
+      .in_data(adm_in),
+      .out_valid(adm_valid),
+      .out_ready(adm_ready),
+      .out_data(adm)
+  );
+
+  fxn_track_table #(
+      .NUM_SLOT(CFG.num_slot)
+  ) u_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adm_valid(adm_valid),
+      .adm_ready(adm_ready),
+      .adm(adm),
+      .enq_valid(enq_valid),
+      .enq_slot(enq_slot),
+      .enq_ns(enq_ns),
+      .split_end_valid(split_end_valid),
+      .split_end_ready(split_end_ready),
+      .split_end(split_end),
+      .done_valid(done_valid),
+      .done_ready(done_ready),
+      .done(done),
+      .cpl_valid(cpl_valid),
+      .cpl_ready(cpl_ready),
+      .cpl(cpl_out),
+      .win_release_valid(win_release_valid),
+      .win_release_bytes(win_release_bytes)
+  );
+
+  fxn_track_queue #(
+      .NUM_NS  (NUM_NS),
+      .NUM_SLOT(CFG.num_slot)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ns_cfg(ns_cfg),
+      .ctx_write_valid(ctx_valid),
+      .ctx_write_slot(ctx.slot),
+      .ctx_write(ctx_fields),
+      .enq_valid(enq_valid),
+      .enq_slot(enq_slot),
+      .enq_ns(enq_ns),
+      .active(active),
+      .load_valid(load_valid),
+      .load_ns(load_ns),
+      .load(load),
+      .load_flush_mask(load_flush_mask)
+  );
+
+  fxn_track_tagpool #(
+      .NUM_TAG(CFG.num_tag)
+  ) u_tagpool (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take_valid(tag_valid),
+      .take(tag_take),
+      .take_tag(tag),
+      .free_valid(free_valid),
+      .free_tag(free_tag)
+  );
+
+  fxn_track_split #(
+      .NUM_NS(NUM_NS)
+  ) u_split (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_valid(load_valid),
+      .load_ns(load_ns),
+      .load(load),
+      .load_flush_mask(load_flush_mask),
+      .active(active),
+      .cancel_valid(cancel_valid),
+      .cancel_ns(cancel_ns),
+      .cancel_slot(cancel_slot),
+      .tag_valid(tag_valid),
+      .tag_take(tag_take),
+      .tag(tag),
+      .piece_valid(split_valid),
+      .piece_ready(split_ready),
+      .piece(split_piece),
+      .split_end_valid(split_end_valid),
+      .split_end_ready(split_end_ready),
+      .split_end(split_end)
+  );
+
+  fxn_track_issue u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .split_valid(split_valid),
+      .split_ready(split_ready),
+      .split_piece(split_piece),
+      .piece_valid(piece_valid),
+      .piece_ready(piece_ready),
+      .piece(piece_out),
+      .write_go_valid(write_go_valid),
+      .write_go_ready(write_go_ready),
+      .write_go(write_go),
+      .med_cmd_valid(med_cmd_valid),
+      .med_cmd_ready(med_cmd_ready),
+      .med_cmd(med_cmd_out),
+      .tag_write_valid(tag_write_valid),
+      .tag_write_tag(tag_write_tag),
+      .tag_write_info(tag_write_info)
+  );
+
+  fxn_track_event #(
+      .NUM_TAG(CFG.num_tag)
+  ) u_event (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dmov_evt_valid(dmov_evt_valid),
+      .dmov_evt_ready(dmov_evt_ready),
+      .dmov_evt(dmov_evt_in),
+      .media_evt_valid(media_evt_valid),
+      .media_evt_ready(media_evt_ready),
+      .media_evt(media_evt_in),
+      .tag_write_valid(tag_write_valid),
+      .tag_write_tag(tag_write_tag),
+      .tag_write_info(tag_write_info),
+      .done_valid(done_valid),
+      .done_ready(done_ready),
+      .done(done),
+      .free_valid(free_valid),
+      .free_tag(free_tag),
+      .cancel_valid(cancel_valid),
+      .cancel_ns(cancel_ns),
+      .cancel_slot(cancel_slot),
+      .write_go_valid(write_go_valid),
+      .write_go_ready(write_go_ready),
+      .write_go(write_go)
+  );
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_cmd_valid && !adm_cmd_ready |=> adm_cmd_valid && $stable(
+      adm_cmd
+  ))
+  else $error("fxn_track: admitted command dropped while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dmov_evt_valid && !dmov_evt_ready |=> dmov_evt_valid && $stable(
+      dmov_evt
+  ))
+  else $error("fxn_track: data mover event dropped while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      media_evt_valid && !media_evt_ready |=> media_evt_valid && $stable(
+      media_evt
+  ))
+  else $error("fxn_track: media event dropped while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl_ready |=> win_release_valid)
+  else $error("fxn_track: completion without window release");
+`endif
+
+endmodule

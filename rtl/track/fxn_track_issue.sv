@@ -1,0 +1,208 @@
+// Tracker piece and media command issue
+
+module fxn_track_issue
+  import fxn_pkg::*;
+  import fxn_track_pkg::*;
+(
+    input  logic          clk,
+    input  logic          rst_n,
+    // Pieces from the splitter
+    input  logic          split_valid,
+    output logic          split_ready,
+    input  trk_piece_t    split_piece,
+    // Pieces toward the data mover
+    output logic          piece_valid,
+    input  logic          piece_ready,
+    output piece_t        piece,
+    // Writes whose data has landed
+    input  logic          write_go_valid,
+    output logic          write_go_ready,
+    input  med_cmd_t      write_go,
+    // Media commands
+    output logic          med_cmd_valid,
+    input  logic          med_cmd_ready,
+    output med_cmd_t      med_cmd,
+    // Tag records
+    output logic          tag_write_valid,
+    output tag_t          tag_write_tag,
+    output trk_tag_info_t tag_write_info
+);
+
+  localparam int unsigned READ_DEPTH = 4;
+  localparam int unsigned READ_COUNT_W = $clog2(READ_DEPTH + 1);
+
+  logic split_flush;
+  lba_t split_slba;
+  logic [NLB_W-1:0] split_nlb;
+  logic read_room;
+  logic to_mover;
+  logic to_media;
+  logic mover_free;
+  logic piece_fua;
+  logic piece_lr;
+  logic read_push;
+  med_cmd_t read_cmd;
+  logic read_valid;
+  logic read_pop;
+  med_cmd_t read_head;
+  logic [READ_COUNT_W-1:0] read_count;
+  logic unused_read_ready;
+  logic media_free;
+  logic [2:0] media_request;
+  logic [2:0] media_grant;
+  logic [1:0] unused_media_index;
+  logic unused_media_valid;
+  med_cmd_t flush_cmd;
+
+  // Place the piece at its first block
+  assign split_flush = (split_piece.op == POP_FLUSH);
+  assign split_slba = split_piece.slba_base + LBA_W'(split_piece.blk_offset);
+  assign split_nlb = split_flush ? '0 : NLB_W'(split_piece.nblk - 1'b1);
+
+  // Reserve a read command entry before the piece is offered
+  assign read_room = (read_count <= READ_COUNT_W'(READ_DEPTH - 2));
+  assign mover_free = !piece_valid || piece_ready;
+  assign to_mover = split_valid && !split_flush && mover_free
+      && ((split_piece.op == POP_WRITE) || read_room);
+  assign to_media = split_valid && split_flush && media_free && media_grant[2];
+  assign split_ready = to_mover || to_media;
+
+  // Record the tag
+  assign tag_write_valid = split_valid && split_ready;
+  assign tag_write_tag = split_piece.tag;
+
+  always_comb begin
+    tag_write_info.slot = split_piece.slot;
+    tag_write_info.home_ns = split_piece.home_ns;
+    tag_write_info.op = split_piece.op;
+    tag_write_info.blk_offset = split_piece.blk_offset;
+    tag_write_info.ns = split_piece.ns;
+    tag_write_info.slba = split_slba;
+    tag_write_info.nlb = split_nlb;
+    tag_write_info.fua = split_piece.fua;
+    tag_write_info.lr = split_piece.lr;
+  end
+
+  // Offer pieces to the data mover
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      piece_valid <= 1'b0;
+    end else if (mover_free) begin
+      piece_valid <= to_mover;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (to_mover) begin
+      piece.tag <= split_piece.tag;
+      piece.slot <= split_piece.slot;
+      piece.ns <= split_piece.ns;
+      piece.tenant <= split_piece.tenant;
+      piece.op <= split_piece.op;
+      piece.slba <= split_slba;
+      piece.nblk <= split_piece.nblk;
+      piece.blk_offset <= split_piece.blk_offset;
+      piece.last <= split_piece.last;
+      piece_fua <= split_piece.fua;
+      piece_lr <= split_piece.lr;
+    end
+  end
+
+  // Queue the media read once the buffer credit is granted
+  assign read_push = piece_valid && piece_ready && (piece.op == POP_READ);
+
+  always_comb begin
+    read_cmd.tag  = piece.tag;
+    read_cmd.op   = POP_READ;
+    read_cmd.ns   = piece.ns;
+    read_cmd.slba = piece.slba;
+    read_cmd.nlb  = NLB_W'(piece.nblk - 1'b1);
+    read_cmd.fua  = piece_fua;
+    read_cmd.lr   = piece_lr;
+    read_cmd.deac = 1'b0;
+  end
+
+  fxn_lib_fifo #(
+      .T(med_cmd_t),
+      .DEPTH(READ_DEPTH)
+  ) u_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(read_push),
+      .in_ready(unused_read_ready),
+      .in_data(read_cmd),
+      .out_valid(read_valid),
+      .out_ready(read_pop),
+      .out_data(read_head),
+      .count(read_count)
+  );
+
+  // Merge writes, reads and flushes toward the media
+  always_comb begin
+    flush_cmd.tag  = split_piece.tag;
+    flush_cmd.op   = POP_FLUSH;
+    flush_cmd.ns   = split_piece.ns;
+    flush_cmd.slba = '0;
+    flush_cmd.nlb  = '0;
+    flush_cmd.fua  = 1'b0;
+    flush_cmd.lr   = 1'b0;
+    flush_cmd.deac = 1'b0;
+  end
+
+  assign media_free = !med_cmd_valid || med_cmd_ready;
+  assign media_request = {split_valid && split_flush, read_valid, write_go_valid};
+
+  fxn_lib_rr_arb #(
+      .N(3)
+  ) u_media_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(media_request),
+      .advance(media_free),
+      .grant(media_grant),
+      .grant_index(unused_media_index),
+      .grant_valid(unused_media_valid)
+  );
+
+  assign write_go_ready = media_free && media_grant[0];
+  assign read_pop = media_free && media_grant[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      med_cmd_valid <= 1'b0;
+    end else if (media_free) begin
+      med_cmd_valid <= (media_request != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (media_free) begin
+      if (media_grant[0]) begin
+        med_cmd <= write_go;
+      end else if (media_grant[1]) begin
+        med_cmd <= read_head;
+      end else if (media_grant[2]) begin
+        med_cmd <= flush_cmd;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) read_push |-> unused_read_ready)
+  else $error("fxn_track_issue: read command queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      piece_valid && !piece_ready |=> piece_valid && $stable(
+      piece
+  ))
+  else $error("fxn_track_issue: piece changed while waiting for credit");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      med_cmd_valid && !med_cmd_ready |=> med_cmd_valid && $stable(
+      med_cmd
+  ))
+  else $error("fxn_track_issue: media command changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      split_valid && !split_flush |-> split_piece.nblk != '0)
+  else $error("fxn_track_issue: data piece without blocks");
+`endif
+
+endmodule

@@ -1,0 +1,265 @@
+// Tracker namespace queues
+
+module fxn_track_queue
+  import fxn_pkg::*;
+  import fxn_track_pkg::*;
+#(
+    parameter int unsigned NUM_NS   = 32,
+    parameter int unsigned NUM_SLOT = 512
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  ns_cfg_t                ns_cfg         [NUM_NS],
+    // Context broadcast
+    input  logic                   ctx_write_valid,
+    input  slot_t                  ctx_write_slot,
+    input  trk_ctx_t               ctx_write,
+    // Admitted commands
+    input  logic                   enq_valid,
+    input  slot_t                  enq_slot,
+    input  ns_t                    enq_ns,
+    // Splitter side
+    input  logic      [NUM_NS-1:0] active,
+    output logic                   load_valid,
+    output ns_t                    load_ns,
+    output trk_load_t              load,
+    output logic      [NUM_NS-1:0] load_flush_mask
+);
+
+  localparam int unsigned NS_IDX_W = (NUM_NS > 1) ? $clog2(NUM_NS) : 1;
+  localparam int unsigned SLOT_IDX_W = $clog2(NUM_SLOT);
+  localparam int unsigned COUNT_W = $clog2(NUM_SLOT + 1);
+
+  logic [SLOT_IDX_W-1:0] head[NUM_NS];
+  logic [SLOT_IDX_W-1:0] tail[NUM_NS];
+  logic [COUNT_W-1:0] count[NUM_NS];
+  logic [NUM_NS-1:0] head_pending;
+  logic [NUM_NS-1:0] loading;
+  logic [NUM_NS-1:0] eligible;
+  logic [NUM_NS-1:0] pick_grant;
+  logic [NS_IDX_W-1:0] pick_ns;
+  logic pick_valid;
+  logic [SLOT_IDX_W-1:0] pick_slot;
+  logic [NS_IDX_W-1:0] enq_index;
+  logic [SLOT_IDX_W-1:0] enq_addr;
+  logic [SLOT_IDX_W-1:0] next_data;
+  trk_ctx_t ctx_data;
+
+  logic first_valid;
+  logic [NS_IDX_W-1:0] first_ns;
+  logic [SLOT_IDX_W-1:0] first_slot;
+  logic first_head_update;
+
+  logic second_valid;
+  logic [NS_IDX_W-1:0] second_ns;
+  slot_t second_slot;
+  cmd_kind_e second_kind;
+  lba_t second_slba;
+  tenant_t second_tenant;
+  logic second_fua;
+  logic second_lr;
+  logic [4:0] second_granule_shift;
+  logic second_lba_4k;
+  blkcnt_t second_blocks;
+  logic [31:0] second_offset;
+  logic second_one_piece;
+  logic [NUM_NS-1:0] second_mask;
+
+  logic [31:0] granule_size;
+  logic [31:0] edge_distance;
+  blkcnt_t cap;
+  logic [4:0] first_shift;
+  logic [15:0] first_nabo;
+  logic [15:0] first_awun;
+  logic first_boundary;
+  logic first_4k;
+  logic [31:0] first_offset;
+
+  assign enq_index = NS_IDX_W'(enq_ns);
+  assign enq_addr  = SLOT_IDX_W'(enq_slot);
+
+  // Keep context per slot
+  fxn_lib_ram_1r1w #(
+      .DEPTH(NUM_SLOT),
+      .WIDTH($bits(trk_ctx_t))
+  ) u_ctx (
+      .clk(clk),
+      .write_en(ctx_write_valid),
+      .write_addr(SLOT_IDX_W'(ctx_write_slot)),
+      .write_data(ctx_write),
+      .read_en(pick_valid),
+      .read_addr(pick_slot),
+      .read_data(ctx_data)
+  );
+
+  // Link commands of one namespace
+  fxn_lib_ram_1r1w #(
+      .DEPTH(NUM_SLOT),
+      .WIDTH(SLOT_IDX_W)
+  ) u_next (
+      .clk(clk),
+      .write_en(enq_valid && (count[enq_index] != '0)),
+      .write_addr(tail[enq_index]),
+      .write_data(enq_addr),
+      .read_en(pick_valid),
+      .read_addr(pick_slot),
+      .read_data(next_data)
+  );
+
+  // Pick a namespace whose splitter entry is free
+  always_comb begin
+    for (int n = 0; n < NUM_NS; n++) begin
+      eligible[n] = (count[n] != '0) && !active[n] && !loading[n] && !head_pending[n];
+    end
+  end
+
+  fxn_lib_rr_arb #(
+      .N(NUM_NS)
+  ) u_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(eligible),
+      .advance(1'b1),
+      .grant(pick_grant),
+      .grant_index(pick_ns),
+      .grant_valid(pick_valid)
+  );
+
+  assign pick_slot = head[pick_ns];
+
+  // Update list heads, tails and counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int n = 0; n < NUM_NS; n++) begin
+        head[n]  <= '0;
+        tail[n]  <= '0;
+        count[n] <= '0;
+      end
+      head_pending <= '0;
+    end else begin
+      for (int n = 0; n < NUM_NS; n++) begin
+        if (first_valid && first_head_update && (first_ns == NS_IDX_W'(n))) begin
+          head[n] <= next_data;
+          head_pending[n] <= 1'b0;
+        end
+        if (enq_valid && (enq_index == NS_IDX_W'(n))) begin
+          tail[n] <= enq_addr;
+        end
+        if (enq_valid && (enq_index == NS_IDX_W'(n))
+            && ((count[n] == '0) || ((count[n] == COUNT_W'(1)) && pick_grant[n]))) begin
+          head[n] <= enq_addr;
+        end
+        if (pick_grant[n] && (count[n] != COUNT_W'(1))) begin
+          head_pending[n] <= 1'b1;
+        end
+        if (enq_valid && (enq_index == NS_IDX_W'(n)) && !pick_grant[n]) begin
+          count[n] <= count[n] + 1'b1;
+        end else if (pick_grant[n] && !(enq_valid && (enq_index == NS_IDX_W'(n)))) begin
+          count[n] <= count[n] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Stage one, context and next pointer read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_valid <= 1'b0;
+      first_ns <= '0;
+      first_slot <= '0;
+      first_head_update <= 1'b0;
+      loading <= '0;
+    end else begin
+      first_valid <= pick_valid;
+      first_ns <= pick_ns;
+      first_slot <= pick_slot;
+      first_head_update <= pick_valid && (count[pick_ns] != COUNT_W'(1));
+      for (int n = 0; n < NUM_NS; n++) begin
+        if (pick_grant[n]) begin
+          loading[n] <= 1'b1;
+        end else if (second_valid && (second_ns == NS_IDX_W'(n))) begin
+          loading[n] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Stage two, granule offset and the one-piece test
+  assign first_shift = ns_cfg[first_ns].granule_shift;
+  assign first_nabo = ns_cfg[first_ns].nabo;
+  assign first_awun = ns_cfg[first_ns].awun;
+  assign first_boundary = ns_cfg[first_ns].boundary_en;
+  assign first_4k = ns_cfg[first_ns].lba_4k;
+  assign first_offset = (ctx_data.slba[31:0] - 32'(first_nabo)) & ((32'h1 << first_shift) - 32'h1);
+  assign cap = first_4k ? CAP_4K : CAP_512;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_valid <= 1'b0;
+    end else begin
+      second_valid <= first_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_valid) begin
+      second_ns <= first_ns;
+      second_slot <= SLOT_W'(first_slot);
+      second_kind <= ctx_data.kind;
+      second_slba <= ctx_data.slba;
+      second_tenant <= ctx_data.tenant;
+      second_fua <= ctx_data.fua;
+      second_lr <= ctx_data.lr;
+      second_granule_shift <= first_shift;
+      second_lba_4k <= first_4k;
+      second_blocks <= BLKCNT_W'(ctx_data.nlb) + 1'b1;
+      second_offset <= first_offset;
+      second_one_piece <= !first_boundary && (ctx_data.nlb <= first_awun)
+          && ((BLKCNT_W'(ctx_data.nlb) + 1'b1) <= cap);
+      for (int n = 0; n < NUM_NS; n++) begin
+        second_mask[n] <= ns_cfg[n].valid && (ns_cfg[n].tenant == ctx_data.tenant);
+      end
+    end
+  end
+
+  // Stage three, blocks to the first edge
+  assign granule_size = 32'h1 << second_granule_shift;
+  assign edge_distance = granule_size - second_offset;
+
+  assign load_valid = second_valid;
+  assign load_ns = ns_t'(second_ns);
+  assign load_flush_mask = second_mask;
+
+  always_comb begin
+    load.slot   = second_slot;
+    load.kind   = second_kind;
+    load.slba   = second_slba;
+    load.blocks = second_blocks;
+    if (second_one_piece || (edge_distance > 32'(EDGE_FAR))) begin
+      load.to_edge = EDGE_FAR;
+    end else begin
+      load.to_edge = EDGE_W'(edge_distance);
+    end
+    load.granule_shift = second_granule_shift;
+    load.lba_4k = second_lba_4k;
+    load.tenant = second_tenant;
+    load.fua = second_fua;
+    load.lr = second_lr;
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> 32'(enq_ns) < NUM_NS)
+  else $error("fxn_track_queue: namespace out of range");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid |-> count[enq_index] != COUNT_W'(NUM_SLOT))
+  else $error("fxn_track_queue: namespace queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_grant))
+  else $error("fxn_track_queue: two namespaces picked");
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> loading[second_ns])
+  else $error("fxn_track_queue: load without a pick");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_valid && (load.kind == KIND_FLUSH_ALL) |-> second_ns == '0)
+  else $error("fxn_track_queue: flush of all namespaces outside queue 0");
+`endif
+
+endmodule

@@ -1,0 +1,303 @@
+// Tracker piece splitter
+
+module fxn_track_split
+  import fxn_pkg::*;
+  import fxn_track_pkg::*;
+#(
+    parameter int unsigned NUM_NS = 32
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    // Commands from the namespace queues
+    input  logic                        load_valid,
+    input  ns_t                         load_ns,
+    input  trk_load_t                   load,
+    input  logic           [NUM_NS-1:0] load_flush_mask,
+    output logic           [NUM_NS-1:0] active,
+    // Failed pieces
+    input  logic                        cancel_valid,
+    input  ns_t                         cancel_ns,
+    input  slot_t                       cancel_slot,
+    // Tags
+    input  logic                        tag_valid,
+    output logic                        tag_take,
+    input  tag_t                        tag,
+    // Pieces
+    output logic                        piece_valid,
+    input  logic                        piece_ready,
+    output trk_piece_t                  piece,
+    // End of splitting per command
+    output logic                        split_end_valid,
+    input  logic                        split_end_ready,
+    output trk_split_end_t              split_end
+);
+
+  localparam int unsigned NS_IDX_W = (NUM_NS > 1) ? $clog2(NUM_NS) : 1;
+  localparam int unsigned END_DEPTH = 4;
+
+  // Per-namespace command being split
+  logic [NUM_NS-1:0] cancel;
+  slot_t state_slot[NUM_NS];
+  cmd_kind_e state_kind[NUM_NS];
+  lba_t state_slba[NUM_NS];
+  blkcnt_t state_left[NUM_NS];
+  logic [EDGE_W-1:0] state_edge[NUM_NS];
+  blkcnt_t state_offset[NUM_NS];
+  blkcnt_t state_count[NUM_NS];
+  logic [4:0] state_shift[NUM_NS];
+  logic [NUM_NS-1:0] state_4k;
+  tenant_t state_tenant[NUM_NS];
+  logic [NUM_NS-1:0] state_fua;
+  logic [NUM_NS-1:0] state_lr;
+  logic [NUM_NS-1:0] flush_mask;
+
+  logic [NS_IDX_W-1:0] load_index;
+  logic [NS_IDX_W-1:0] cancel_index;
+  logic [NUM_NS-1:0] unused_pick_grant;
+  logic [NS_IDX_W-1:0] pick_ns;
+  logic pick_valid;
+  logic pick_load;
+  logic select_valid;
+  logic [NS_IDX_W-1:0] select_ns;
+
+  logic step_live;
+  logic step_cancel;
+  cmd_kind_e step_kind;
+  blkcnt_t step_left;
+  logic [EDGE_W-1:0] step_edge;
+  blkcnt_t step_cap;
+  blkcnt_t step_nearest;
+  blkcnt_t step_blocks;
+  logic [EDGE_W-1:0] step_reload;
+  logic [NUM_NS-1:0] step_lowest;
+  logic [NUM_NS-1:0] step_mask_left;
+  logic [NS_IDX_W-1:0] step_flush_ns;
+  logic step_piece;
+  logic step_end;
+  logic step_last;
+  blkcnt_t step_end_count;
+  piece_op_e step_op;
+  ns_t step_target;
+  logic piece_free;
+  logic end_space;
+  logic step_fire;
+  trk_split_end_t end_entry;
+  logic [$clog2(END_DEPTH + 1)-1:0] unused_end_count;
+
+  assign load_index   = NS_IDX_W'(load_ns);
+  assign cancel_index = NS_IDX_W'(cancel_ns);
+
+  // Choose the next namespace in turn
+  fxn_lib_rr_arb #(
+      .N(NUM_NS)
+  ) u_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(active),
+      .advance(pick_load),
+      .grant(unused_pick_grant),
+      .grant_index(pick_ns),
+      .grant_valid(pick_valid)
+  );
+
+  assign pick_load = !select_valid || step_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_valid <= 1'b0;
+      select_ns <= '0;
+    end else if (pick_load) begin
+      select_valid <= pick_valid;
+      select_ns <= pick_ns;
+    end
+  end
+
+  // Size the next piece of the selected command
+  assign step_live = active[select_ns];
+  assign step_cancel = cancel[select_ns];
+  assign step_kind = state_kind[select_ns];
+  assign step_left = state_left[select_ns];
+  assign step_edge = state_edge[select_ns];
+  assign step_cap = state_4k[select_ns] ? CAP_4K : CAP_512;
+  assign step_nearest = (step_edge < step_left) ? step_edge : step_left;
+  assign step_blocks = (step_cap < step_nearest) ? step_cap : step_nearest;
+  assign step_reload = (state_shift[select_ns] >= 5'(EDGE_W)) ? EDGE_FAR
+      : EDGE_W'(1) << state_shift[select_ns];
+
+  // Find the next namespace of a flush of all namespaces
+  assign step_lowest = flush_mask & (~flush_mask + 1'b1);
+  assign step_mask_left = flush_mask & ~step_lowest;
+
+  always_comb begin
+    step_flush_ns = '0;
+    for (int n = 0; n < NUM_NS; n++) begin
+      if (step_lowest[n]) begin
+        step_flush_ns = NS_IDX_W'(n);
+      end
+    end
+  end
+
+  always_comb begin
+    step_piece = 1'b0;
+    step_last = 1'b0;
+    step_op = POP_READ;
+    step_target = ns_t'(select_ns);
+    if (step_live && !step_cancel) begin
+      case (step_kind)
+        KIND_READ, KIND_WRITE: begin
+          step_piece = 1'b1;
+          step_last = (step_blocks == step_left);
+          step_op = (step_kind == KIND_WRITE) ? POP_WRITE : POP_READ;
+        end
+        KIND_FLUSH: begin
+          step_piece = 1'b1;
+          step_last = 1'b1;
+          step_op = POP_FLUSH;
+        end
+        KIND_FLUSH_ALL: begin
+          step_piece = (flush_mask != '0);
+          step_last = (step_mask_left == '0);
+          step_op = POP_FLUSH;
+          step_target = ns_t'(step_flush_ns);
+        end
+        default: begin
+          step_piece = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  assign step_end = step_live && (step_cancel || !step_piece || step_last);
+  assign step_end_count = state_count[select_ns] + BLKCNT_W'(step_piece);
+  assign piece_free = !piece_valid || piece_ready;
+  assign step_fire = select_valid
+      && (!step_piece || (piece_free && tag_valid))
+      && (!step_end || end_space);
+  assign tag_take = step_fire && step_piece;
+
+  // Update the command state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= '0;
+      cancel <= '0;
+      state_4k <= '0;
+      state_fua <= '0;
+      state_lr <= '0;
+      flush_mask <= '0;
+      for (int n = 0; n < NUM_NS; n++) begin
+        state_slot[n]   <= '0;
+        state_kind[n]   <= KIND_NONE;
+        state_slba[n]   <= '0;
+        state_left[n]   <= '0;
+        state_edge[n]   <= '0;
+        state_offset[n] <= '0;
+        state_count[n]  <= '0;
+        state_shift[n]  <= '0;
+        state_tenant[n] <= '0;
+      end
+    end else begin
+      if (cancel_valid && active[cancel_index] && (state_slot[cancel_index] == cancel_slot)) begin
+        cancel[cancel_index] <= 1'b1;
+      end
+      if (step_fire && step_live) begin
+        state_count[select_ns] <= step_end_count;
+        if (step_kind == KIND_FLUSH_ALL) begin
+          flush_mask <= step_mask_left;
+        end
+        if (step_piece) begin
+          state_left[select_ns] <= step_left - step_blocks;
+          state_offset[select_ns] <= state_offset[select_ns] + step_blocks;
+          state_edge[select_ns] <= (step_edge == step_blocks) ? step_reload
+              : step_edge - step_blocks;
+        end
+        if (step_end) begin
+          active[select_ns] <= 1'b0;
+        end
+      end
+      if (load_valid) begin
+        active[load_index] <= 1'b1;
+        cancel[load_index] <= 1'b0;
+        state_slot[load_index] <= load.slot;
+        state_kind[load_index] <= load.kind;
+        state_slba[load_index] <= load.slba;
+        state_left[load_index] <= load.blocks;
+        state_edge[load_index] <= load.to_edge;
+        state_offset[load_index] <= '0;
+        state_count[load_index] <= '0;
+        state_shift[load_index] <= load.granule_shift;
+        state_4k[load_index] <= load.lba_4k;
+        state_tenant[load_index] <= load.tenant;
+        state_fua[load_index] <= load.fua;
+        state_lr[load_index] <= load.lr;
+        if (load.kind == KIND_FLUSH_ALL) begin
+          flush_mask <= load_flush_mask;
+        end
+      end
+    end
+  end
+
+  // Hold the piece for the issue stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      piece_valid <= 1'b0;
+    end else if (piece_free) begin
+      piece_valid <= step_fire && step_piece;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_fire && step_piece) begin
+      piece.tag <= tag;
+      piece.slot <= state_slot[select_ns];
+      piece.op <= step_op;
+      piece.ns <= step_target;
+      piece.home_ns <= ns_t'(select_ns);
+      piece.tenant <= state_tenant[select_ns];
+      piece.slba_base <= state_slba[select_ns];
+      piece.blk_offset <= state_offset[select_ns];
+      piece.nblk <= (step_op == POP_FLUSH) ? '0 : step_blocks;
+      piece.last <= step_last;
+      piece.fua <= state_fua[select_ns];
+      piece.lr <= state_lr[select_ns];
+    end
+  end
+
+  // Queue the end of each command
+  assign end_entry.slot  = state_slot[select_ns];
+  assign end_entry.count = step_end_count;
+
+  fxn_lib_fifo #(
+      .T(trk_split_end_t),
+      .DEPTH(END_DEPTH)
+  ) u_end (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(step_fire && step_end),
+      .in_ready(end_space),
+      .in_data(end_entry),
+      .out_valid(split_end_valid),
+      .out_ready(split_end_ready),
+      .out_data(split_end),
+      .count(unused_end_count)
+  );
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> !active[load_index])
+  else $error("fxn_track_split: load over a live command");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_fire && step_piece && (step_kind == KIND_READ || step_kind == KIND_WRITE)
+      |-> step_blocks != '0 && step_blocks <= step_left)
+  else $error("fxn_track_split: empty or oversized piece");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      piece_valid && !piece_ready |=> piece_valid && $stable(
+      piece
+  ))
+  else $error("fxn_track_split: piece changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> load.kind != KIND_NONE)
+  else $error("fxn_track_split: command with an unsupported opcode");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_valid && (load.kind == KIND_FLUSH_ALL) |-> load_index == '0)
+  else $error("fxn_track_split: flush of all namespaces outside queue 0");
+`endif
+
+endmodule
