@@ -305,6 +305,10 @@ module fxn_tb;
 
   always @(posedge clk) env.cycle++;
 
+  // Check quiet ports from the second edge of the first reset, because flops that start at
+  // random values in a two-state run only see that reset at the first edge
+  always @(posedge clk) reset_checks <= 1;
+
   // Watchdog
   always @(posedge clk) begin
     if (!finished && budget != 0 && env.cycle > budget) begin
@@ -315,7 +319,7 @@ module fxn_tb;
 
   // Outputs stay quiet in reset
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+  assert property (@(posedge clk) reset_checks && !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
                    !s_axil_bvalid && !s_axil_rvalid && !msix_awvalid && !msix_wvalid)
   else env.fail("AXI-Lite or MSI-X valid or ready high in reset");
   assert property (@(posedge clk) s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
@@ -348,8 +352,13 @@ module fxn_tb;
   end
 
   // Select and run the test
+  // Give the reset a falling edge, which a two-state start would not have
   initial begin
-    rst_n = 0;
+    rst_n = 1;
+    #0.5 rst_n = 0;
+  end
+
+  initial begin
     s_axil_awvalid = 0;
     s_axil_wvalid = 0;
     s_axil_bready = 0;

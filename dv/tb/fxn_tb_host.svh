@@ -216,6 +216,8 @@
       sq.entries = entries;
       sq.tail = 0;
       sq.head = 0;
+      sq.submitted = 0;
+      sq.head_count = 0;
       sq.cq = cqid;
       sq.tenant = tenant;
       sq.prio = prio;
@@ -299,6 +301,8 @@
     sq.entries = sq_entries;
     sq.tail = 0;
     sq.head = 0;
+    sq.submitted = 0;
+    sq.head_count = 0;
     sq.cq = 0;
     sq.tenant = 0;
     cq.exists = 1;
@@ -434,6 +438,8 @@
     cmd.prp1 = pages[0] + first_offset;
     if (page_count == 2) cmd.prp2 = pages[1];
     else if (page_count > 2) cmd.prp2 = build_prp_list(pages, list_offset, list_pages);
+    cmd.pages = pages;
+    cmd.list_pages = list_pages;
 
     // Fill the buffer
     for (longint unsigned offset = 0; offset < page_count * PageBytes; offset += 4)
@@ -458,6 +464,8 @@
       sq.next_cid++;
     end
     cmd.sq_index = sq.tail;
+    cmd.sq_position = sq.submitted;
+    sq.submitted++;
     cmd.dw[0] = {cmd.cid, cmd.psdt, 4'b0, cmd.fuse, cmd.opcode};
     cmd.dw[1] = cmd.nsid;
     cmd.dw[4] = cmd.mptr[31:0];
@@ -508,6 +516,9 @@
       env.fail("no CQE was seen in the whole test");
     $display("%0d commands completed, %0d MSI-X messages, %0d admin commands served",
              env.completions, env.msix_log.size(), admin_served);
+    $display("%0d bytes of host memory and media checked", env.bytes_checked);
+    foreach (env.status_count[status])
+    $display("%6d completions with %s", env.status_count[status], status_name(status));
   endtask
 
   // Drop the expectations for commands a reset or disable ends

@@ -177,7 +177,7 @@ module fxn_tb_host_mem
       if (cmd_id >= 0 && pending[p] == cmd_id)
         env.fail($sformatf("CQ %0d entry %0d was issued before a data write of its command had its response",
                            cqid, index));
-      if (env.cqs[cqid].interrupts) env.msix_covered[env.cqs[cqid].vector]++;
+      if (env.cqs[cqid].interrupts) env.msix_covered[env.cqs[cqid].vector].push_back(env.cycle);
     end
   endfunction
 
@@ -355,7 +355,7 @@ module fxn_tb_host_mem
   else env.fail("host write data changed before it was accepted");
 
   // Nothing moves in reset
-  assert property (@(posedge clk) !rst_n |-> !arvalid && !awvalid && !wvalid)
+  assert property (@(posedge clk) reset_checks && !rst_n |-> !arvalid && !awvalid && !wvalid)
   else env.fail("host request valid while in reset");
 `endif
 

@@ -327,7 +327,7 @@ module fxn_tb_media
       {wr_tdata, wr_tmeta, wr_tid, wr_tlast}
   ))
   else env.fail("media write beat changed before it was accepted");
-  assert property (@(posedge clk) !rst_n |-> !req_valid && !wr_tvalid && !rsp_ready && !rd_tready)
+  assert property (@(posedge clk) reset_checks && !rst_n |-> !req_valid && !wr_tvalid && !rsp_ready && !rd_tready)
   else
     env.fail($sformatf("media port in reset: req_valid %b wr_tvalid %b rsp_ready %b rd_tready %b",
                        req_valid, wr_tvalid, rsp_ready, rd_tready));

@@ -59,10 +59,14 @@ module fxn_tb_msix
                          vector));
     if (env.msix_masked[vector])
       env.fail($sformatf("MSI-X message on masked vector %0d", vector));
-    if (env.msix_covered[vector] == 0)
-      env.fail($sformatf("MSI-X message on vector %0d covers no CQE written since the last one",
-                         vector));
-    env.msix_covered[vector] = 0;
+    while (env.msix_covered[vector].size() > 0 && env.msix_covered[vector][0] < issued) begin
+      void'(env.msix_covered[vector].pop_front());
+      env.msix_cqes[vector]++;
+    end
+    if (env.msix_sent[vector] >= env.msix_cqes[vector])
+      env.fail($sformatf("MSI-X message %0d on vector %0d issued at cycle %0d, with only %0d CQEs written before it",
+                         env.msix_sent[vector] + 1, vector, issued, env.msix_cqes[vector]));
+    env.msix_sent[vector]++;
     env.note($sformatf("MSI-X message on vector %0d", vector));
   endfunction
 

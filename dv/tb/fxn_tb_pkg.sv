@@ -204,6 +204,8 @@ package fxn_tb_pkg;
     int unsigned entries;
     int unsigned tail;
     int unsigned head;
+    longint unsigned submitted;
+    longint unsigned head_count;
     int unsigned cq;
     int unsigned tenant;
     int unsigned prio;
@@ -231,6 +233,7 @@ package fxn_tb_pkg;
     int sqid;
     bit [15:0] cid;
     int unsigned sq_index;
+    longint unsigned sq_position;
     bit [31:0] dw[16];
     bit [7:0] opcode;
     bit [1:0] fuse;
@@ -266,6 +269,10 @@ package fxn_tb_pkg;
     function string describe();
       return $sformatf("SQ %0d CID %0d (opcode %02h fuse %0d nsid %0d slba %0d nlb %0d)", sqid, cid,
                        opcode, fuse, nsid, slba, nlb);
+    endfunction
+
+    function void allow(bit [14:0] status);
+      if (!allows(status)) allowed.push_back(status);
     endfunction
 
     function bit allows(bit [14:0] status);
@@ -361,7 +368,9 @@ package fxn_tb_pkg;
     bit [63:0] msix_address[VectorCount];
     bit [31:0] msix_data[VectorCount];
     bit msix_masked[VectorCount];
-    int msix_covered[VectorCount];
+    longint unsigned msix_covered[VectorCount][$];
+    int msix_cqes[VectorCount];
+    int msix_sent[VectorCount];
     msix_message_t msix_log[$];
     int msix_vector_log[$];
     fw_event_t events[$];
@@ -371,6 +380,8 @@ package fxn_tb_pkg;
     fxn_tb_cmd finished[$];
     int next_command_id;
     int completions;
+    int status_count[bit [14:0]];
+    longint unsigned bytes_checked;
     cqe_t cqe_log[$];
     int admin_status[bit [7:0]];
     bit [31:0] admin_dw0[bit [7:0]];
@@ -695,7 +706,11 @@ package fxn_tb_pkg;
         end
         foreach (cmd.list_pages[i])
         if (overlaps_any(
-                host_read_errors, cmd.list_pages[i], cmd.list_pages[i] + PageBytes, cmd, 0
+                host_read_errors,
+                cmd.list_pages[i],
+                (cmd.list_pages[i] & ~(PageBytes - 1)) + PageBytes,
+                cmd,
+                1
             ))
           host_error = 1;
       end
@@ -703,39 +718,39 @@ package fxn_tb_pkg;
       // Media outcome
       if (cmd.opcode == OpWrite) begin
         if (media_fault_armed(cmd.ns_index, cmd.slba, cmd.nlb, MediaWriteFault, MediaWrite)) begin
-          cmd.allowed.push_back(StWriteFault);
+          cmd.allow(StWriteFault);
           media_error = 1;
         end
         if (media_fault_armed(cmd.ns_index, cmd.slba, cmd.nlb, MediaInternal, MediaWrite) ||
             media_fault_armed(cmd.ns_index, cmd.slba, cmd.nlb, MediaAborted, MediaWrite)) begin
-          cmd.allowed.push_back(StInternal);
+          cmd.allow(StInternal);
           media_error = 1;
         end
       end
       if (cmd.opcode == OpRead) begin
         if (media_fault_armed(cmd.ns_index, cmd.slba, cmd.nlb, MediaUnrecoveredRead, MediaRead)) begin
-          cmd.allowed.push_back(StUnrecoveredRead);
+          cmd.allow(StUnrecoveredRead);
           media_error = 1;
         end
         if (media_fault_armed(cmd.ns_index, cmd.slba, cmd.nlb, MediaInternal, MediaRead) ||
             media_fault_armed(cmd.ns_index, cmd.slba, cmd.nlb, MediaAborted, MediaRead)) begin
-          cmd.allowed.push_back(StInternal);
+          cmd.allow(StInternal);
           media_error = 1;
         end
         for (int unsigned b = 0; b <= cmd.nlb; b++) begin
           addr_t key = block_key(cmd.ns_index, cmd.slba + b);
           if (media_uncorr.exists(key)) begin
-            cmd.allowed.push_back(StUnrecoveredRead);
+            cmd.allow(StUnrecoveredRead);
             media_error = 1;
           end else if (!media_blocks.exists(key) && cmd.dulbe) begin
-            cmd.allowed.push_back(StDeallocated);
+            cmd.allow(StDeallocated);
             media_error = 1;
           end
         end
       end
-      if (prp_error) cmd.allowed.push_back(StPrpOffset);
-      if (host_error) cmd.allowed.push_back(StDataTransfer);
-      if (!prp_error && !host_error && !media_error) cmd.allowed.push_back(StSuccess);
+      if (prp_error) cmd.allow(StPrpOffset);
+      if (host_error) cmd.allow(StDataTransfer);
+      if (!prp_error && !host_error && !media_error) cmd.allow(StSuccess);
     endfunction
 
     // Check a range against error ranges, data that lies past the transfer excluded
@@ -804,6 +819,7 @@ package fxn_tb_pkg;
           bit is_new = same_bytes(now, cmd.write_image[b]) &&
               !block_deallocated(cmd.ns_index, cmd.slba + b);
           bit is_old = same_bytes(now, cmd.old_image[b]);
+          bytes_checked += now.size();
           if (status == StSuccess && !is_new)
             fail($sformatf("%s: media block %0d of namespace %0d does not hold the written data",
                            cmd.describe(), cmd.slba + b, cmd.ns_index + 1));
@@ -826,6 +842,7 @@ package fxn_tb_pkg;
               expected = pattern ? 8'h00 : image[i];
               address = cmd.block_meta_address(b, i - cmd.block_bytes);
             end
+            bytes_checked++;
             if (host_byte(address) != expected) begin
               fail($sformatf("%s: host byte %0h (block %0d, byte %0d) expected %02h, seen %02h",
                              cmd.describe(), address, b, i, expected, host_byte(address)));
@@ -890,6 +907,7 @@ package fxn_tb_pkg;
       end
       cmd = outstanding[key];
       outstanding.delete(key);
+      status_count[status]++;
       cmd.done = 1;
       cmd.done_cycle = cycle;
       completions++;
@@ -908,15 +926,16 @@ package fxn_tb_pkg;
       begin
         fxn_tb_sq sq = sqs[sqid];
         int unsigned moved = (head + sq.entries - sq.head) % sq.entries;
-        int unsigned room = (sq.tail + sq.entries - sq.head) % sq.entries;
-        int unsigned past_cmd = (head + sq.entries - cmd.sq_index - 1) % sq.entries;
-        if (head >= sq.entries || moved > room)
+        if (head >= sq.entries || moved > sq.submitted - sq.head_count)
           fail($sformatf("%s: SQ head %0d is not between the last head %0d and the tail %0d",
                          cmd.describe(), head, sq.head, sq.tail));
-        else if (past_cmd > (sq.tail + sq.entries - cmd.sq_index - 1) % sq.entries)
-          fail($sformatf("%s: SQ head %0d does not cover the command at entry %0d",
-                         cmd.describe(), head, cmd.sq_index));
-        else sq.head = head;
+        else begin
+          sq.head = head;
+          sq.head_count += moved;
+          if (sq.head_count <= cmd.sq_position)
+            fail($sformatf("%s: SQ head %0d does not cover the command at entry %0d",
+                           cmd.describe(), head, cmd.sq_index));
+        end
       end
 
       check_effects(cmd, status);
@@ -928,6 +947,9 @@ package fxn_tb_pkg;
       return cmd.id;
     endfunction
   endclass
+
+  // Set from the second clock edge on
+  bit reset_checks;
 
   // Shared state, built before any process starts
   fxn_tb_env env = new();

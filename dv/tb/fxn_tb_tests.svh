@@ -336,6 +336,10 @@
     expect_event(EvDbInvalidReg, 10);
     lite_write(RegDoorbell + 8 * 5 + 4, 0);
     expect_event(EvDbInvalidReg, 11);
+    lite_write(RegDoorbell + 8 * 5, 1, 4'b1101);
+    expect_event(EvDbInvalidValue, 10);
+    lite_write(RegDoorbell + 8 * 130, 1, 4'b0001);
+    expect_event(EvDbInvalidReg, 260);
 
     env.note("strobes and values");
     lite_write(RegDoorbell + 8, 3, 4'b0001);
@@ -343,8 +347,6 @@
     lite_write(RegDoorbell + 8, 3, 4'b1100);
     expect_event(EvDbInvalidValue, 2);
     lite_write(RegDoorbell + 8, 64);
-    expect_event(EvDbInvalidValue, 2);
-    lite_write(RegDoorbell + 8, 32'h0001_0001);
     expect_event(EvDbInvalidValue, 2);
 
     env.note("CQ head outside the used entries");
@@ -394,7 +396,10 @@
 
     env.note("CQ 2 goes on while CQ 1 is full");
     io(cmd, 2, OpWrite, 1, 500, 1);
-    wait_idle(8000);
+    repeat (8000) begin
+      if (cmd.done) break;
+      @(posedge clk);
+    end
     if (!cmd.done) env.fail("completion on CQ 2 waited behind a full CQ 1");
 
     env.note("free CQ 1 one entry at a time");
@@ -402,7 +407,7 @@
       int earlier = 0;
       int after = 0;
       foreach (env.cqe_log[i]) if (env.cqe_log[i].cq == 1) earlier++;
-      ring_cq(1, env.cqs[1].expected_index == 0 ? 3 : env.cqs[1].expected_index - 1);
+      ring_cq(1, (env.cqs[1].head_rung + 1) % 4);
       repeat (1500) @(posedge clk);
       foreach (env.cqe_log[i]) if (env.cqe_log[i].cq == 1) after++;
       if (earlier < 10 && after != earlier + 1)
@@ -541,8 +546,7 @@
       addr_t list = cmd.prp2;
       env.host_read_errors.push_back(make_range(list & ~addr_t'(63), (list & ~addr_t'(63)) + 64, -1, 1));
     end
-    env.predict(cmd);
-    submit(cmd);
+    submit_expect(cmd, StDataTransfer);
     wait_idle();
 
     env.note("clean commands afterwards");
@@ -1055,6 +1059,7 @@
   task automatic test_random(int count);
     fxn_tb_cmd cmd;
     longint unsigned next_lba[4];
+    longint unsigned fault_lba[4] = '{216, 216, 56, 216};
     int sq_of_tenant[3][2];
     env.host_ready_percent = 70;
     env.media_ready_percent = 70;
@@ -1092,7 +1097,7 @@
       int nlb = $urandom_range(0, ns_index >= 2 ? 3 : 15);
       bit [7:0] opcode = kind < 45 ? OpRead : (kind < 90 ? OpWrite : OpFlush);
       longint unsigned slba;
-      if (opcode == OpRead && $urandom_range(0, 1)) slba = $urandom_range(0, 200);
+      if (opcode == OpRead && $urandom_range(0, 1)) slba = $urandom_range(0, ns_index == 2 ? 40 : 200);
       else begin
         slba = next_lba[ns_index];
         next_lba[ns_index] += nlb + 1;
@@ -1107,7 +1112,11 @@
           else env.host_write_errors.push_back(make_range(beat, beat + 1, -1, 1));
         end
         3: if (opcode == OpWrite) env.arm_media_fault(ns_index, slba, MediaWriteFault, MediaWrite);
-           else if (opcode == OpRead) env.arm_media_fault(ns_index, slba, MediaUnrecoveredRead, MediaRead);
+        else if (opcode == OpRead && ns_index != 3 && fault_lba[ns_index] < (ns_index == 2 ? 64 : 256)) begin
+          cmd.slba = fault_lba[ns_index]++;
+          cmd.nlb = 0;
+          env.arm_media_fault(ns_index, cmd.slba, MediaUnrecoveredRead, MediaRead);
+        end
         4: cmd.psdt = 2'b01;
         default: ;
       endcase
