@@ -1,0 +1,420 @@
+// Media port unit testbench
+
+module tb_media;
+  import fxn_pkg::*;
+
+  localparam fxn_cfg_t CFG = FXN_CFG_FULL;
+  localparam int NUM_NS = CFG.num_ns;
+  localparam int NUM_TAG = CFG.num_tag;
+
+  typedef struct {
+    bit busy;
+    piece_op_e op;
+    int ns;
+    int blocks;
+    bit requested;
+    int beats_sent;
+    int beats_seen;
+    int beats_total;
+    int packets_left;
+    int fail_blk;
+    bit fail_uncorr;
+    media_status_e status;
+    bit responded;
+  } tag_model_t;
+
+  typedef struct {
+    int tag;
+    int blk;
+    int beats;
+    bit dealloc;
+    bit uncorr;
+  } packet_t;
+
+  logic clk;
+  logic rst_n;
+  ns_cfg_t ns_cfg[NUM_NS];
+  logic med_cmd_valid;
+  logic med_cmd_ready;
+  med_cmd_t med_cmd;
+  logic evt_valid;
+  logic evt_ready;
+  piece_evt_t evt;
+  logic wr_go_valid;
+  logic wr_go_ready;
+  tag_t wr_go_tag;
+  logic mbeat_valid;
+  logic mbeat_ready;
+  med_beat_t mbeat;
+  logic med_req_valid;
+  logic med_req_ready;
+  tag_t med_req_tag;
+  media_op_e med_req_op;
+  ns_t med_req_ns;
+  lba_t med_req_slba;
+  logic [NLB_W-1:0] med_req_nlb;
+  logic med_req_fua;
+  logic med_req_lr;
+  logic med_req_deac;
+  logic med_rsp_valid;
+  logic med_rsp_ready;
+  tag_t med_rsp_tag;
+  media_status_e med_rsp_status;
+  logic med_rd_tvalid;
+  logic med_rd_tready;
+  logic [HDATA_W-1:0] med_rd_tdata;
+  logic [META_W-1:0] med_rd_tmeta;
+  tag_t med_rd_tid;
+  logic med_rd_tlast;
+  logic [NLB_W-1:0] med_rd_tuser_blk;
+  logic med_rd_tuser_dealloc;
+  logic med_rd_tuser_uncorr;
+
+  fxn_media #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ns_cfg(ns_cfg),
+      .med_cmd_valid(med_cmd_valid),
+      .med_cmd_ready(med_cmd_ready),
+      .med_cmd(med_cmd),
+      .evt_valid(evt_valid),
+      .evt_ready(evt_ready),
+      .evt(evt),
+      .wr_go_valid(wr_go_valid),
+      .wr_go_ready(wr_go_ready),
+      .wr_go_tag(wr_go_tag),
+      .mbeat_valid(mbeat_valid),
+      .mbeat_ready(mbeat_ready),
+      .mbeat(mbeat),
+      .med_req_valid(med_req_valid),
+      .med_req_ready(med_req_ready),
+      .med_req_tag(med_req_tag),
+      .med_req_op(med_req_op),
+      .med_req_ns(med_req_ns),
+      .med_req_slba(med_req_slba),
+      .med_req_nlb(med_req_nlb),
+      .med_req_fua(med_req_fua),
+      .med_req_lr(med_req_lr),
+      .med_req_deac(med_req_deac),
+      .med_rsp_valid(med_rsp_valid),
+      .med_rsp_ready(med_rsp_ready),
+      .med_rsp_tag(med_rsp_tag),
+      .med_rsp_status(med_rsp_status),
+      .med_rd_tvalid(med_rd_tvalid),
+      .med_rd_tready(med_rd_tready),
+      .med_rd_tdata(med_rd_tdata),
+      .med_rd_tmeta(med_rd_tmeta),
+      .med_rd_tid(med_rd_tid),
+      .med_rd_tlast(med_rd_tlast),
+      .med_rd_tuser_blk(med_rd_tuser_blk),
+      .med_rd_tuser_dealloc(med_rd_tuser_dealloc),
+      .med_rd_tuser_uncorr(med_rd_tuser_uncorr)
+  );
+
+  tag_model_t tags[NUM_TAG];
+  med_cmd_t cmd_queue[$];
+  med_cmd_t sent[NUM_TAG];
+  int write_order[$];
+  med_beat_t beat_expect[$];
+  packet_t packets[$];
+  int responses[$];
+  int free_tags[$];
+  packet_t current;
+  int beat_index;
+  bit in_packet;
+  longint cycle;
+  int errors;
+  int stall_pct;
+  int done_count;
+  int beats_checked;
+  int filled_beats;
+  int error_blocks;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%0d: %s", cycle, message);
+  endtask
+
+  function automatic logic [HDATA_W-1:0] beat_data(input int tag, input int blk, input int beat);
+    logic [HDATA_W-1:0] data;
+    for (int w = 0; w < HDATA_W / 32; w++)
+    data[w*32+:32] = {tag[11:0], blk[11:0], beat[3:0], w[3:0]};
+    return data;
+  endfunction
+
+  function automatic status_t expected_status(input int tag);
+    if (tags[tag].fail_blk >= 0) begin
+      return make_status(SCT_MEDIA, tags[tag].fail_uncorr ? SC_UNRECOVERED_READ : SC_DEALLOCATED,
+                         1'b0);
+    end
+    case (tags[tag].status)
+      MST_OK: return STATUS_SUCCESS;
+      MST_WRITE_FAULT: return make_status(SCT_MEDIA, SC_WRITE_FAULT, 1'b0);
+      MST_UNRECOVERED_READ: return make_status(SCT_MEDIA, SC_UNRECOVERED_READ, 1'b0);
+      default: return make_status(SCT_GENERIC, SC_INTERNAL_ERROR, 1'b0);
+    endcase
+  endfunction
+
+  // Tracker side: commands with free tags
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      med_cmd_valid <= 1'b0;
+    end else begin
+      if (med_cmd_valid && med_cmd_ready) med_cmd_valid <= 1'b0;
+      if ((!med_cmd_valid || med_cmd_ready) && cmd_queue.size() != 0 && $urandom_range(
+              0, 99
+          ) >= stall_pct) begin
+        med_cmd_valid <= 1'b1;
+        med_cmd <= cmd_queue.pop_front();
+      end
+    end
+  end
+
+  // Backend: take requests and plan packets and responses
+  always @(posedge clk) begin
+    med_req_ready <= ($urandom_range(0, 99) >= stall_pct);
+    if (rst_n && med_req_valid && med_req_ready) begin
+      int tag;
+      media_op_e want;
+      tag = int'(med_req_tag);
+      case (sent[tag].op)
+        POP_WRITE: want = MOP_WRITE;
+        POP_FLUSH: want = MOP_FLUSH;
+        default:   want = MOP_READ;
+      endcase
+      if (!tags[tag].busy || tags[tag].requested)
+        fail($sformatf("request tag %0d unexpected", tag));
+      if (med_req_op != want || med_req_ns != sent[tag].ns || med_req_slba != sent[tag].slba
+          || med_req_nlb != sent[tag].nlb || med_req_fua != sent[tag].fua
+          || med_req_lr != sent[tag].lr || med_req_deac != sent[tag].deac) begin
+        fail($sformatf("request tag %0d fields wrong", tag));
+      end
+      tags[tag].requested = 1'b1;
+      if (sent[tag].op == POP_WRITE) write_order.push_back(tag);
+      if (sent[tag].op == POP_READ) begin
+        automatic int order[$];
+        for (int b = 0; b < tags[tag].blocks; b++) order.push_back(b);
+        order.shuffle();
+        tags[tag].packets_left = tags[tag].blocks;
+        foreach (order[i]) begin
+          packet_t item;
+          item.tag = tag;
+          item.blk = order[i];
+          item.beats = $urandom_range(1, 3);
+          item.dealloc = ($urandom_range(0, 9) == 0);
+          item.uncorr = ($urandom_range(0, 19) == 0);
+          tags[tag].beats_total += item.beats;
+          packets.insert($urandom_range(0, packets.size()), item);
+        end
+      end else begin
+        responses.push_back(tag);
+      end
+    end
+  end
+
+  // Backend read stream, packets interleaved at packet boundaries
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      med_rd_tvalid <= 1'b0;
+      in_packet = 1'b0;
+    end else begin
+      if (med_rd_tvalid && med_rd_tready) begin
+        med_beat_t item;
+        bit fill;
+        bit dulbe;
+        dulbe = ns_cfg[tags[current.tag].ns].dulbe;
+        fill = current.dealloc && !dulbe && !current.uncorr;
+        item.data = fill ? {(HDATA_W / 32) {ns_cfg[tags[current.tag].ns].read_pattern}}
+            : med_rd_tdata;
+        item.meta = fill ? '0 : med_rd_tmeta;
+        item.tag = tag_t'(current.tag);
+        item.blk_idx = NLB_W'(current.blk);
+        item.err = current.uncorr || (current.dealloc && dulbe);
+        item.last = med_rd_tlast;
+        if (fill) filled_beats++;
+        beat_expect.push_back(item);
+        tags[current.tag].beats_sent++;
+        if (item.err && (tags[current.tag].fail_blk < 0 || current.blk < tags[current.tag].fail_blk)) begin
+          tags[current.tag].fail_blk = current.blk;
+          tags[current.tag].fail_uncorr = current.uncorr;
+        end
+        med_rd_tvalid <= 1'b0;
+        beat_index++;
+        if (beat_index == current.beats) begin
+          in_packet = 1'b0;
+          tags[current.tag].packets_left--;
+          if (tags[current.tag].packets_left == 0) responses.push_back(current.tag);
+        end
+      end
+      if (!in_packet && packets.size() != 0 && $urandom_range(0, 99) >= stall_pct) begin
+        current = packets.pop_front();
+        in_packet = 1'b1;
+        beat_index = 0;
+      end
+      if (in_packet && (!med_rd_tvalid || med_rd_tready)) begin
+        med_rd_tvalid <= 1'b1;
+        med_rd_tdata <= beat_data(current.tag, current.blk, beat_index);
+        med_rd_tmeta <= {current.tag[15:0], current.blk[15:0], beat_index[15:0], 16'h5a5a};
+        med_rd_tid <= tag_t'(current.tag);
+        med_rd_tlast <= (beat_index == current.beats - 1);
+        med_rd_tuser_blk <= NLB_W'(current.blk);
+        med_rd_tuser_dealloc <= current.dealloc;
+        med_rd_tuser_uncorr <= current.uncorr;
+      end
+    end
+  end
+
+  // Backend responses after the last packet
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      med_rsp_valid <= 1'b0;
+    end else begin
+      if (med_rsp_valid && med_rsp_ready) med_rsp_valid <= 1'b0;
+      if ((!med_rsp_valid || med_rsp_ready) && responses.size() != 0 && $urandom_range(
+              0, 99
+          ) >= stall_pct) begin
+        int tag;
+        tag = responses.pop_front();
+        tags[tag].responded = 1'b1;
+        med_rsp_valid <= 1'b1;
+        med_rsp_tag <= tag_t'(tag);
+        med_rsp_status <= tags[tag].status;
+      end
+    end
+  end
+
+  // Data mover side: beats, wr_go and events
+  always @(posedge clk) begin
+    mbeat_ready <= ($urandom_range(0, 99) >= stall_pct);
+    wr_go_ready <= ($urandom_range(0, 99) >= stall_pct);
+    evt_ready   <= ($urandom_range(0, 99) >= stall_pct);
+    if (rst_n && mbeat_valid && mbeat_ready) begin
+      med_beat_t want;
+      want = beat_expect.pop_front();
+      if (mbeat !== want)
+        fail($sformatf("beat of tag %0d block %0d differs", want.tag, want.blk_idx));
+      if (want.err) error_blocks++;
+      tags[int'(mbeat.tag)].beats_seen++;
+      beats_checked++;
+    end
+    if (rst_n && wr_go_valid && wr_go_ready) begin
+      if (write_order.size() == 0 || int'(wr_go_tag) != write_order[0]) begin
+        fail($sformatf("wr_go tag %0d out of request order", wr_go_tag));
+      end else begin
+        void'(write_order.pop_front());
+      end
+    end
+    if (rst_n && evt_valid && evt_ready) begin
+      int tag;
+      tag = int'(evt.tag);
+      if (!tags[tag].busy || !tags[tag].responded)
+        fail($sformatf("event for tag %0d unexpected", tag));
+      if (evt.kind != PEV_MEDIA_DONE) fail("event kind wrong");
+      if (tags[tag].beats_seen != tags[tag].beats_total) begin
+        fail($sformatf(
+             "tag %0d done after %0d of %0d beats", tag, tags[tag].beats_seen, tags[tag].beats_total
+             ));
+      end
+      if (evt.status != expected_status(tag)) begin
+        fail($sformatf("tag %0d status %h, expected %h", tag, evt.status, expected_status(tag)));
+      end
+      tags[tag].busy = 1'b0;
+      free_tags.push_back(tag);
+      done_count++;
+    end
+  end
+
+  task automatic send_command();
+    int tag;
+    med_cmd_t next;
+    tag = free_tags.pop_front();
+    next = '0;
+    next.tag = tag_t'(tag);
+    case ($urandom_range(
+        0, 4
+    ))
+      0: next.op = POP_WRITE;
+      1: next.op = POP_FLUSH;
+      default: next.op = POP_READ;
+    endcase
+    next.ns = ns_t'($urandom_range(0, NUM_NS - 1));
+    next.slba = {$urandom(), $urandom()};
+    next.nlb = (next.op == POP_FLUSH) ? '0 : NLB_W'($urandom_range(0, 6));
+    next.fua = $urandom_range(0, 1);
+    next.lr = $urandom_range(0, 1);
+    tags[tag] = '{default: '0};
+    tags[tag].busy = 1'b1;
+    tags[tag].op = next.op;
+    tags[tag].ns = int'(next.ns);
+    tags[tag].blocks = int'(next.nlb) + 1;
+    tags[tag].fail_blk = -1;
+    case ($urandom_range(
+        0, 9
+    ))
+      0: tags[tag].status = MST_WRITE_FAULT;
+      1: tags[tag].status = MST_UNRECOVERED_READ;
+      2: tags[tag].status = ($urandom_range(0, 1) != 0) ? MST_ABORTED : MST_INTERNAL;
+      default: tags[tag].status = MST_OK;
+    endcase
+    sent[tag] = next;
+    cmd_queue.push_back(next);
+  endtask
+
+  task automatic run_phase(input string name, input int count, input int stalls);
+    int issued;
+    stall_pct = stalls;
+    issued = 0;
+    $display("phase %s: %0d commands, %0d%% stalls", name, count, stalls);
+    while (issued < count) begin
+      if (free_tags.size() != 0 && cmd_queue.size() < 4) begin
+        send_command();
+        issued++;
+      end
+      @(posedge clk);
+    end
+    while (free_tags.size() != NUM_TAG && cycle < 5_000_000) @(posedge clk);
+    $display("phase %s done: %0d events, %0d beats checked, %0d error beats, %0d pattern beats",
+             name, done_count, beats_checked, error_blocks, filled_beats);
+  endtask
+
+  initial begin
+    int count;
+    if (!$value$plusargs("cmds=%d", count)) count = 3000;
+    errors = 0;
+    cycle  = 0;
+    for (int t = 0; t < NUM_TAG; t++) begin
+      free_tags.push_back(t);
+      tags[t] = '{default: '0};
+    end
+    for (int n = 0; n < NUM_NS; n++) begin
+      ns_cfg[n] = '0;
+      ns_cfg[n].valid = 1'b1;
+      ns_cfg[n].dulbe = $urandom_range(0, 1);
+      ns_cfg[n].read_pattern = $urandom();
+    end
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    run_phase("flowing", count, 5);
+    run_phase("stalled", count / 2, 60);
+
+    if (errors == 0 && free_tags.size() == NUM_TAG && beat_expect.size() == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors, %0d tags out)", errors, NUM_TAG - free_tags.size());
+    end
+    $finish;
+  end
+
+endmodule

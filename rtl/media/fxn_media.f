@@ -1,0 +1,1 @@
+rtl/media/fxn_media.sv

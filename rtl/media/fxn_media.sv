@@ -1,0 +1,498 @@
+// Media backend port
+
+module fxn_media
+  import fxn_pkg::*;
+#(
+    parameter fxn_cfg_t CFG = FXN_CFG_FULL,
+    parameter type MED_CMD_T = med_cmd_t,
+    parameter type PEVT_T = piece_evt_t,
+    parameter type MBEAT_T = med_beat_t
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  ns_cfg_t                     ns_cfg              [CFG.num_ns],
+    // Media commands from the tracker
+    input  logic                        med_cmd_valid,
+    output logic                        med_cmd_ready,
+    input  MED_CMD_T                    med_cmd,
+    output logic                        evt_valid,
+    input  logic                        evt_ready,
+    output PEVT_T                       evt,
+    // Write stream order toward the data mover
+    output logic                        wr_go_valid,
+    input  logic                        wr_go_ready,
+    output tag_t                        wr_go_tag,
+    // Read blocks toward the data mover
+    output logic                        mbeat_valid,
+    input  logic                        mbeat_ready,
+    output MBEAT_T                      mbeat,
+    // Media request port
+    output logic                        med_req_valid,
+    input  logic                        med_req_ready,
+    output tag_t                        med_req_tag,
+    output media_op_e                   med_req_op,
+    output ns_t                         med_req_ns,
+    output lba_t                        med_req_slba,
+    output logic          [  NLB_W-1:0] med_req_nlb,
+    output logic                        med_req_fua,
+    output logic                        med_req_lr,
+    output logic                        med_req_deac,
+    // Media response port
+    input  logic                        med_rsp_valid,
+    output logic                        med_rsp_ready,
+    input  tag_t                        med_rsp_tag,
+    input  media_status_e               med_rsp_status,
+    // Media read stream
+    input  logic                        med_rd_tvalid,
+    output logic                        med_rd_tready,
+    input  logic          [HDATA_W-1:0] med_rd_tdata,
+    input  logic          [ META_W-1:0] med_rd_tmeta,
+    input  tag_t                        med_rd_tid,
+    input  logic                        med_rd_tlast,
+    input  logic          [  NLB_W-1:0] med_rd_tuser_blk,
+    input  logic                        med_rd_tuser_dealloc,
+    input  logic                        med_rd_tuser_uncorr
+);
+
+  localparam int unsigned NUM_TAG = CFG.num_tag;
+  localparam int unsigned NUM_NS = CFG.num_ns;
+  localparam int unsigned TAG_IDX_W = $clog2(NUM_TAG);
+  localparam int unsigned NS_IDX_W = (NUM_NS > 1) ? $clog2(NUM_NS) : 1;
+  localparam int unsigned GO_DEPTH = 4;
+  localparam int unsigned GO_COUNT_W = $clog2(GO_DEPTH + 1);
+  localparam int unsigned RSP_DEPTH = 4;
+  localparam int unsigned RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
+  localparam int unsigned SEQ_W = 16;
+
+  typedef struct packed {
+    logic is_read;
+    ns_t ns;
+    logic [NLB_W-1:0] nlb;
+  } tag_info_t;
+
+  typedef struct packed {
+    logic [NLB_W-1:0] blk;
+    logic uncorr;
+  } fail_t;
+
+  typedef struct packed {
+    logic [HDATA_W-1:0] data;
+    logic [META_W-1:0] meta;
+    tag_t tag;
+    logic last;
+    logic [NLB_W-1:0] blk;
+    logic dealloc;
+    logic uncorr;
+  } rd_beat_t;
+
+  typedef struct packed {
+    tag_t tag;
+    media_status_e status;
+    logic [SEQ_W-1:0] seq;
+  } rsp_t;
+
+  // Item moving through the read pipeline, a block beat or a response
+  typedef struct packed {
+    logic is_rsp;
+    rd_beat_t beat;
+    media_status_e status;
+  } item_t;
+
+  med_cmd_t cmd_in;
+  logic request_free;
+  logic go_room;
+  logic request_fire;
+  logic go_push;
+  logic [GO_COUNT_W-1:0] go_count;
+  logic unused_go_ready;
+  tag_t request_tag;
+  logic request_is_write;
+  tag_info_t request_info;
+
+  rd_beat_t beat_in;
+  logic beat_valid;
+  logic beat_pop;
+  rd_beat_t beat_head;
+  rsp_t rsp_in;
+  logic rsp_valid;
+  logic rsp_pop;
+  rsp_t rsp_head;
+  logic [RSP_COUNT_W-1:0] unused_rsp_count;
+  logic [SEQ_W-1:0] in_seq;
+  logic [SEQ_W-1:0] merged_seq;
+  logic [SEQ_W-1:0] seq_gap;
+  logic rsp_eligible;
+
+  logic advance;
+  logic mbeat_room;
+  logic evt_room;
+  logic take_rsp;
+  logic take_beat;
+  tag_t merge_tag;
+  logic first_valid;
+  item_t first_item;
+  tag_info_t first_info;
+  fail_t first_stored;
+  fail_t first_fail;
+  logic first_failed;
+  logic [NUM_TAG-1:0] failed;
+  logic forward_valid;
+  tag_t forward_tag;
+  fail_t forward_fail;
+  logic [NS_IDX_W-1:0] first_ns;
+  logic first_dulbe;
+  logic [31:0] first_pattern;
+  logic first_fill;
+  logic first_error;
+  logic record_fail;
+  fail_t new_fail;
+  status_t first_status;
+
+  logic second_valid;
+  logic second_is_rsp;
+  med_beat_t second_beat;
+  piece_evt_t second_evt;
+  med_beat_t mbeat_out;
+  piece_evt_t evt_out;
+
+  assign cmd_in = med_cmd;
+  assign mbeat = mbeat_out;
+  assign evt = evt_out;
+
+  // Load the request register, keeping a wr_go entry for every write
+  assign request_free = !med_req_valid || med_req_ready;
+  assign go_room = (go_count <= GO_COUNT_W'(GO_DEPTH - 2));
+  assign med_cmd_ready = request_free && ((cmd_in.op != POP_WRITE) || go_room);
+  assign request_fire = med_req_valid && med_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      med_req_valid <= 1'b0;
+    end else if (request_free) begin
+      med_req_valid <= med_cmd_valid && med_cmd_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (med_cmd_valid && med_cmd_ready) begin
+      request_tag <= cmd_in.tag;
+      request_is_write <= (cmd_in.op == POP_WRITE);
+      med_req_ns <= cmd_in.ns;
+      med_req_slba <= cmd_in.slba;
+      med_req_nlb <= cmd_in.nlb;
+      med_req_fua <= cmd_in.fua;
+      med_req_lr <= cmd_in.lr;
+      med_req_deac <= cmd_in.deac;
+      case (cmd_in.op)
+        POP_WRITE: med_req_op <= MOP_WRITE;
+        POP_FLUSH: med_req_op <= MOP_FLUSH;
+        POP_WRITE_ZEROES: med_req_op <= MOP_WRITE_ZEROES;
+        POP_WRITE_UNCORR: med_req_op <= MOP_WRITE_UNCORR;
+        POP_DEALLOCATE: med_req_op <= MOP_DEALLOCATE;
+        default: med_req_op <= MOP_READ;
+      endcase
+    end
+  end
+
+  assign med_req_tag = request_tag;
+
+  // Release writes to the data mover in request order
+  assign go_push = request_fire && request_is_write;
+
+  fxn_lib_fifo #(
+      .T(tag_t),
+      .DEPTH(GO_DEPTH)
+  ) u_go (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(go_push),
+      .in_ready(unused_go_ready),
+      .in_data(request_tag),
+      .out_valid(wr_go_valid),
+      .out_ready(wr_go_ready),
+      .out_data(wr_go_tag),
+      .count(go_count)
+  );
+
+  // Record each outstanding tag
+  assign request_info.is_read = (med_req_op == MOP_READ);
+  assign request_info.ns = med_req_ns;
+  assign request_info.nlb = med_req_nlb;
+
+  fxn_lib_ram_1r1w #(
+      .DEPTH(NUM_TAG),
+      .WIDTH($bits(tag_info_t))
+  ) u_info (
+      .clk(clk),
+      .write_en(request_fire),
+      .write_addr(TAG_IDX_W'(request_tag)),
+      .write_data(request_info),
+      .read_en(advance),
+      .read_addr(TAG_IDX_W'(merge_tag)),
+      .read_data(first_info)
+  );
+
+  // Register read beats and responses at the port
+  assign beat_in.data = med_rd_tdata;
+  assign beat_in.meta = med_rd_tmeta;
+  assign beat_in.tag = med_rd_tid;
+  assign beat_in.last = med_rd_tlast;
+  assign beat_in.blk = med_rd_tuser_blk;
+  assign beat_in.dealloc = med_rd_tuser_dealloc;
+  assign beat_in.uncorr = med_rd_tuser_uncorr;
+
+  fxn_lib_skid #(
+      .T(rd_beat_t)
+  ) u_beat_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(med_rd_tvalid),
+      .in_ready(med_rd_tready),
+      .in_data(beat_in),
+      .out_valid(beat_valid),
+      .out_ready(beat_pop),
+      .out_data(beat_head)
+  );
+
+  // Stamp each response with the beats taken so far, so it never passes them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_seq <= '0;
+      merged_seq <= '0;
+    end else begin
+      if (med_rd_tvalid && med_rd_tready) begin
+        in_seq <= in_seq + 1'b1;
+      end
+      if (beat_pop) begin
+        merged_seq <= merged_seq + 1'b1;
+      end
+    end
+  end
+
+  assign rsp_in.tag = med_rsp_tag;
+  assign rsp_in.status = med_rsp_status;
+  assign rsp_in.seq = in_seq + SEQ_W'(med_rd_tvalid && med_rd_tready);
+
+  fxn_lib_fifo #(
+      .T(rsp_t),
+      .DEPTH(RSP_DEPTH)
+  ) u_rsp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(med_rsp_valid),
+      .in_ready(med_rsp_ready),
+      .in_data(rsp_in),
+      .out_valid(rsp_valid),
+      .out_ready(rsp_pop),
+      .out_data(rsp_head),
+      .count(unused_rsp_count)
+  );
+
+  assign seq_gap = rsp_head.seq - merged_seq;
+  assign rsp_eligible = (seq_gap == '0) || seq_gap[SEQ_W-1];
+
+  // Merge responses into the beat stream
+  // Hold a response until the beat skid is empty, so every beat of its tag reached the data mover
+  assign advance = mbeat_room && evt_room && !(second_valid && second_is_rsp && mbeat_valid);
+  assign take_rsp = advance && rsp_valid && rsp_eligible;
+  assign take_beat = advance && beat_valid && !take_rsp;
+  assign rsp_pop = take_rsp;
+  assign beat_pop = take_beat;
+  assign merge_tag = take_rsp ? rsp_head.tag : beat_head.tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_valid <= 1'b0;
+    end else if (advance) begin
+      first_valid <= take_rsp || take_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      first_item.is_rsp <= take_rsp;
+      first_item.beat   <= beat_head;
+      first_item.status <= rsp_head.status;
+      if (take_rsp) begin
+        first_item.beat.tag <= rsp_head.tag;
+      end
+    end
+  end
+
+  // Track the lowest failing block of each tag
+  fxn_lib_ram_1r1w #(
+      .DEPTH(NUM_TAG),
+      .WIDTH($bits(fail_t))
+  ) u_fail (
+      .clk(clk),
+      .write_en(advance && first_valid && record_fail),
+      .write_addr(TAG_IDX_W'(first_item.beat.tag)),
+      .write_data(new_fail),
+      .read_en(advance),
+      .read_addr(TAG_IDX_W'(merge_tag)),
+      .read_data(first_stored)
+  );
+
+  // Forward a failure written in the cycle its read was issued
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_valid <= 1'b0;
+    end else if (advance) begin
+      forward_valid <= first_valid && record_fail;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      forward_tag  <= first_item.beat.tag;
+      forward_fail <= new_fail;
+    end
+  end
+
+  assign first_fail = (forward_valid && (forward_tag == first_item.beat.tag)) ? forward_fail
+      : first_stored;
+  assign first_failed = failed[TAG_IDX_W'(first_item.beat.tag)];
+
+  // Apply the namespace rules for deallocated and uncorrectable blocks
+  assign first_ns = NS_IDX_W'(first_info.ns);
+  assign first_dulbe = ns_cfg[first_ns].dulbe;
+  assign first_pattern = ns_cfg[first_ns].read_pattern;
+  assign first_fill = first_item.beat.dealloc && !first_dulbe && !first_item.beat.uncorr;
+  assign first_error = first_item.beat.uncorr || (first_item.beat.dealloc && first_dulbe);
+  assign record_fail = !first_item.is_rsp && first_error
+      && (!first_failed || (first_item.beat.blk < first_fail.blk));
+  assign new_fail.blk = first_item.beat.blk;
+  assign new_fail.uncorr = first_item.beat.uncorr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed <= '0;
+    end else begin
+      if (advance && first_valid && record_fail) begin
+        failed[TAG_IDX_W'(first_item.beat.tag)] <= 1'b1;
+      end
+      if (request_fire) begin
+        failed[TAG_IDX_W'(request_tag)] <= 1'b0;
+      end
+    end
+  end
+
+  // Map the response to a completion status
+  always_comb begin
+    if (first_failed) begin
+      first_status =
+          make_status(SCT_MEDIA, first_fail.uncorr ? SC_UNRECOVERED_READ : SC_DEALLOCATED, 1'b0);
+    end else begin
+      case (first_item.status)
+        MST_OK: first_status = STATUS_SUCCESS;
+        MST_WRITE_FAULT: first_status = make_status(SCT_MEDIA, SC_WRITE_FAULT, 1'b0);
+        MST_UNRECOVERED_READ: first_status = make_status(SCT_MEDIA, SC_UNRECOVERED_READ, 1'b0);
+        default: first_status = make_status(SCT_GENERIC, SC_INTERNAL_ERROR, 1'b0);
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_valid  <= 1'b0;
+      second_is_rsp <= 1'b0;
+    end else if (advance) begin
+      second_valid  <= first_valid;
+      second_is_rsp <= first_item.is_rsp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      second_beat.data <= first_fill ? {(HDATA_W / 32) {first_pattern}} : first_item.beat.data;
+      second_beat.meta <= first_fill ? '0 : first_item.beat.meta;
+      second_beat.tag <= first_item.beat.tag;
+      second_beat.blk_idx <= first_item.beat.blk;
+      second_beat.err <= first_error;
+      second_beat.last <= first_item.beat.last;
+      second_evt.tag <= first_item.beat.tag;
+      second_evt.kind <= PEV_MEDIA_DONE;
+      second_evt.status <= first_status;
+    end
+  end
+
+  // Hand beats and events on through registered skids
+  fxn_lib_skid #(
+      .T(med_beat_t)
+  ) u_mbeat_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(advance && second_valid && !second_is_rsp),
+      .in_ready(mbeat_room),
+      .in_data(second_beat),
+      .out_valid(mbeat_valid),
+      .out_ready(mbeat_ready),
+      .out_data(mbeat_out)
+  );
+
+  fxn_lib_skid #(
+      .T(piece_evt_t)
+  ) u_evt_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(advance && second_valid && second_is_rsp),
+      .in_ready(evt_room),
+      .in_data(second_evt),
+      .out_valid(evt_valid),
+      .out_ready(evt_ready),
+      .out_data(evt_out)
+  );
+
+`ifndef SYNTHESIS
+  logic [NUM_TAG-1:0] outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      if (med_rsp_valid && med_rsp_ready) begin
+        outstanding[TAG_IDX_W'(med_rsp_tag)] <= 1'b0;
+      end
+      if (request_fire) begin
+        outstanding[TAG_IDX_W'(request_tag)] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_fire |-> !outstanding[TAG_IDX_W'(request_tag)])
+  else $error("fxn_media: request tag already outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      med_rsp_valid |-> outstanding[TAG_IDX_W'(med_rsp_tag)])
+  else $error("fxn_media: response for a tag that is not outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      med_rd_tvalid |-> outstanding[TAG_IDX_W'(med_rd_tid)])
+  else $error("fxn_media: read packet for a tag that is not outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_valid && !first_item.is_rsp |-> first_info.is_read
+      && (first_item.beat.blk <= first_info.nlb))
+  else $error("fxn_media: read packet index past the request's block count");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      med_req_valid && !med_req_ready |=> med_req_valid && $stable(
+      med_req_tag
+  ) && $stable(
+      med_req_slba
+  ) && $stable(
+      med_req_nlb
+  ) && $stable(
+      med_req_op
+  ))
+  else $error("fxn_media: request changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      med_rd_tvalid && !med_rd_tready |=> med_rd_tvalid && $stable(
+      med_rd_tid
+  ))
+  else $error("fxn_media: read stream beat withdrawn");
+  assert property (@(posedge clk) disable iff (!rst_n) go_push |-> unused_go_ready)
+  else $error("fxn_media: wr_go queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> (seq_gap[SEQ_W-1]
+      || (seq_gap <= SEQ_W'(2))))
+  else $error("fxn_media: response stamp out of range");
+`endif
+
+endmodule
