@@ -19,6 +19,7 @@
     if ($value$plusargs("host_ready=%d", value)) env.host_ready_percent = value;
     if ($value$plusargs("media_ready=%d", value)) env.media_ready_percent = value;
     if ($value$plusargs("verbosity=%d", value)) env.verbosity = value;
+    if ($value$plusargs("media_shortage=%d", value)) env.media_shortage_bytes = value;
     if ($test$plusargs("random_init")) $display("random initial state requested");
   endtask
 

@@ -265,6 +265,7 @@ package fxn_tb_pkg;
     longint unsigned data_length;
     bytes_t write_image[$];
     bytes_t old_image[$];
+    bit old_dealloc[$];
 
     function string describe();
       return $sformatf("SQ %0d CID %0d (opcode %02h fuse %0d nsid %0d slba %0d nlb %0d)", sqid, cid,
@@ -378,6 +379,7 @@ package fxn_tb_pkg;
     // Commands
     fxn_tb_cmd outstanding[string];
     fxn_tb_cmd finished[$];
+    fxn_tb_cmd write_history[$];
     int next_command_id;
     int completions;
     int status_count[bit [14:0]];
@@ -788,20 +790,25 @@ package fxn_tb_pkg;
                                   (cmd.list_pages[i] & ~(PageBytes - 1)) + PageBytes, cmd.id));
     endfunction
 
-    // Capture the data a Write will send and the blocks it may replace
+    // Capture the data a Write will send and the blocks a command may see
     function void snapshot(fxn_tb_cmd cmd);
       cmd.write_image.delete();
       cmd.old_image.delete();
-      if (!cmd.validated || cmd.opcode != OpWrite) return;
+      cmd.old_dealloc.delete();
+      if (!cmd.validated || cmd.opcode == OpFlush) return;
       for (int unsigned b = 0; b <= cmd.nlb; b++) begin
-        bytes_t image = new[cmd.block_bytes + cmd.md_bytes];
-        for (int unsigned i = 0; i < cmd.block_bytes; i++)
-        image[i] = host_byte(cmd.block_data_address(b, i));
-        for (int unsigned i = 0; i < cmd.md_bytes; i++)
-        image[cmd.block_bytes+i] = host_byte(cmd.block_meta_address(b, i));
-        cmd.write_image.push_back(image);
         cmd.old_image.push_back(media_block(cmd.ns_index, cmd.slba + b));
+        cmd.old_dealloc.push_back(block_deallocated(cmd.ns_index, cmd.slba + b));
+        if (cmd.opcode == OpWrite) begin
+          bytes_t image = new[cmd.block_bytes + cmd.md_bytes];
+          for (int unsigned i = 0; i < cmd.block_bytes; i++)
+          image[i] = host_byte(cmd.block_data_address(b, i));
+          for (int unsigned i = 0; i < cmd.md_bytes; i++)
+          image[cmd.block_bytes+i] = host_byte(cmd.block_meta_address(b, i));
+          cmd.write_image.push_back(image);
+        end
       end
+      if (cmd.opcode == OpWrite) write_history.push_back(cmd);
     endfunction
 
     function bit same_bytes(bytes_t left, bytes_t right);
@@ -810,45 +817,75 @@ package fxn_tb_pkg;
       return 1;
     endfunction
 
+    // Block as the host sees it after a Read
+    function bytes_t host_view(fxn_tb_cmd cmd, bytes_t image, bit deallocated);
+      bytes_t view = new[cmd.block_bytes + cmd.md_bytes];
+      foreach (view[i])
+      if (!deallocated) view[i] = image[i];
+      else view[i] = (i < cmd.block_bytes) ? cmd.read_pattern[8*(i%4)+:8] : 8'h00;
+      return view;
+    endfunction
+
+    // Images that other Writes, alive at the same time, may have left in a block
+    function void racing_images(fxn_tb_cmd cmd, longint unsigned lba, ref bytes_t images[$]);
+      foreach (write_history[w]) begin
+        fxn_tb_cmd other = write_history[w];
+        if (other == cmd || other.ns_index != cmd.ns_index) continue;
+        if (lba < other.slba || lba > other.slba + other.nlb) continue;
+        if (other.submit_cycle > cycle) continue;
+        if (other.done && other.done_cycle < cmd.submit_cycle) continue;
+        images.push_back(other.write_image[lba-other.slba]);
+      end
+    endfunction
+
     // Check side effects once a command completes
     function void check_effects(fxn_tb_cmd cmd, bit [14:0] status);
       if (!cmd.validated || cmd.opcode == OpFlush) return;
       if (cmd.opcode == OpWrite) begin
         for (int unsigned b = 0; b <= cmd.nlb; b++) begin
           bytes_t now = media_block(cmd.ns_index, cmd.slba + b);
+          bytes_t others[$];
           bit is_new = same_bytes(now, cmd.write_image[b]) &&
               !block_deallocated(cmd.ns_index, cmd.slba + b);
           bit is_old = same_bytes(now, cmd.old_image[b]);
+          bit is_other = 0;
+          racing_images(cmd, cmd.slba + b, others);
+          foreach (others[o]) if (same_bytes(now, others[o])) is_other = 1;
           bytes_checked += now.size();
-          if (status == StSuccess && !is_new)
+          if (status == StSuccess && !is_new && !is_other)
             fail($sformatf("%s: media block %0d of namespace %0d does not hold the written data",
                            cmd.describe(), cmd.slba + b, cmd.ns_index + 1));
-          else if (status != StSuccess && !is_new && !is_old)
+          else if (status != StSuccess && !is_new && !is_old && !is_other)
             fail($sformatf("%s: failed Write left block %0d holding neither old nor new data",
                            cmd.describe(), cmd.slba + b));
         end
       end else if (status == StSuccess) begin
         int mismatches = 0;
         for (int unsigned b = 0; b <= cmd.nlb && mismatches < 4; b++) begin
-          bytes_t image = media_block(cmd.ns_index, cmd.slba + b);
-          bit pattern = block_deallocated(cmd.ns_index, cmd.slba + b);
-          for (int unsigned i = 0; i < cmd.block_bytes + cmd.md_bytes; i++) begin
-            byte_t expected;
-            addr_t address;
-            if (i < cmd.block_bytes) begin
-              expected = pattern ? cmd.read_pattern[8*(i%4)+:8] : image[i];
-              address = cmd.block_data_address(b, i);
-            end else begin
-              expected = pattern ? 8'h00 : image[i];
-              address = cmd.block_meta_address(b, i - cmd.block_bytes);
+          bytes_t seen = new[cmd.block_bytes + cmd.md_bytes];
+          bytes_t expected = host_view(cmd, media_block(cmd.ns_index, cmd.slba + b),
+                                       block_deallocated(cmd.ns_index, cmd.slba + b));
+          bytes_t others[$];
+          bit match = 0;
+          for (int unsigned i = 0; i < cmd.block_bytes; i++) seen[i] = host_byte(cmd.block_data_address(b, i));
+          for (int unsigned i = 0; i < cmd.md_bytes; i++)
+          seen[cmd.block_bytes+i] = host_byte(cmd.block_meta_address(b, i));
+          bytes_checked += seen.size();
+          match = same_bytes(seen, expected) ||
+              same_bytes(seen, host_view(cmd, cmd.old_image[b], cmd.old_dealloc[b]));
+          racing_images(cmd, cmd.slba + b, others);
+          foreach (others[o]) if (same_bytes(seen, host_view(cmd, others[o], 0))) match = 1;
+          if (!match) begin
+            foreach (seen[i]) begin
+              if (seen[i] != expected[i]) begin
+                addr_t address = (i < cmd.block_bytes) ? cmd.block_data_address(b, i) :
+                    cmd.block_meta_address(b, i - cmd.block_bytes);
+                fail($sformatf("%s: host byte %0h (block %0d, byte %0d) expected %02h, seen %02h",
+                               cmd.describe(), address, b, i, expected[i], seen[i]));
+                break;
+              end
             end
-            bytes_checked++;
-            if (host_byte(address) != expected) begin
-              fail($sformatf("%s: host byte %0h (block %0d, byte %0d) expected %02h, seen %02h",
-                             cmd.describe(), address, b, i, expected, host_byte(address)));
-              mismatches++;
-              break;
-            end
+            mismatches++;
           end
         end
       end

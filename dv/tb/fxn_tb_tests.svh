@@ -31,6 +31,7 @@
       "media_errors": test_media_errors();
       "dealloc": test_dealloc();
       "media_reorder": test_media_reorder();
+      "overlap": test_overlap();
       "msix_mask": test_msix_mask();
       "coalescing": test_coalescing();
       "admin": test_admin();
@@ -638,6 +639,28 @@
     wait_idle();
   endtask
 
+  task automatic test_overlap();
+    fxn_tb_cmd cmd;
+    basic_setup();
+    set_namespace(1, 0, 8, 0, 0, 4096);
+    create_sq(2, 64, 1, 0);
+    env.preload_blocks(1, 0, 64);
+    env.note("overlapping Writes and Reads in flight together");
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 12; i++) begin
+        longint unsigned slba = $urandom_range(0, 24);
+        io(cmd, 1 + i % 2, i % 3 == 2 ? OpRead : OpWrite, 2, slba, $urandom_range(0, 7),
+           4 * $urandom_range(0, 1023), 0, 0);
+      end
+      ring_sq(1);
+      ring_sq(2);
+      wait_idle();
+      env.note("read the whole range once the writers are done");
+      io(cmd, 1, OpRead, 2, 0, 31);
+      wait_idle();
+    end
+  endtask
+
   // Count messages seen on one vector
   function automatic int messages_on(int vector);
     int count = 0;
@@ -869,6 +892,18 @@
     create_sq(1, 64, 1, 0);
     env.sqs[1].next_cid = 2000;
     write_read(1, 1, 0, 7);
+
+    env.note("shutdown notification");
+    lite_write(RegCc, 32'h0046_4001);
+    polls = 0;
+    do begin
+      lite_read(RegCsts, status);
+      polls++;
+    end while (status[3:2] != 2'b10 && polls < 500);
+    if (status[3:2] != 2'b10) env.fail($sformatf("CSTS %08h after CC.SHN was set, expected SHST 10b", status));
+    write_read(1, 1, 8, 7);
+    lite_write(RegCc, 32'h0046_0001);
+    lite_expect(RegCsts, 32'h1, 32'hD);
   endtask
 
   // Issue a write and a read in the same cycle
@@ -1185,6 +1220,7 @@
     int count = 12;
     int blocks = lba4k ? 32 : 256;
     string format = lba4k ? "4k" : "512";
+    int md_bytes;
     env.verbosity = 0;
     set_vector(0, 64'hFEE0_0000, 32'h100);
     set_vector(1, 64'hFEE0_1000, 32'h101);
@@ -1192,7 +1228,8 @@
     set_tenant(0, 64, 1023, 1 << 19);
     lite_write(FwReadCap, 1 << 19);
     lite_write(FwAdmitWindow, 32'h0100_0000);
-    set_namespace(0, lba4k, 8, 0, 0, 1 << 16);
+    if (!$value$plusargs("md_bytes=%d", md_bytes)) md_bytes = 8;
+    set_namespace(0, lba4k, md_bytes, 0, 0, 1 << 16);
     create_cq(1, 64, 1, 1);
     create_sq(1, 64, 1, 0);
     env.preload_blocks(0, 0, blocks * count);
@@ -1211,7 +1248,6 @@
         batch.push_back(cmd);
       end
       ring_sq(1);
-      while (env.completions < 2 + (direction ? count : 0) && batch[count-1].done == 0) @(posedge clk);
       wait (batch[1].done);
       beats_before = direction ? host.read_beats : host.write_beats;
       cycle_before = env.cycle;
