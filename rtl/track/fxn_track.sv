@@ -13,7 +13,7 @@ module fxn_track
 ) (
     input  logic     clk,
     input  logic     rst_n,
-    input  ns_cfg_t  ns_cfg           [CFG.num_ns],
+    input  ns_cfg_t  ns_cfg              [CFG.num_ns],
     // Context broadcast
     input  logic     ctx_valid,
     input  CTX_T     ctx,

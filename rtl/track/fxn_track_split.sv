@@ -82,6 +82,7 @@ module fxn_track_split
   logic end_space;
   logic step_fire;
   trk_split_end_t end_entry;
+  trk_piece_t step_out;
   logic [$clog2(END_DEPTH + 1)-1:0] unused_end_count;
 
   assign load_index   = NS_IDX_W'(load_ns);
@@ -169,7 +170,6 @@ module fxn_track_split
 
   assign step_end = step_live && (step_cancel || !step_piece || step_last);
   assign step_end_count = state_count[select_ns] + BLKCNT_W'(step_piece);
-  assign piece_free = !piece_valid || piece_ready;
   assign step_fire = select_valid
       && (!step_piece || (piece_free && tag_valid))
       && (!step_end || end_space);
@@ -236,31 +236,34 @@ module fxn_track_split
     end
   end
 
-  // Hold the piece for the issue stage
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      piece_valid <= 1'b0;
-    end else if (piece_free) begin
-      piece_valid <= step_fire && step_piece;
-    end
+  // Hold the piece for the issue stage in a skid, so the credit handshake stops there
+  always_comb begin
+    step_out.tag = tag;
+    step_out.slot = state_slot[select_ns];
+    step_out.op = step_op;
+    step_out.ns = step_target;
+    step_out.home_ns = ns_t'(select_ns);
+    step_out.tenant = state_tenant[select_ns];
+    step_out.slba_base = state_slba[select_ns];
+    step_out.blk_offset = state_offset[select_ns];
+    step_out.nblk = (step_op == POP_FLUSH) ? '0 : step_blocks;
+    step_out.last = step_last;
+    step_out.fua = state_fua[select_ns];
+    step_out.lr = state_lr[select_ns];
   end
 
-  always_ff @(posedge clk) begin
-    if (step_fire && step_piece) begin
-      piece.tag <= tag;
-      piece.slot <= state_slot[select_ns];
-      piece.op <= step_op;
-      piece.ns <= step_target;
-      piece.home_ns <= ns_t'(select_ns);
-      piece.tenant <= state_tenant[select_ns];
-      piece.slba_base <= state_slba[select_ns];
-      piece.blk_offset <= state_offset[select_ns];
-      piece.nblk <= (step_op == POP_FLUSH) ? '0 : step_blocks;
-      piece.last <= step_last;
-      piece.fua <= state_fua[select_ns];
-      piece.lr <= state_lr[select_ns];
-    end
-  end
+  fxn_lib_skid #(
+      .T(trk_piece_t)
+  ) u_piece_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(step_fire && step_piece),
+      .in_ready(piece_free),
+      .in_data(step_out),
+      .out_valid(piece_valid),
+      .out_ready(piece_ready),
+      .out_data(piece)
+  );
 
   // Queue the end of each command
   assign end_entry.slot  = state_slot[select_ns];

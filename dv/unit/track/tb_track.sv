@@ -641,9 +641,11 @@ module tb_track;
   task automatic run_phase(input string name, input int count, input int errors_pct,
                            input int stall_pct, input int depth);
     int start;
+    longint start_cycle;
     err_pct = errors_pct;
     busy_pct = stall_pct;
     start = commands_sent;
+    start_cycle = cycle;
     configure_namespaces();
     $display("phase %s: %0d commands, %0d%% errors, %0d%% stalls", name, count, errors_pct,
              stall_pct);
@@ -660,6 +662,7 @@ module tb_track;
     drain(200000);
     $display("phase %s done: %0d completed, %0d failed, %0d aborted, errors so far %0d", name,
              completed, failed_commands, aborts, errors);
+    $display("phase %s rate: %0d cycles for %0d commands", name, cycle - start_cycle, count);
   endtask
 
   initial begin
