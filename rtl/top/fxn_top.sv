@@ -1,0 +1,739 @@
+// Flaxen-NVMe top level
+
+module fxn_top
+  import fxn_pkg::*;
+#(
+    parameter fxn_cfg_t CFG = FXN_CFG_FULL
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // AXI4-Lite slave
+    input  logic                       s_axil_awvalid,
+    output logic                       s_axil_awready,
+    input  logic [    LITE_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [                2:0] s_axil_awprot,
+    input  logic                       s_axil_wvalid,
+    output logic                       s_axil_wready,
+    input  logic [    LITE_DATA_W-1:0] s_axil_wdata,
+    input  logic [  LITE_DATA_W/8-1:0] s_axil_wstrb,
+    output logic                       s_axil_bvalid,
+    input  logic                       s_axil_bready,
+    output logic [                1:0] s_axil_bresp,
+    input  logic                       s_axil_arvalid,
+    output logic                       s_axil_arready,
+    input  logic [    LITE_ADDR_W-1:0] s_axil_araddr,
+    input  logic [                2:0] s_axil_arprot,
+    output logic                       s_axil_rvalid,
+    input  logic                       s_axil_rready,
+    output logic [    LITE_DATA_W-1:0] s_axil_rdata,
+    output logic [                1:0] s_axil_rresp,
+    // Host AXI4 master
+    output logic [       AXI_ID_W-1:0] m_axi_awid,
+    output logic [         ADDR_W-1:0] m_axi_awaddr,
+    output logic [      AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [                2:0] m_axi_awsize,
+    output logic [                1:0] m_axi_awburst,
+    output logic                       m_axi_awvalid,
+    input  logic                       m_axi_awready,
+    output logic [        HDATA_W-1:0] m_axi_wdata,
+    output logic [        HSTRB_W-1:0] m_axi_wstrb,
+    output logic                       m_axi_wlast,
+    output logic                       m_axi_wvalid,
+    input  logic                       m_axi_wready,
+    input  logic [       AXI_ID_W-1:0] m_axi_bid,
+    input  logic [                1:0] m_axi_bresp,
+    input  logic                       m_axi_bvalid,
+    output logic                       m_axi_bready,
+    output logic [       AXI_ID_W-1:0] m_axi_arid,
+    output logic [         ADDR_W-1:0] m_axi_araddr,
+    output logic [      AXI_LEN_W-1:0] m_axi_arlen,
+    output logic [                2:0] m_axi_arsize,
+    output logic [                1:0] m_axi_arburst,
+    output logic                       m_axi_arvalid,
+    input  logic                       m_axi_arready,
+    input  logic [       AXI_ID_W-1:0] m_axi_rid,
+    input  logic [        HDATA_W-1:0] m_axi_rdata,
+    input  logic [                1:0] m_axi_rresp,
+    input  logic                       m_axi_rlast,
+    input  logic                       m_axi_rvalid,
+    output logic                       m_axi_rready,
+    // MSI-X write master
+    output logic                       msix_awvalid,
+    input  logic                       msix_awready,
+    output logic [         ADDR_W-1:0] msix_awaddr,
+    output logic                       msix_wvalid,
+    input  logic                       msix_wready,
+    output logic [    MSIX_DATA_W-1:0] msix_wdata,
+    output logic [  MSIX_DATA_W/8-1:0] msix_wstrb,
+    input  logic                       msix_bvalid,
+    output logic                       msix_bready,
+    input  logic [                1:0] msix_bresp,
+    input  logic                       msix_enable,
+    input  logic                       msix_function_mask,
+    // Media request and response
+    output logic                       med_req_valid,
+    input  logic                       med_req_ready,
+    output logic [          TAG_W-1:0] med_req_tag,
+    output logic [                3:0] med_req_op,
+    output logic [           NS_W-1:0] med_req_ns,
+    output logic [          LBA_W-1:0] med_req_slba,
+    output logic [          NLB_W-1:0] med_req_nlb,
+    output logic                       med_req_fua,
+    output logic                       med_req_lr,
+    output logic                       med_req_deac,
+    input  logic                       med_rsp_valid,
+    output logic                       med_rsp_ready,
+    input  logic [          TAG_W-1:0] med_rsp_tag,
+    input  logic [                3:0] med_rsp_status,
+    // Media write stream
+    output logic                       med_wr_tvalid,
+    input  logic                       med_wr_tready,
+    output logic [        HDATA_W-1:0] med_wr_tdata,
+    output logic [         META_W-1:0] med_wr_tmeta,
+    output logic [          TAG_W-1:0] med_wr_tid,
+    output logic                       med_wr_tlast,
+    output logic                       med_wr_tuser_abort,
+    // Media read stream
+    input  logic                       med_rd_tvalid,
+    output logic                       med_rd_tready,
+    input  logic [        HDATA_W-1:0] med_rd_tdata,
+    input  logic [         META_W-1:0] med_rd_tmeta,
+    input  logic [          TAG_W-1:0] med_rd_tid,
+    input  logic                       med_rd_tlast,
+    input  logic [          NLB_W-1:0] med_rd_tuser_blk,
+    input  logic                       med_rd_tuser_dealloc,
+    input  logic                       med_rd_tuser_uncorr,
+    // Firmware interrupt
+    output logic                       fw_irq
+);
+
+  logic sync_rst_n;
+
+  // Configuration
+  ns_cfg_t ns_cfg[CFG.num_ns];
+  tenant_cfg_t tenant_cfg[CFG.num_tenant];
+  arb_cfg_t arb_cfg;
+  io_cfg_t io_cfg;
+  vec_cfg_t vec_cfg[CFG.num_qp];
+
+  // Controller state
+  logic ctrl_en;
+  logic ctrl_clear;
+  logic ctrl_clear_done;
+  logic ctrl_idle;
+
+  // Register block to queue context
+  logic db_valid;
+  logic db_ready;
+  doorbell_t db;
+  logic qcmd_valid;
+  logic qcmd_ready;
+  qcmd_t qcmd;
+  logic qcmd_rsp_valid;
+  qcmd_rsp_t qcmd_rsp;
+
+  // Queue state
+  logic [CFG.num_qp-1:0] sq_ready;
+  tenant_t sq_tenant[CFG.num_qp];
+  prio_e sq_prio[CFG.num_qp];
+  logic [CFG.num_qp-1:0] sq_deleting;
+  logic [CFG.num_qp-1:0] cq_full;
+  logic [CFG.num_qp-1:0] fused_held;
+
+  // Fetch grants
+  logic fetch_req_valid;
+  logic fetch_req_ready;
+  fetch_req_t fetch_req;
+  logic fetch_gnt_valid;
+  fetch_gnt_t fetch_gnt;
+  logic sq_stop_valid;
+  qid_t sq_stop_qid;
+  logic [BURST_W-1:0] sq_stop_count;
+
+  // Host read clients
+  logic fetch_ar_valid;
+  logic fetch_ar_ready;
+  axi_ar_t fetch_ar;
+  logic fetch_r_valid;
+  logic fetch_r_ready;
+  axi_r_t fetch_r;
+  logic walk_ar_valid;
+  logic walk_ar_ready;
+  axi_ar_t walk_ar;
+  logic walk_r_valid;
+  logic walk_r_ready;
+  axi_r_t walk_r;
+  logic hrd_valid;
+  logic hrd_ready;
+  hrd_req_t hrd;
+  logic hrd_beat_valid;
+  logic hrd_beat_ready;
+  hrd_beat_t hrd_beat;
+
+  // Host write clients
+  logic hwr_valid;
+  logic hwr_ready;
+  hwr_req_t hwr;
+  logic hwr_beat_valid;
+  logic hwr_beat_ready;
+  hwr_beat_t hwr_beat;
+  logic cqe_wr_valid;
+  logic cqe_wr_ready;
+  cqe_wr_t cqe_wr;
+  logic wr_issue_valid;
+  slot_t wr_issue_slot;
+  logic wr_rsp_valid;
+  wr_rsp_t wr_rsp;
+
+  // Fetched entries and decode outputs
+  logic sqe_valid;
+  logic sqe_ready;
+  sqe_t sqe;
+  logic ctx_valid;
+  cmd_ctx_t ctx;
+  logic dec_cpl_valid;
+  logic dec_cpl_ready;
+  cpl_req_t dec_cpl;
+  logic admin_valid;
+  logic admin_ready;
+  admin_cmd_t admin;
+  logic adm_req_valid;
+  logic adm_req_ready;
+  adm_req_t adm_req;
+
+  // Admission and tracker
+  logic adm_cmd_valid;
+  logic adm_cmd_ready;
+  adm_cmd_t adm_cmd;
+  logic win_release_valid;
+  bytes_t win_release_bytes;
+  logic trk_cpl_valid;
+  logic trk_cpl_ready;
+  cpl_req_t trk_cpl;
+  logic adm_cpl_valid;
+  logic adm_cpl_ready;
+  cpl_req_t adm_cpl;
+
+  // Pieces and media
+  logic piece_valid;
+  logic piece_ready;
+  piece_t piece;
+  logic dmov_evt_valid;
+  logic dmov_evt_ready;
+  piece_evt_t dmov_evt;
+  logic med_cmd_valid;
+  logic med_cmd_ready;
+  med_cmd_t med_cmd;
+  logic media_evt_valid;
+  logic media_evt_ready;
+  piece_evt_t media_evt;
+  logic wr_go_valid;
+  logic wr_go_ready;
+  tag_t wr_go_tag;
+  logic mbeat_valid;
+  logic mbeat_ready;
+  med_beat_t mbeat;
+  logic seg_req_valid;
+  logic seg_req_ready;
+  seg_req_t seg_req;
+  logic seg_valid;
+  logic seg_ready;
+  seg_t seg;
+
+  // Completion side
+  logic cq_req_valid;
+  logic cq_req_ready;
+  cq_req_t cq_req;
+  logic cq_gnt_valid;
+  cq_gnt_t cq_gnt;
+  logic slot_free_valid;
+  slot_free_t slot_free;
+  logic sq_done_valid;
+  qid_t sq_done_qid;
+  logic [CFG.num_qp-1:0] msix_mask;
+  logic msix_rd_valid;
+  vec_t msix_rd_vector;
+  msix_entry_t msix_rd_entry;
+  logic [CFG.num_qp-1:0] msix_pending;
+
+  // Firmware events
+  logic qctx_evt_valid;
+  logic qctx_evt_ready;
+  event_t qctx_evt;
+  logic fetch_evt_valid;
+  logic fetch_evt_ready;
+  event_t fetch_evt;
+  logic cpl_evt_valid;
+  logic cpl_evt_ready;
+  event_t cpl_evt;
+
+  media_op_e med_req_op_enum;
+  media_status_e med_rsp_status_enum;
+
+  assign med_req_op = med_req_op_enum;
+  assign med_rsp_status_enum = media_status_e'(med_rsp_status);
+
+  // Synchronize reset release
+  fxn_lib_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_n_in(rst_n),
+      .rst_n_out(sync_rst_n)
+  );
+
+  fxn_regs #(
+      .CFG(CFG)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(sync_rst_n),
+      .s_awvalid(s_axil_awvalid),
+      .s_awready(s_axil_awready),
+      .s_awaddr(s_axil_awaddr),
+      .s_awprot(s_axil_awprot),
+      .s_wvalid(s_axil_wvalid),
+      .s_wready(s_axil_wready),
+      .s_wdata(s_axil_wdata),
+      .s_wstrb(s_axil_wstrb),
+      .s_bvalid(s_axil_bvalid),
+      .s_bready(s_axil_bready),
+      .s_bresp(s_axil_bresp),
+      .s_arvalid(s_axil_arvalid),
+      .s_arready(s_axil_arready),
+      .s_araddr(s_axil_araddr),
+      .s_arprot(s_axil_arprot),
+      .s_rvalid(s_axil_rvalid),
+      .s_rready(s_axil_rready),
+      .s_rdata(s_axil_rdata),
+      .s_rresp(s_axil_rresp),
+      .db_valid(db_valid),
+      .db_ready(db_ready),
+      .db(db),
+      .qcmd_valid(qcmd_valid),
+      .qcmd_ready(qcmd_ready),
+      .qcmd(qcmd),
+      .qcmd_rsp_valid(qcmd_rsp_valid),
+      .qcmd_rsp(qcmd_rsp),
+      .ctrl_en(ctrl_en),
+      .ctrl_clear(ctrl_clear),
+      .ctrl_clear_done(ctrl_clear_done),
+      .ctrl_idle(ctrl_idle),
+      .ns_cfg(ns_cfg),
+      .tenant_cfg(tenant_cfg),
+      .arb_cfg(arb_cfg),
+      .io_cfg(io_cfg),
+      .vec_cfg(vec_cfg),
+      .msix_mask(msix_mask),
+      .msix_rd_valid(msix_rd_valid),
+      .msix_rd_vector(msix_rd_vector),
+      .msix_rd_entry(msix_rd_entry),
+      .msix_pending(msix_pending),
+      .admin_valid(admin_valid),
+      .admin_ready(admin_ready),
+      .admin(admin),
+      .admin_cpl_valid(adm_cpl_valid),
+      .admin_cpl_ready(adm_cpl_ready),
+      .admin_cpl(adm_cpl),
+      .qctx_evt_valid(qctx_evt_valid),
+      .qctx_evt_ready(qctx_evt_ready),
+      .qctx_evt(qctx_evt),
+      .fetch_evt_valid(fetch_evt_valid),
+      .fetch_evt_ready(fetch_evt_ready),
+      .fetch_evt(fetch_evt),
+      .cpl_evt_valid(cpl_evt_valid),
+      .cpl_evt_ready(cpl_evt_ready),
+      .cpl_evt(cpl_evt),
+      .fw_irq(fw_irq)
+  );
+
+  fxn_qctx #(
+      .CFG(CFG)
+  ) u_qctx (
+      .clk(clk),
+      .rst_n(sync_rst_n),
+      .db_valid(db_valid),
+      .db_ready(db_ready),
+      .db(db),
+      .qcmd_valid(qcmd_valid),
+      .qcmd_ready(qcmd_ready),
+      .qcmd(qcmd),
+      .qcmd_rsp_valid(qcmd_rsp_valid),
+      .qcmd_rsp(qcmd_rsp),
+      .ctrl_en(ctrl_en),
+      .ctrl_clear(ctrl_clear),
+      .ctrl_clear_done(ctrl_clear_done),
+      .sq_ready(sq_ready),
+      .sq_tenant(sq_tenant),
+      .sq_prio(sq_prio),
+      .sq_deleting(sq_deleting),
+      .fetch_req_valid(fetch_req_valid),
+      .fetch_req_ready(fetch_req_ready),
+      .fetch_req(fetch_req),
+      .fetch_gnt_valid(fetch_gnt_valid),
+      .fetch_gnt(fetch_gnt),
+      .sq_stop_valid(sq_stop_valid),
+      .sq_stop_qid(sq_stop_qid),
+      .sq_stop_count(sq_stop_count),
+      .cq_req_valid(cq_req_valid),
+      .cq_req_ready(cq_req_ready),
+      .cq_req(cq_req),
+      .cq_gnt_valid(cq_gnt_valid),
+      .cq_gnt(cq_gnt),
+      .cq_full(cq_full),
+      .sq_done_valid(sq_done_valid),
+      .sq_done_qid(sq_done_qid),
+      .evt_valid(qctx_evt_valid),
+      .evt_ready(qctx_evt_ready),
+      .evt(qctx_evt)
+  );
+
+  fxn_fetch #(
+      .CFG(CFG)
+  ) u_fetch (
+      .clk(clk),
+      .rst_n(sync_rst_n),
+      .ctrl_en(ctrl_en),
+      .arb_cfg(arb_cfg),
+      .tenant_cfg(tenant_cfg),
+      .sq_ready(sq_ready),
+      .sq_tenant(sq_tenant),
+      .sq_prio(sq_prio),
+      .fused_held(fused_held),
+      .fetch_req_valid(fetch_req_valid),
+      .fetch_req_ready(fetch_req_ready),
+      .fetch_req(fetch_req),
+      .fetch_gnt_valid(fetch_gnt_valid),
+      .fetch_gnt(fetch_gnt),
+      .sq_stop_valid(sq_stop_valid),
+      .sq_stop_qid(sq_stop_qid),
+      .sq_stop_count(sq_stop_count),
+      .ar_valid(fetch_ar_valid),
+      .ar_ready(fetch_ar_ready),
+      .ar(fetch_ar),
+      .r_valid(fetch_r_valid),
+      .r_ready(fetch_r_ready),
+      .r(fetch_r),
+      .sqe_valid(sqe_valid),
+      .sqe_ready(sqe_ready),
+      .sqe(sqe),
+      .slot_free_valid(slot_free_valid),
+      .slot_free(slot_free),
+      .idle(ctrl_idle),
+      .evt_valid(fetch_evt_valid),
+      .evt_ready(fetch_evt_ready),
+      .evt(fetch_evt)
+  );
+
+  fxn_hif #(
+      .CFG(CFG)
+  ) u_hif (
+      .clk(clk),
+      .rst_n(sync_rst_n),
+      .io_cfg(io_cfg),
+      .tenant_cfg(tenant_cfg),
+      .m_awid(m_axi_awid),
+      .m_awaddr(m_axi_awaddr),
+      .m_awlen(m_axi_awlen),
+      .m_awsize(m_axi_awsize),
+      .m_awburst(m_axi_awburst),
+      .m_awvalid(m_axi_awvalid),
+      .m_awready(m_axi_awready),
+      .m_wdata(m_axi_wdata),
+      .m_wstrb(m_axi_wstrb),
+      .m_wlast(m_axi_wlast),
+      .m_wvalid(m_axi_wvalid),
+      .m_wready(m_axi_wready),
+      .m_bid(m_axi_bid),
+      .m_bresp(m_axi_bresp),
+      .m_bvalid(m_axi_bvalid),
+      .m_bready(m_axi_bready),
+      .m_arid(m_axi_arid),
+      .m_araddr(m_axi_araddr),
+      .m_arlen(m_axi_arlen),
+      .m_arsize(m_axi_arsize),
+      .m_arburst(m_axi_arburst),
+      .m_arvalid(m_axi_arvalid),
+      .m_arready(m_axi_arready),
+      .m_rid(m_axi_rid),
+      .m_rdata(m_axi_rdata),
+      .m_rresp(m_axi_rresp),
+      .m_rlast(m_axi_rlast),
+      .m_rvalid(m_axi_rvalid),
+      .m_rready(m_axi_rready),
+      .fetch_ar_valid(fetch_ar_valid),
+      .fetch_ar_ready(fetch_ar_ready),
+      .fetch_ar(fetch_ar),
+      .fetch_r_valid(fetch_r_valid),
+      .fetch_r_ready(fetch_r_ready),
+      .fetch_r(fetch_r),
+      .walk_ar_valid(walk_ar_valid),
+      .walk_ar_ready(walk_ar_ready),
+      .walk_ar(walk_ar),
+      .walk_r_valid(walk_r_valid),
+      .walk_r_ready(walk_r_ready),
+      .walk_r(walk_r),
+      .hrd_valid(hrd_valid),
+      .hrd_ready(hrd_ready),
+      .hrd(hrd),
+      .hrd_beat_valid(hrd_beat_valid),
+      .hrd_beat_ready(hrd_beat_ready),
+      .hrd_beat(hrd_beat),
+      .hwr_valid(hwr_valid),
+      .hwr_ready(hwr_ready),
+      .hwr(hwr),
+      .hwr_beat_valid(hwr_beat_valid),
+      .hwr_beat_ready(hwr_beat_ready),
+      .hwr_beat(hwr_beat),
+      .cqe_wr_valid(cqe_wr_valid),
+      .cqe_wr_ready(cqe_wr_ready),
+      .cqe_wr(cqe_wr),
+      .wr_issue_valid(wr_issue_valid),
+      .wr_issue_slot(wr_issue_slot),
+      .wr_rsp_valid(wr_rsp_valid),
+      .wr_rsp(wr_rsp)
+  );
+
+  fxn_decode #(
+      .CFG(CFG)
+  ) u_decode (
+      .clk(clk),
+      .rst_n(sync_rst_n),
+      .ctrl_en(ctrl_en),
+      .ns_cfg(ns_cfg),
+      .io_cfg(io_cfg),
+      .sq_deleting(sq_deleting),
+      .sqe_valid(sqe_valid),
+      .sqe_ready(sqe_ready),
+      .sqe(sqe),
+      .ctx_valid(ctx_valid),
+      .ctx(ctx),
+      .cpl_valid(dec_cpl_valid),
+      .cpl_ready(dec_cpl_ready),
+      .cpl(dec_cpl),
+      .admin_valid(admin_valid),
+      .admin_ready(admin_ready),
+      .admin(admin),
+      .adm_valid(adm_req_valid),
+      .adm_ready(adm_req_ready),
+      .adm(adm_req),
+      .fused_held(fused_held)
+  );
+
+  fxn_rate #(
+      .CFG(CFG)
+  ) u_rate (
+      .clk(clk),
+      .rst_n(sync_rst_n),
+      .ns_cfg(ns_cfg),
+      .io_cfg(io_cfg),
+      .sq_deleting(sq_deleting),
+      .adm_req_valid(adm_req_valid),
+      .adm_req_ready(adm_req_ready),
+      .adm_req(adm_req),
+      .adm_cmd_valid(adm_cmd_valid),
+      .adm_cmd_ready(adm_cmd_ready),
+      .adm_cmd(adm_cmd),
+      .win_release_valid(win_release_valid),
+      .win_release_bytes(win_release_bytes)
+  );
+
+  fxn_track #(
+      .CFG(CFG)
+  ) u_track (
+      .clk(clk),
+      .rst_n(sync_rst_n),
+      .ns_cfg(ns_cfg),
+      .ctx_valid(ctx_valid),
+      .ctx(ctx),
+      .adm_cmd_valid(adm_cmd_valid),
+      .adm_cmd_ready(adm_cmd_ready),
+      .adm_cmd(adm_cmd),
+      .win_release_valid(win_release_valid),
+      .win_release_bytes(win_release_bytes),
+      .piece_valid(piece_valid),
+      .piece_ready(piece_ready),
+      .piece(piece),
+      .dmov_evt_valid(dmov_evt_valid),
+      .dmov_evt_ready(dmov_evt_ready),
+      .dmov_evt(dmov_evt),
+      .med_cmd_valid(med_cmd_valid),
+      .med_cmd_ready(med_cmd_ready),
+      .med_cmd(med_cmd),
+      .media_evt_valid(media_evt_valid),
+      .media_evt_ready(media_evt_ready),
+      .media_evt(media_evt),
+      .cpl_valid(trk_cpl_valid),
+      .cpl_ready(trk_cpl_ready),
+      .cpl(trk_cpl)
+  );
+
+  fxn_walk #(
+      .CFG(CFG)
+  ) u_walk (
+      .clk(clk),
+      .rst_n(sync_rst_n),
+      .ns_cfg(ns_cfg),
+      .ctx_valid(ctx_valid),
+      .ctx(ctx),
+      .seg_req_valid(seg_req_valid),
+      .seg_req_ready(seg_req_ready),
+      .seg_req(seg_req),
+      .seg_valid(seg_valid),
+      .seg_ready(seg_ready),
+      .seg(seg),
+      .ar_valid(walk_ar_valid),
+      .ar_ready(walk_ar_ready),
+      .ar(walk_ar),
+      .r_valid(walk_r_valid),
+      .r_ready(walk_r_ready),
+      .r(walk_r)
+  );
+
+  fxn_dmov #(
+      .CFG(CFG)
+  ) u_dmov (
+      .clk(clk),
+      .rst_n(sync_rst_n),
+      .ns_cfg(ns_cfg),
+      .tenant_cfg(tenant_cfg),
+      .ctx_valid(ctx_valid),
+      .ctx(ctx),
+      .piece_valid(piece_valid),
+      .piece_ready(piece_ready),
+      .piece(piece),
+      .evt_valid(dmov_evt_valid),
+      .evt_ready(dmov_evt_ready),
+      .evt(dmov_evt),
+      .seg_req_valid(seg_req_valid),
+      .seg_req_ready(seg_req_ready),
+      .seg_req(seg_req),
+      .seg_valid(seg_valid),
+      .seg_ready(seg_ready),
+      .seg(seg),
+      .hrd_valid(hrd_valid),
+      .hrd_ready(hrd_ready),
+      .hrd(hrd),
+      .hrd_beat_valid(hrd_beat_valid),
+      .hrd_beat_ready(hrd_beat_ready),
+      .hrd_beat(hrd_beat),
+      .hwr_valid(hwr_valid),
+      .hwr_ready(hwr_ready),
+      .hwr(hwr),
+      .hwr_beat_valid(hwr_beat_valid),
+      .hwr_beat_ready(hwr_beat_ready),
+      .hwr_beat(hwr_beat),
+      .mbeat_valid(mbeat_valid),
+      .mbeat_ready(mbeat_ready),
+      .mbeat(mbeat),
+      .wr_go_valid(wr_go_valid),
+      .wr_go_ready(wr_go_ready),
+      .wr_go_tag(wr_go_tag),
+      .med_wr_tvalid(med_wr_tvalid),
+      .med_wr_tready(med_wr_tready),
+      .med_wr_tdata(med_wr_tdata),
+      .med_wr_tmeta(med_wr_tmeta),
+      .med_wr_tid(med_wr_tid),
+      .med_wr_tlast(med_wr_tlast),
+      .med_wr_tuser_abort(med_wr_tuser_abort)
+  );
+
+  fxn_media #(
+      .CFG(CFG)
+  ) u_media (
+      .clk(clk),
+      .rst_n(sync_rst_n),
+      .ns_cfg(ns_cfg),
+      .med_cmd_valid(med_cmd_valid),
+      .med_cmd_ready(med_cmd_ready),
+      .med_cmd(med_cmd),
+      .evt_valid(media_evt_valid),
+      .evt_ready(media_evt_ready),
+      .evt(media_evt),
+      .wr_go_valid(wr_go_valid),
+      .wr_go_ready(wr_go_ready),
+      .wr_go_tag(wr_go_tag),
+      .mbeat_valid(mbeat_valid),
+      .mbeat_ready(mbeat_ready),
+      .mbeat(mbeat),
+      .med_req_valid(med_req_valid),
+      .med_req_ready(med_req_ready),
+      .med_req_tag(med_req_tag),
+      .med_req_op(med_req_op_enum),
+      .med_req_ns(med_req_ns),
+      .med_req_slba(med_req_slba),
+      .med_req_nlb(med_req_nlb),
+      .med_req_fua(med_req_fua),
+      .med_req_lr(med_req_lr),
+      .med_req_deac(med_req_deac),
+      .med_rsp_valid(med_rsp_valid),
+      .med_rsp_ready(med_rsp_ready),
+      .med_rsp_tag(med_rsp_tag),
+      .med_rsp_status(med_rsp_status_enum),
+      .med_rd_tvalid(med_rd_tvalid),
+      .med_rd_tready(med_rd_tready),
+      .med_rd_tdata(med_rd_tdata),
+      .med_rd_tmeta(med_rd_tmeta),
+      .med_rd_tid(med_rd_tid),
+      .med_rd_tlast(med_rd_tlast),
+      .med_rd_tuser_blk(med_rd_tuser_blk),
+      .med_rd_tuser_dealloc(med_rd_tuser_dealloc),
+      .med_rd_tuser_uncorr(med_rd_tuser_uncorr)
+  );
+
+  fxn_cpl #(
+      .CFG(CFG)
+  ) u_cpl (
+      .clk(clk),
+      .rst_n(sync_rst_n),
+      .ctrl_en(ctrl_en),
+      .vec_cfg(vec_cfg),
+      .io_cfg(io_cfg),
+      .ctx_valid(ctx_valid),
+      .ctx(ctx),
+      .dec_cpl_valid(dec_cpl_valid),
+      .dec_cpl_ready(dec_cpl_ready),
+      .dec_cpl(dec_cpl),
+      .trk_cpl_valid(trk_cpl_valid),
+      .trk_cpl_ready(trk_cpl_ready),
+      .trk_cpl(trk_cpl),
+      .adm_cpl_valid(adm_cpl_valid),
+      .adm_cpl_ready(adm_cpl_ready),
+      .adm_cpl(adm_cpl),
+      .cq_req_valid(cq_req_valid),
+      .cq_req_ready(cq_req_ready),
+      .cq_req(cq_req),
+      .cq_gnt_valid(cq_gnt_valid),
+      .cq_gnt(cq_gnt),
+      .cq_full(cq_full),
+      .cqe_wr_valid(cqe_wr_valid),
+      .cqe_wr_ready(cqe_wr_ready),
+      .cqe_wr(cqe_wr),
+      .wr_issue_valid(wr_issue_valid),
+      .wr_issue_slot(wr_issue_slot),
+      .wr_rsp_valid(wr_rsp_valid),
+      .wr_rsp(wr_rsp),
+      .slot_free_valid(slot_free_valid),
+      .slot_free(slot_free),
+      .sq_done_valid(sq_done_valid),
+      .sq_done_qid(sq_done_qid),
+      .msix_enable(msix_enable),
+      .msix_function_mask(msix_function_mask),
+      .msix_mask(msix_mask),
+      .msix_rd_valid(msix_rd_valid),
+      .msix_rd_vector(msix_rd_vector),
+      .msix_rd_entry(msix_rd_entry),
+      .msix_pending(msix_pending),
+      .msix_awvalid(msix_awvalid),
+      .msix_awready(msix_awready),
+      .msix_awaddr(msix_awaddr),
+      .msix_wvalid(msix_wvalid),
+      .msix_wready(msix_wready),
+      .msix_wdata(msix_wdata),
+      .msix_wstrb(msix_wstrb),
+      .msix_bvalid(msix_bvalid),
+      .msix_bready(msix_bready),
+      .msix_bresp(msix_bresp),
+      .evt_valid(cpl_evt_valid),
+      .evt_ready(cpl_evt_ready),
+      .evt(cpl_evt)
+  );
+
+endmodule
