@@ -63,7 +63,7 @@ lint-verilator: check-design
 	@echo "lint: verilator, $(TOP)"
 	@verilator --lint-only -Wall $(wildcard $(LINT_WAIVERS)) -f $(DESIGN_F) --top-module $(TOP)
 	@echo "lint: verilator, $(REDUCED_TOP)"
-	@verilator --lint-only -Wall $(wildcard $(LINT_WAIVERS)) -f $(DESIGN_F) $(LINT_REDUCED_EXTRA) --top-module $(REDUCED_TOP)
+	@verilator --lint-only -Wall $(wildcard $(LINT_WAIVERS)) rtl/lint_reduced.vlt -f $(DESIGN_F) $(LINT_REDUCED_EXTRA) --top-module $(REDUCED_TOP)
 
 lint-slang: check-design
 	@test -f $(REDUCED_SV) || { echo "error: $(REDUCED_SV) is missing" >&2; exit 1; }

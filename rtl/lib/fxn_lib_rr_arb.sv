@@ -39,12 +39,19 @@ module fxn_lib_rr_arb #(
   end
 
   // Move priority past the winner
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mask <= '1;
-    end else if (advance && grant_valid) begin
-      mask <= ~((grant << 1) - 1'b1);
+  if (N > 1) begin : g_rotate
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mask <= '1;
+      end else if (advance && grant_valid) begin
+        mask <= ~({grant[N-2:0], 1'b0} - 1'b1);
+      end
     end
+  end else begin : g_single
+    logic unused_advance;
+
+    assign mask = '1;
+    assign unused_advance = advance;
   end
 
 `ifndef SYNTHESIS
