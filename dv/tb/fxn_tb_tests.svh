@@ -842,7 +842,14 @@
     end
     delete_sq(1);
     expect_event(EvSqDeleted, 1);
-    foreach (batch[i]) if (!batch[i].done) env.outstanding.delete(env.command_key(1, batch[i].cid));
+    foreach (batch[i]) begin
+      if (!batch[i].done && batch[i].sq_position < env.sqs[1].head_count)
+        env.fail($sformatf("%s was fetched (SQ head %0d) but had no CQE when the delete ended",
+                           batch[i].describe(), env.sqs[1].head));
+      if (!batch[i].done) env.outstanding.delete(env.command_key(1, batch[i].cid));
+    end
+    env.note($sformatf("%0d of %0d commands completed before the delete ended", env.completions,
+                       batch.size()));
     repeat (3000) @(posedge clk);
     delete_cq(1);
 
