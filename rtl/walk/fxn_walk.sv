@@ -99,6 +99,7 @@ module fxn_walk
     logic [2:0]           entry;
     logic                 use_beat;
     logic                 release_beat;
+    logic                 release_only;
     status_t              status;
   } op_t;
 
@@ -410,6 +411,8 @@ module fxn_walk
   ) u_iter (
       .clk(clk),
       .rst_n(rst_n),
+      .ctx_valid(ctx_valid),
+      .ctx_slot(ctx.slot),
       .plan_valid(plan_valid),
       .plan_ready(plan_ready),
       .plan(plan),

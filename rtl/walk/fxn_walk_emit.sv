@@ -65,7 +65,9 @@ module fxn_walk_emit
     seg.addr = op.addr;
     produce_error = 1'b0;
 
-    if (op.error) begin
+    if (op.release_only) begin
+      produce_error = 1'b0;
+    end else if (op.error) begin
       produce_error = 1'b1;
       seg.status = op.status;
     end else if ((op.from_list || op.chain_only) && beat_err[op.ring_id]) begin
@@ -86,7 +88,7 @@ module fxn_walk_emit
     end
   end
 
-  assign produce = !skip_now && (produce_error || !op.chain_only);
+  assign produce = !skip_now && !op.release_only && (produce_error || !op.chain_only);
   assign seg_valid = op_valid && beat_ready && produce;
   assign op_ready = beat_ready && (!produce || seg_ready);
   assign take = op_valid && op_ready;

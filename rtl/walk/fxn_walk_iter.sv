@@ -10,6 +10,9 @@ module fxn_walk_iter
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
+    // New command in a slot
+    input  logic                       ctx_valid,
+    input  slot_t                      ctx_slot,
     // Prepared request
     input  logic                       plan_valid,
     output logic                       plan_ready,
@@ -97,8 +100,12 @@ module fxn_walk_iter
   page_t list_first_entry;
   logic list_chained;
   logic open_valid;
+  logic open_shared;
+  slot_t open_slot;
+  page_hi_t open_base;
   logic [5:0] open_beat;
   logic [RING_W-1:0] open_id;
+  logic open_match;
   logic [RING_W-1:0] hop_id;
 
   // Current page
@@ -131,8 +138,13 @@ module fxn_walk_iter
 
   action_e action;
   logic need_alloc;
+  logic flush_open;
   logic [RING_W-1:0] use_id;
   logic finish;
+
+  // The open beat serves this request when it holds the same list page of the same command
+  assign open_match = open_valid && open_shared && (open_slot == rq_slot) &&
+      (open_base == list_base);
 
   always_comb begin
     op = '0;
@@ -156,17 +168,17 @@ module fxn_walk_iter
       op.status = STATUS_PRP_OFFSET;
     end else if (rq_list_mode && list_distance < list_cap) begin
       action = ACT_ENTRY;
-      need_alloc = !(open_valid && open_beat == entry_beat);
+      need_alloc = !(open_match && open_beat == entry_beat);
       use_id = need_alloc ? ring_alloc_id : open_id;
       ar_addr = {list_base, entry_beat, 6'b0};
       op.addr = {{PAGE_HI_W{1'b0}}, cur_offset};
       op.from_list = 1'b1;
       op.use_beat = 1'b1;
       op.entry = list_slot[2:0];
-      op.release_beat = last_page || (list_slot[2:0] == 3'h7);
+      op.release_beat = (list_slot[2:0] == 3'h7);
     end else if (rq_list_mode && list_chained) begin
       action = ACT_HOP;
-      need_alloc = !(open_valid && open_beat == CHAIN_BEAT);
+      need_alloc = !(open_match && open_beat == CHAIN_BEAT);
       use_id = need_alloc ? ring_alloc_id : open_id;
       ar_addr = {list_base, CHAIN_BEAT, 6'b0};
       op.last = 1'b0;
@@ -175,20 +187,33 @@ module fxn_walk_iter
       op.entry = CHAIN_ENTRY;
       op.release_beat = 1'b1;
     end else begin
-      // Past the last entry of the command: close the request and free any open beat
       action = ACT_ERROR;
       op.status = STATUS_XFER_ERROR;
+    end
+
+    // Close a failed request and free any open beat
+    if (action == ACT_ERROR) begin
       op.use_beat = open_valid;
       op.release_beat = open_valid;
     end
 
     op.error   = (action == ACT_ERROR);
     op.ring_id = use_id;
+
+    // Release a beat that another request left open before reading a new one
+    flush_open = need_alloc && open_valid;
+    if (flush_open) begin
+      op = '0;
+      op.use_beat = 1'b1;
+      op.release_beat = 1'b1;
+      op.release_only = 1'b1;
+      op.ring_id = open_id;
+    end
   end
 
-  assign finish = (action == ACT_ERROR) || ((action != ACT_HOP) && last_page);
-  assign op_valid = (state == ST_PAGE) && (!need_alloc || (!ring_full && ar_ready));
-  assign ar_valid = (state == ST_PAGE) && need_alloc && !ring_full && op_ready;
+  assign finish = !flush_open && ((action == ACT_ERROR) || ((action != ACT_HOP) && last_page));
+  assign op_valid = (state == ST_PAGE) && (flush_open || !need_alloc || (!ring_full && ar_ready));
+  assign ar_valid = (state == ST_PAGE) && need_alloc && !flush_open && !ring_full && op_ready;
   assign ring_alloc = ar_valid && ar_ready;
   assign plan_ready = (state == ST_IDLE);
 
@@ -216,12 +241,13 @@ module fxn_walk_iter
         ST_IDLE: begin
           if (plan_valid) begin
             state <= ST_PAGE;
-            open_valid <= 1'b0;
             rq_first_op <= 1'b1;
           end
         end
         ST_PAGE: begin
-          if (op_valid && op_ready) begin
+          if (op_valid && op_ready && flush_open) begin
+            open_valid <= 1'b0;
+          end else if (op_valid && op_ready) begin
             rq_first_op <= 1'b0;
             if (finish) begin
               state <= ST_IDLE;
@@ -230,6 +256,8 @@ module fxn_walk_iter
             end
             if (action == ACT_ENTRY) begin
               open_valid <= !op.release_beat;
+            end else if (action == ACT_ERROR) begin
+              open_valid <= 1'b0;
             end
           end
         end
@@ -276,7 +304,7 @@ module fxn_walk_iter
         end
       end
       ST_PAGE: begin
-        if (op_valid && op_ready) begin
+        if (op_valid && op_ready && !flush_open) begin
           if (action == ACT_HOP) begin
             hop_id <= use_id;
           end else begin
@@ -290,6 +318,8 @@ module fxn_walk_iter
             list_distance <= list_distance + 1'b1;
             open_beat <= entry_beat;
             open_id <= use_id;
+            open_slot <= rq_slot;
+            open_base <= list_base;
           end
         end
       end
@@ -310,6 +340,17 @@ module fxn_walk_iter
     endcase
   end
 
+  // Stop sharing the open beat once its slot holds a new command
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_shared <= 1'b0;
+    end else if (state == ST_PAGE && op_valid && op_ready && action == ACT_ENTRY && !flush_open) begin
+      open_shared <= 1'b1;
+    end else if (ctx_valid && ctx_slot == open_slot) begin
+      open_shared <= 1'b0;
+    end
+  end
+
   // Remember the chained page for later pieces of the command
   assign cache_valid = (state == ST_HOP_NEXT);
   assign cache_slot = rq_slot;
@@ -317,7 +358,8 @@ module fxn_walk_iter
   assign cache_first_entry = list_first_entry;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) op_valid && need_alloc |-> ar_valid || !op_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid && need_alloc && !flush_open |->
+      ar_valid || !op_ready)
   else $error("fxn_walk_iter: list entry without its read");
   assert property (@(posedge clk) disable iff (!rst_n) ring_alloc |-> op_valid && op_ready)
   else $error("fxn_walk_iter: list read without its work item");
