@@ -8,50 +8,50 @@ module fxn_media
     parameter type PEVT_T = piece_evt_t,
     parameter type MBEAT_T = med_beat_t
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  ns_cfg_t             ns_cfg           [CFG.num_ns],
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  ns_cfg_t                     ns_cfg              [CFG.num_ns],
     // Media commands from the tracker
-    input  logic                med_cmd_valid,
-    output logic                med_cmd_ready,
-    input  MED_CMD_T            med_cmd,
-    output logic                evt_valid,
-    input  logic                evt_ready,
-    output PEVT_T               evt,
+    input  logic                        med_cmd_valid,
+    output logic                        med_cmd_ready,
+    input  MED_CMD_T                    med_cmd,
+    output logic                        evt_valid,
+    input  logic                        evt_ready,
+    output PEVT_T                       evt,
     // Write stream order toward the data mover
-    output logic                wr_go_valid,
-    input  logic                wr_go_ready,
-    output tag_t                wr_go_tag,
+    output logic                        wr_go_valid,
+    input  logic                        wr_go_ready,
+    output tag_t                        wr_go_tag,
     // Read blocks toward the data mover
-    output logic                mbeat_valid,
-    input  logic                mbeat_ready,
-    output MBEAT_T              mbeat,
+    output logic                        mbeat_valid,
+    input  logic                        mbeat_ready,
+    output MBEAT_T                      mbeat,
     // Media request port
-    output logic                med_req_valid,
-    input  logic                med_req_ready,
-    output tag_t                med_req_tag,
-    output media_op_e           med_req_op,
-    output ns_t                 med_req_ns,
-    output lba_t                med_req_slba,
-    output logic [ NLB_W-1:0]   med_req_nlb,
-    output logic                med_req_fua,
-    output logic                med_req_lr,
-    output logic                med_req_deac,
+    output logic                        med_req_valid,
+    input  logic                        med_req_ready,
+    output tag_t                        med_req_tag,
+    output media_op_e                   med_req_op,
+    output ns_t                         med_req_ns,
+    output lba_t                        med_req_slba,
+    output logic          [  NLB_W-1:0] med_req_nlb,
+    output logic                        med_req_fua,
+    output logic                        med_req_lr,
+    output logic                        med_req_deac,
     // Media response port
-    input  logic                med_rsp_valid,
-    output logic                med_rsp_ready,
-    input  tag_t                med_rsp_tag,
-    input  media_status_e       med_rsp_status,
+    input  logic                        med_rsp_valid,
+    output logic                        med_rsp_ready,
+    input  tag_t                        med_rsp_tag,
+    input  media_status_e               med_rsp_status,
     // Media read stream
-    input  logic                med_rd_tvalid,
-    output logic                med_rd_tready,
-    input  logic [HDATA_W-1:0]  med_rd_tdata,
-    input  logic [ META_W-1:0]  med_rd_tmeta,
-    input  tag_t                med_rd_tid,
-    input  logic                med_rd_tlast,
-    input  logic [ NLB_W-1:0]   med_rd_tuser_blk,
-    input  logic                med_rd_tuser_dealloc,
-    input  logic                med_rd_tuser_uncorr
+    input  logic                        med_rd_tvalid,
+    output logic                        med_rd_tready,
+    input  logic          [HDATA_W-1:0] med_rd_tdata,
+    input  logic          [ META_W-1:0] med_rd_tmeta,
+    input  tag_t                        med_rd_tid,
+    input  logic                        med_rd_tlast,
+    input  logic          [  NLB_W-1:0] med_rd_tuser_blk,
+    input  logic                        med_rd_tuser_dealloc,
+    input  logic                        med_rd_tuser_uncorr
 );
 
   localparam int unsigned NUM_TAG = CFG.num_tag;
@@ -91,12 +91,6 @@ module fxn_media
     logic [SEQ_W-1:0] seq;
   } rsp_t;
 
-  // Item moving through the read pipeline, a block beat or a response
-  typedef struct packed {
-    logic is_rsp;
-    rd_beat_t beat;
-    media_status_e status;
-  } item_t;
 
   med_cmd_t cmd_in;
   logic request_free;
@@ -119,26 +113,24 @@ module fxn_media
   rsp_t rsp_head;
   logic [RSP_COUNT_W-1:0] unused_rsp_count;
   logic [SEQ_W-1:0] in_seq;
-  logic [SEQ_W-1:0] merged_seq;
+  logic [SEQ_W-1:0] handed_seq;
   logic [SEQ_W-1:0] seq_gap;
   logic rsp_eligible;
 
   logic advance;
   logic mbeat_room;
   logic evt_room;
-  logic take_rsp;
   logic take_beat;
-  tag_t merge_tag;
   logic first_valid;
-  item_t first_item;
+  rd_beat_t first_item;
   tag_info_t first_info;
-  fail_t first_stored;
-  fail_t first_fail;
+  logic [NLB_W-1:0] first_stored;
+  logic [NLB_W-1:0] first_fail;
   logic first_failed;
   logic [NUM_TAG-1:0] failed;
   logic forward_valid;
   tag_t forward_tag;
-  fail_t forward_fail;
+  logic [NLB_W-1:0] forward_fail;
   logic [NS_IDX_W-1:0] first_ns;
   logic first_dulbe;
   logic [31:0] first_pattern;
@@ -146,12 +138,17 @@ module fxn_media
   logic first_error;
   logic record_fail;
   fail_t new_fail;
-  status_t first_status;
+  logic rsp_stage_free;
+  logic rsp_stage_valid;
+  tag_t rsp_stage_tag;
+  media_status_e rsp_stage_status;
+  logic rsp_uncorr;
+  logic rsp_failed;
+  status_t rsp_status;
 
   logic second_valid;
-  logic second_is_rsp;
   med_beat_t second_beat;
-  piece_evt_t second_evt;
+  piece_evt_t rsp_evt;
   med_beat_t mbeat_out;
   piece_evt_t evt_out;
 
@@ -227,8 +224,8 @@ module fxn_media
       .write_en(request_fire),
       .write_addr(TAG_IDX_W'(request_tag)),
       .write_data(request_info),
-      .read_en(advance),
-      .read_addr(TAG_IDX_W'(merge_tag)),
+      .read_en(take_beat),
+      .read_addr(TAG_IDX_W'(beat_head.tag)),
       .read_data(first_info)
   );
 
@@ -258,13 +255,13 @@ module fxn_media
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_seq <= '0;
-      merged_seq <= '0;
+      handed_seq <= '0;
     end else begin
       if (med_rd_tvalid && med_rd_tready) begin
         in_seq <= in_seq + 1'b1;
       end
-      if (beat_pop) begin
-        merged_seq <= merged_seq + 1'b1;
+      if (mbeat_valid && mbeat_ready) begin
+        handed_seq <= handed_seq + 1'b1;
       end
     end
   end
@@ -288,49 +285,56 @@ module fxn_media
       .count(unused_rsp_count)
   );
 
-  assign seq_gap = rsp_head.seq - merged_seq;
+  // Hold a response until the data mover has taken every beat stamped before it. Responses run
+  // beside the beats rather than in their pipeline, so one-block reads keep the stream full.
+  assign seq_gap = rsp_head.seq - handed_seq;
   assign rsp_eligible = (seq_gap == '0) || seq_gap[SEQ_W-1];
 
-  // Merge responses into the beat stream
-  // Hold a response until the beat skid is empty, so every beat of its tag reached the data mover
-  assign advance = mbeat_room && evt_room && !(second_valid && second_is_rsp && mbeat_valid);
-  assign take_rsp = advance && rsp_valid && rsp_eligible;
-  assign take_beat = advance && beat_valid && !take_rsp;
-  assign rsp_pop = take_rsp;
+  // Move beats through the read pipeline
+  assign advance = mbeat_room;
+  assign take_beat = advance && beat_valid;
   assign beat_pop = take_beat;
-  assign merge_tag = take_rsp ? rsp_head.tag : beat_head.tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_valid <= 1'b0;
     end else if (advance) begin
-      first_valid <= take_rsp || take_beat;
+      first_valid <= take_beat;
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      first_item.is_rsp <= take_rsp;
-      first_item.beat   <= beat_head;
-      first_item.status <= rsp_head.status;
-      if (take_rsp) begin
-        first_item.beat.tag <= rsp_head.tag;
-      end
+      first_item <= beat_head;
     end
   end
 
   // Track the lowest failing block of each tag
   fxn_lib_ram_1r1w #(
       .DEPTH(NUM_TAG),
-      .WIDTH($bits(fail_t))
+      .WIDTH(NLB_W)
   ) u_fail (
       .clk(clk),
       .write_en(advance && first_valid && record_fail),
-      .write_addr(TAG_IDX_W'(first_item.beat.tag)),
-      .write_data(new_fail),
-      .read_en(advance),
-      .read_addr(TAG_IDX_W'(merge_tag)),
+      .write_addr(TAG_IDX_W'(first_item.tag)),
+      .write_data(new_fail.blk),
+      .read_en(take_beat),
+      .read_addr(TAG_IDX_W'(beat_head.tag)),
       .read_data(first_stored)
+  );
+
+  // Copy of the failure kind for the response path
+  fxn_lib_ram_1r1w #(
+      .DEPTH(NUM_TAG),
+      .WIDTH(1)
+  ) u_fail_rsp (
+      .clk(clk),
+      .write_en(advance && first_valid && record_fail),
+      .write_addr(TAG_IDX_W'(first_item.tag)),
+      .write_data(new_fail.uncorr),
+      .read_en(rsp_pop),
+      .read_addr(TAG_IDX_W'(rsp_head.tag)),
+      .read_data(rsp_uncorr)
   );
 
   // Forward a failure written in the cycle its read was issued
@@ -344,32 +348,31 @@ module fxn_media
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      forward_tag  <= first_item.beat.tag;
-      forward_fail <= new_fail;
+      forward_tag  <= first_item.tag;
+      forward_fail <= new_fail.blk;
     end
   end
 
-  assign first_fail = (forward_valid && (forward_tag == first_item.beat.tag)) ? forward_fail
+  assign first_fail = (forward_valid && (forward_tag == first_item.tag)) ? forward_fail
       : first_stored;
-  assign first_failed = failed[TAG_IDX_W'(first_item.beat.tag)];
+  assign first_failed = failed[TAG_IDX_W'(first_item.tag)];
 
   // Apply the namespace rules for deallocated and uncorrectable blocks
   assign first_ns = NS_IDX_W'(first_info.ns);
   assign first_dulbe = ns_cfg[first_ns].dulbe;
   assign first_pattern = ns_cfg[first_ns].read_pattern;
-  assign first_fill = first_item.beat.dealloc && !first_dulbe && !first_item.beat.uncorr;
-  assign first_error = first_item.beat.uncorr || (first_item.beat.dealloc && first_dulbe);
-  assign record_fail = !first_item.is_rsp && first_error
-      && (!first_failed || (first_item.beat.blk < first_fail.blk));
-  assign new_fail.blk = first_item.beat.blk;
-  assign new_fail.uncorr = first_item.beat.uncorr;
+  assign first_fill = first_item.dealloc && !first_dulbe && !first_item.uncorr;
+  assign first_error = first_item.uncorr || (first_item.dealloc && first_dulbe);
+  assign record_fail = first_error && (!first_failed || (first_item.blk < first_fail));
+  assign new_fail.blk = first_item.blk;
+  assign new_fail.uncorr = first_item.uncorr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       failed <= '0;
     end else begin
       if (advance && first_valid && record_fail) begin
-        failed[TAG_IDX_W'(first_item.beat.tag)] <= 1'b1;
+        failed[TAG_IDX_W'(first_item.tag)] <= 1'b1;
       end
       if (request_fire) begin
         failed[TAG_IDX_W'(request_tag)] <= 1'b0;
@@ -377,42 +380,61 @@ module fxn_media
     end
   end
 
+  // Take a response and read its failure record
+  assign rsp_stage_free = !rsp_stage_valid || evt_room;
+  assign rsp_pop = rsp_valid && rsp_eligible && rsp_stage_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_stage_valid <= 1'b0;
+    end else if (rsp_stage_free) begin
+      rsp_stage_valid <= rsp_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_pop) begin
+      rsp_stage_tag <= rsp_head.tag;
+      rsp_stage_status <= rsp_head.status;
+    end
+  end
+
   // Map the response to a completion status
+  assign rsp_failed = failed[TAG_IDX_W'(rsp_stage_tag)];
+
   always_comb begin
-    if (first_failed) begin
-      first_status =
-          make_status(SCT_MEDIA, first_fail.uncorr ? SC_UNRECOVERED_READ : SC_DEALLOCATED, 1'b0);
+    if (rsp_failed) begin
+      rsp_status = make_status(SCT_MEDIA, rsp_uncorr ? SC_UNRECOVERED_READ : SC_DEALLOCATED, 1'b0);
     end else begin
-      case (first_item.status)
-        MST_OK: first_status = STATUS_SUCCESS;
-        MST_WRITE_FAULT: first_status = make_status(SCT_MEDIA, SC_WRITE_FAULT, 1'b0);
-        MST_UNRECOVERED_READ: first_status = make_status(SCT_MEDIA, SC_UNRECOVERED_READ, 1'b0);
-        default: first_status = make_status(SCT_GENERIC, SC_INTERNAL_ERROR, 1'b0);
+      case (rsp_stage_status)
+        MST_OK: rsp_status = STATUS_SUCCESS;
+        MST_WRITE_FAULT: rsp_status = make_status(SCT_MEDIA, SC_WRITE_FAULT, 1'b0);
+        MST_UNRECOVERED_READ: rsp_status = make_status(SCT_MEDIA, SC_UNRECOVERED_READ, 1'b0);
+        default: rsp_status = make_status(SCT_GENERIC, SC_INTERNAL_ERROR, 1'b0);
       endcase
     end
   end
 
+  assign rsp_evt.tag = rsp_stage_tag;
+  assign rsp_evt.kind = PEV_MEDIA_DONE;
+  assign rsp_evt.status = rsp_status;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      second_valid  <= 1'b0;
-      second_is_rsp <= 1'b0;
+      second_valid <= 1'b0;
     end else if (advance) begin
-      second_valid  <= first_valid;
-      second_is_rsp <= first_item.is_rsp;
+      second_valid <= first_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      second_beat.data <= first_fill ? {(HDATA_W / 32) {first_pattern}} : first_item.beat.data;
-      second_beat.meta <= first_fill ? '0 : first_item.beat.meta;
-      second_beat.tag <= first_item.beat.tag;
-      second_beat.blk_idx <= first_item.beat.blk;
+      second_beat.data <= first_fill ? {(HDATA_W / 32) {first_pattern}} : first_item.data;
+      second_beat.meta <= first_fill ? '0 : first_item.meta;
+      second_beat.tag <= first_item.tag;
+      second_beat.blk_idx <= first_item.blk;
       second_beat.err <= first_error;
-      second_beat.last <= first_item.beat.last;
-      second_evt.tag <= first_item.beat.tag;
-      second_evt.kind <= PEV_MEDIA_DONE;
-      second_evt.status <= first_status;
+      second_beat.last <= first_item.last;
     end
   end
 
@@ -422,7 +444,7 @@ module fxn_media
   ) u_mbeat_skid (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(advance && second_valid && !second_is_rsp),
+      .in_valid(advance && second_valid),
       .in_ready(mbeat_room),
       .in_data(second_beat),
       .out_valid(mbeat_valid),
@@ -435,9 +457,9 @@ module fxn_media
   ) u_evt_skid (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(advance && second_valid && second_is_rsp),
+      .in_valid(rsp_stage_valid),
       .in_ready(evt_room),
-      .in_data(second_evt),
+      .in_data(rsp_evt),
       .out_valid(evt_valid),
       .out_ready(evt_ready),
       .out_data(evt_out)
@@ -469,8 +491,8 @@ module fxn_media
       med_rd_tvalid |-> outstanding[TAG_IDX_W'(med_rd_tid)])
   else $error("fxn_media: read packet for a tag that is not outstanding");
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_valid && !first_item.is_rsp |-> first_info.is_read
-      && (first_item.beat.blk <= first_info.nlb))
+      first_valid |-> first_info.is_read
+      && (first_item.blk <= first_info.nlb))
   else $error("fxn_media: read packet index past the request's block count");
   assert property (@(posedge clk) disable iff (!rst_n)
       med_req_valid && !med_req_ready |=> med_req_valid && $stable(
@@ -491,7 +513,7 @@ module fxn_media
   assert property (@(posedge clk) disable iff (!rst_n) go_push |-> unused_go_ready)
   else $error("fxn_media: wr_go queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> (seq_gap[SEQ_W-1]
-      || (seq_gap <= SEQ_W'(2))))
+      || (seq_gap <= SEQ_W'(6))))
   else $error("fxn_media: response stamp out of range");
 `endif
 
