@@ -73,7 +73,8 @@ module fxn_dmov
   localparam int unsigned LINE_AW = PCHUNK_W + 3;
   localparam int unsigned TAG_AW = $clog2(CFG.num_tag);
   localparam int unsigned SIDE_W = 8;
-  localparam int unsigned PIECE_DEPTH = 128;
+  // Queue as many pieces as there are media tags, because one-block reads need hundreds in flight
+  localparam int unsigned PIECE_DEPTH = 512;
   localparam int unsigned ROUTE_DEPTH = 16;
 
   typedef struct packed {
@@ -224,7 +225,6 @@ module fxn_dmov
   logic job_valid;
   logic job_take;
   seg_job_t job;
-  logic [2:0] job_count;
   logic job_half;
   logic route_in_ready;
   logic route_push;
@@ -243,9 +243,10 @@ module fxn_dmov
   assign job_in.meta_offset = grant_meta_offset;
   assign job_in.meta_length = grant_meta_length;
 
-  fxn_lib_fifo #(
+  // Hold as many jobs as pieces, so credit and media reads run ahead of a slow list read
+  fxn_dmov_qram #(
       .T(seg_job_t),
-      .DEPTH(4)
+      .DEPTH(PIECE_DEPTH)
   ) u_jobs (
       .clk(clk),
       .rst_n(rst_n),
@@ -254,8 +255,7 @@ module fxn_dmov
       .in_data(job_in),
       .out_valid(job_valid),
       .out_ready(job_take),
-      .out_data(job),
-      .count(job_count)
+      .out_data(job)
   );
 
   assign seg_req_valid = job_valid && route_in_ready;
@@ -365,7 +365,7 @@ module fxn_dmov
 
   fxn_dmov_qram #(
       .T(seg_t),
-      .DEPTH(64)
+      .DEPTH(PIECE_DEPTH)
   ) u_read_data_segs (
       .clk(clk),
       .rst_n(rst_n),
@@ -379,7 +379,7 @@ module fxn_dmov
 
   fxn_dmov_qram #(
       .T(seg_t),
-      .DEPTH(16)
+      .DEPTH(PIECE_DEPTH)
   ) u_read_meta_segs (
       .clk(clk),
       .rst_n(rst_n),
@@ -734,7 +734,7 @@ module fxn_dmov
   );
 
   logic unused_status;
-  assign unused_status = ^{job_count, route_count, commit_line[0], buf_rd_meta[0], mout_free_start,
+  assign unused_status = ^{route_count, commit_line[0], buf_rd_meta[0], mout_free_start,
                           hout_free_start};
 
   logic unused_inputs;

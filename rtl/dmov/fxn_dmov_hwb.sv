@@ -101,8 +101,10 @@ module fxn_dmov_hwb
     spill_bits = byte_bits(spill_lanes);
   end
 
-  // Load segments of the current piece, drop the rest of a stopped one
-  assign load_seg = seg_valid && !seg_loaded && !seen_last && !discard && !(in_valid && in_chunk.is_end);
+  // Load segments of the current piece, drop the rest of a stopped one. The first segment of the
+  // next piece loads in the cycle that ends a finished piece, which saves a bubble per piece.
+  assign load_seg = seg_valid && !discard &&
+      ((!seg_loaded && !seen_last && !(in_valid && in_chunk.is_end)) || (take_end && seen_last));
   assign seg_ready = load_seg || (discard && seg_valid);
 
   assign take = in_valid && in_ready;
@@ -147,15 +149,6 @@ module fxn_dmov_hwb
       pos <= '0;
       open_count <= '0;
     end else begin
-      if (load_seg) begin
-        seg_loaded <= !seg.err;
-        seen_last <= seg.last || seg.err;
-        first_of_piece <= 1'b0;
-        if (first_of_piece) begin
-          pos <= seg.addr[5:0];
-          acc_strb <= '0;
-        end
-      end
       if (discard && seg_valid && (seg.last || seg.err)) begin
         discard <= 1'b0;
       end
@@ -178,14 +171,19 @@ module fxn_dmov_hwb
         seg_loaded <= 1'b0;
         discard <= !seen_last;
       end
+      if (load_seg) begin
+        seg_loaded <= !seg.err;
+        seen_last <= seg.last || seg.err;
+        first_of_piece <= 1'b0;
+        if (first_of_piece || take_end) begin
+          pos <= seg.addr[5:0];
+          acc_strb <= '0;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load_seg) begin
-      line_addr  <= seg.addr;
-      lines_left <= LEFT_W'((13'(seg.addr[5:0]) + 13'(seg.length) + 13'd63) >> 6);
-    end
     if (take_chunk) begin
       acc <= wraps ? (rotated & spill_bits) : ((acc & ~new_bits) | (rotated & new_bits));
     end
@@ -195,6 +193,10 @@ module fxn_dmov_hwb
       if (open_count == '0) begin
         open_addr <= line_addr;
       end
+    end
+    if (load_seg) begin
+      line_addr  <= seg.addr;
+      lines_left <= LEFT_W'((13'(seg.addr[5:0]) + 13'(seg.length) + 13'd63) >> 6);
     end
   end
 

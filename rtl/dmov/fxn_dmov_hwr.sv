@@ -35,6 +35,8 @@ module fxn_dmov_hwr
   localparam int unsigned ORDER_DEPTH = 4;
   localparam int unsigned TOKEN_W = 4;
   localparam int unsigned DONE_DEPTH = 8;
+  localparam int unsigned END_DEPTH = 4;
+  localparam int unsigned BURST_COUNT_W = 8;
 
   typedef struct packed {
     tag_t tag;
@@ -66,8 +68,16 @@ module fxn_dmov_hwr
   logic [$clog2(ORDER_DEPTH+1)-1:0] order_count;
   logic [AXI_LEN_W-1:0] beat_count;
   logic beat_fire;
-  logic token_push;
-  logic [1:0] token_add;
+  logic [1:0] order_end;
+  logic [1:0] end_add;
+  logic [1:0] end_in_ready;
+  logic [1:0] end_valid;
+  logic [1:0] end_pop;
+  logic [1:0][BURST_COUNT_W-1:0] end_target;
+  logic [1:0][BURST_COUNT_W-1:0] burst_issued;
+  logic [1:0][BURST_COUNT_W-1:0] burst_sent;
+  logic [1:0][BURST_COUNT_W-1:0] end_wait;
+  logic [1:0][$clog2(END_DEPTH+1)-1:0] end_count;
   logic [TOKEN_W-1:0] token_count[2];
   logic done_fire;
   logic pend_valid;
@@ -80,7 +90,7 @@ module fxn_dmov_hwr
   logic [1:0] evt_count;
 
   // Choose the next burst, piece ends pass without an address phase
-  assign pick_request = burst_valid & {2{!hwr_valid && order_in_ready}};
+  assign pick_request = burst_valid & end_in_ready & {2{!hwr_valid && order_in_ready}};
 
   fxn_lib_rr_arb #(
       .N(2)
@@ -120,21 +130,53 @@ module fxn_dmov_hwr
 
   // Keep the write data order equal to the address order
   always_comb begin
-    order_push = 1'b0;
-    order_in   = '0;
-    if (aw_done) begin
-      order_push = 1'b1;
-      order_in.source = aw_source;
-      order_in.has_burst = 1'b1;
-      order_in.piece_end = aw_piece_end;
-      order_in.len = hwr.len;
-    end else if (pick && !burst[pick_index].has_burst) begin
-      order_push = 1'b1;
-      order_in.source = pick_index;
-      order_in.has_burst = 1'b0;
-      order_in.piece_end = burst[pick_index].piece_end;
-      order_in.len = '0;
+    order_push = aw_done;
+    order_in = '0;
+    order_in.source = aw_source;
+    order_in.has_burst = 1'b1;
+    order_in.piece_end = aw_piece_end;
+    order_in.len = hwr.len;
+  end
+
+  // Queue a piece end without a burst beside the bursts, so it costs no write data cycle. It is
+  // counted once every burst of its builder issued before it has sent its last beat.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_issued <= '0;
+      burst_sent   <= '0;
+    end else begin
+      for (int source = 0; source < 2; source++) begin
+        if (aw_done && aw_source == 1'(source)) begin
+          burst_issued[source] <= burst_issued[source] + 1'b1;
+        end
+        if (order_pop && order_head.source == 1'(source)) begin
+          burst_sent[source] <= burst_sent[source] + 1'b1;
+        end
+      end
     end
+  end
+
+  for (genvar source = 0; source < 2; source++) begin : g_ends
+    assign end_add[source] = pick && !burst[pick_index].has_burst && (pick_index == 1'(source));
+
+    fxn_lib_fifo #(
+        .T(logic [BURST_COUNT_W-1:0]),
+        .DEPTH(END_DEPTH)
+    ) u_ends (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(end_add[source]),
+        .in_ready(end_in_ready[source]),
+        .in_data(burst_issued[source]),
+        .out_valid(end_valid[source]),
+        .out_ready(end_pop[source]),
+        .out_data(end_target[source]),
+        .count(end_count[source])
+    );
+
+    assign end_wait[source] = end_target[source] - burst_sent[source];
+    assign end_pop[source] = end_valid[source] && ((end_wait[source] == '0) ||
+        end_wait[source][BURST_COUNT_W-1]);
   end
 
   fxn_lib_fifo #(
@@ -153,15 +195,16 @@ module fxn_dmov_hwr
   );
 
   // Send the lines of the oldest burst
-  assign hwr_beat_valid = order_valid && order_head.has_burst && line_valid[order_head.source];
+  assign hwr_beat_valid = order_valid && line_valid[order_head.source];
   assign hwr_beat.data = line[order_head.source].data;
   assign hwr_beat.strb = line[order_head.source].strb;
   assign hwr_beat.last = (beat_count == order_head.len);
   assign beat_fire = hwr_beat_valid && hwr_beat_ready;
   assign line_ready[0] = beat_fire && !order_head.source;
   assign line_ready[1] = beat_fire && order_head.source;
-  assign order_pop = order_valid && (order_head.has_burst ? (beat_fire && hwr_beat.last) : 1'b1);
-  assign token_push = order_pop && order_head.piece_end;
+  assign order_pop = order_valid && beat_fire && hwr_beat.last;
+  assign order_end[0] = order_pop && order_head.piece_end && !order_head.source;
+  assign order_end[1] = order_pop && order_head.piece_end && order_head.source;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,16 +237,14 @@ module fxn_dmov_hwr
   assign done_fire = pend_valid && evt_in_ready && (token_count[0] != '0) &&
       (!pend.has_meta || token_count[1] != '0);
   assign pend_ready = done_fire;
-  assign token_add[0] = token_push && !order_head.source;
-  assign token_add[1] = token_push && order_head.source;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       token_count[0] <= '0;
       token_count[1] <= '0;
     end else begin
-      token_count[0] <= token_count[0] + TOKEN_W'(token_add[0]) - TOKEN_W'(done_fire);
-      token_count[1] <= token_count[1] + TOKEN_W'(token_add[1]) -
+      token_count[0] <= token_count[0] + TOKEN_W'(order_end[0]) + TOKEN_W'(end_pop[0]) -
+          TOKEN_W'(done_fire);
+      token_count[1] <= token_count[1] + TOKEN_W'(order_end[1]) + TOKEN_W'(end_pop[1]) -
           TOKEN_W'(done_fire && pend.has_meta);
     end
   end
@@ -228,7 +269,7 @@ module fxn_dmov_hwr
   );
 
   logic unused_status;
-  assign unused_status = ^{order_count, pend_count, evt_count};
+  assign unused_status = ^{order_count, pend_count, evt_count, end_count, order_head.has_burst};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) hwr_valid && !hwr_ready |=> hwr_valid && $stable(
@@ -245,8 +286,10 @@ module fxn_dmov_hwr
   else $error("fxn_dmov_hwr: burst crosses 4 KiB");
   assert property (@(posedge clk) disable iff (!rst_n) hwr_beat_valid |-> hwr_beat.strb != '0)
   else $error("fxn_dmov_hwr: beat without strobes");
-  assert property (@(posedge clk) disable iff (!rst_n) !(aw_done && pick && !burst[pick_index].has_burst))
-  else $error("fxn_dmov_hwr: two order entries in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) order_push |-> order_in_ready)
+  else $error("fxn_dmov_hwr: order queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) order_valid |-> order_head.has_burst)
+  else $error("fxn_dmov_hwr: order entry without a burst");
 `endif
 
 endmodule
