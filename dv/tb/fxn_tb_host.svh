@@ -219,6 +219,7 @@
       sq.head = 0;
       sq.submitted = 0;
       sq.head_count = 0;
+      sq.tail_rung = 0;
       sq.cq = cqid;
       sq.tenant = tenant;
       sq.prio = prio;
@@ -304,6 +305,7 @@
     sq.head = 0;
     sq.submitted = 0;
     sq.head_count = 0;
+    sq.tail_rung = 0;
     sq.cq = 0;
     sq.tenant = 0;
     cq.exists = 1;
@@ -339,6 +341,7 @@
   // Ring doorbells
   task automatic ring_sq(int unsigned qid);
     doorbell_writes++;
+    env.sqs[qid].tail_rung = env.sqs[qid].tail;
     lite_write(RegDoorbell + 8 * qid, env.sqs[qid].tail);
   endtask
 
@@ -477,7 +480,7 @@
     cmd.dw[9] = cmd.prp2[63:32];
     cmd.dw[10] = cmd.slba[31:0];
     cmd.dw[11] = cmd.slba[63:32];
-    cmd.dw[12] = {16'b0, 16'(cmd.nlb)};
+    cmd.dw[12] = {cmd.limited_retry, cmd.fua, 14'b0, 16'(cmd.nlb)};
     cmd.dw[15] = 0;
     for (int i = 0; i < 16; i++) env.host_write_dword(sq.base + 64 * sq.tail + 4 * i, cmd.dw[i]);
     env.predict(cmd);

@@ -93,7 +93,7 @@ module fxn_tb_media
 
   // Accept one request
   function automatic void accept(int tag, int kind, int ns_index, longint unsigned first,
-                                 int count_minus_one);
+                                 int count_minus_one, bit fua, bit limited_retry);
     fxn_tb_namespace space = env.namespaces[ns_index];
     if (busy[tag]) env.fail($sformatf("media tag %0d reused while outstanding", tag));
     if (!(kind inside {MediaRead, MediaWrite, MediaFlush, MediaWriteZeroes, MediaWriteUncorr,
@@ -103,9 +103,9 @@ module fxn_tb_media
     if (kind != MediaFlush && first + count_minus_one >= space.nsze)
       env.fail($sformatf("media request tag %0d, blocks %0d to %0d past NSZE %0d", tag, first,
                          first + count_minus_one, space.nsze));
-    if (!env.media_request_expected(kind, ns_index, first, count_minus_one))
-      env.fail($sformatf("media operation %0d on namespace %0d blocks %0d+%0d matches no command",
-                         kind, ns_index + 1, first, count_minus_one + 1));
+    if (!env.media_request_expected(kind, ns_index, first, count_minus_one, fua, limited_retry))
+      env.fail($sformatf("media operation %0d on namespace %0d blocks %0d+%0d (FUA %0d, LR %0d) matches no command",
+                         kind, ns_index + 1, first, count_minus_one + 1, fua, limited_retry));
     busy[tag] = 1;
     outstanding_count++;
     op[tag] = kind;
@@ -241,7 +241,8 @@ module fxn_tb_media
       window_start = env.cycle;
     end else begin
       // Accept requests
-      if (req_valid && req_ready) accept(req_tag, req_op, req_ns, req_slba, req_nlb);
+      if (req_valid && req_ready)
+        accept(req_tag, req_op, req_ns, req_slba, req_nlb, req_fua, req_lr);
 
       // Accept write data
       if (wr_tvalid && wr_tready) write_data(wr_tdata, wr_tmeta, wr_tid, wr_tlast, wr_tuser_abort);

@@ -206,6 +206,7 @@ package fxn_tb_pkg;
     int unsigned head;
     longint unsigned submitted;
     longint unsigned head_count;
+    int unsigned tail_rung;
     int unsigned cq;
     int unsigned tenant;
     int unsigned prio;
@@ -238,6 +239,8 @@ package fxn_tb_pkg;
     bit [7:0] opcode;
     bit [1:0] fuse;
     bit [1:0] psdt;
+    bit fua;
+    bit limited_retry;
     bit [31:0] nsid;
     longint unsigned slba;
     int unsigned nlb;
@@ -540,7 +543,7 @@ package fxn_tb_pkg;
 
     // Find the command a media request belongs to
     function bit media_request_expected(int unsigned op, int unsigned ns, longint unsigned slba,
-                                        int unsigned nlb);
+                                        int unsigned nlb, bit fua, bit limited_retry);
       foreach (outstanding[key]) begin
         fxn_tb_cmd cmd = outstanding[key];
         if (!cmd.validated) continue;
@@ -550,7 +553,8 @@ package fxn_tb_pkg;
           end else if (cmd.ns_index == ns) return 1;
         end
         if ((op == MediaRead && cmd.opcode == OpRead) || (op == MediaWrite && cmd.opcode == OpWrite))
-          if (cmd.ns_index == ns && slba >= cmd.slba && slba + nlb <= cmd.slba + cmd.nlb)
+          if (cmd.ns_index == ns && slba >= cmd.slba && slba + nlb <= cmd.slba + cmd.nlb &&
+              fua == cmd.fua && limited_retry == cmd.limited_retry)
             return 1;
       end
       return 0;

@@ -32,6 +32,7 @@
       "dealloc": test_dealloc();
       "media_reorder": test_media_reorder();
       "overlap": test_overlap();
+      "small_limits": test_small_limits();
       "msix_mask": test_msix_mask();
       "coalescing": test_coalescing();
       "admin": test_admin();
@@ -295,6 +296,18 @@
     fused_pair(1, 50, 1, first, second);
     submit_expect(first, StMissingFused);
     wait_idle();
+
+    env.note("formed pairs that fill the tenant's slot quota");
+    set_tenant(0, 2);
+    for (int i = 0; i < 4; i++) begin
+      fused_pair(1, 70 + i, 1, first, second);
+      submit(first, 0);
+      submit(second, i == 3);
+      first.allowed = '{StInvalidOpcode};
+      second.allowed = '{StFailedFused};
+    end
+    wait_idle(20000);
+    set_tenant(0, 16);
 
     // Hold a first command by failing the fetch of its second half, then delete the SQ
     env.note("first held during SQ deletion");
@@ -659,6 +672,20 @@
       io(cmd, 1, OpRead, 2, 0, 31);
       wait_idle();
     end
+  endtask
+
+  task automatic test_small_limits();
+    fxn_tb_cmd cmd;
+    basic_setup();
+    set_namespace(1, 1, 8, 0, 0, 4096);
+    env.note("admission window, buffer credit and read caps far below one command");
+    lite_write(FwAdmitWindow, 4096);
+    lite_write(FwReadCap, 8192);
+    set_tenant(0, 16, 8, 4096);
+    write_read(1, 1, 0, 127);
+    write_read(1, 2, 0, 15, 'h100);
+    for (int i = 0; i < 6; i++) io(cmd, 1, i % 2 ? OpRead : OpWrite, 1 + i % 2, 64 + 16 * i, 15);
+    wait_idle();
   endtask
 
   // Count messages seen on one vector
@@ -1145,6 +1172,8 @@
         next_lba[ns_index] += nlb + 1;
       end
       cmd = make_io(sqid, opcode, ns_index + 1, slba, nlb, 4 * $urandom_range(0, 1023));
+      cmd.fua = $urandom_range(0, 3) == 0;
+      cmd.limited_retry = $urandom_range(0, 3) == 0;
       case ($urandom_range(0, 19))
         0: cmd.nsid = 2 + ((tenant + 1) % 3);
         1: cmd.slba = env.namespaces[ns_index].nsze - nlb;
