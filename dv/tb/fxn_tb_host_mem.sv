@@ -107,6 +107,7 @@ module fxn_tb_host_mem
       env.fail($sformatf("host read %0h length %0d crosses a 4 KiB boundary", address, len + 1));
     if (is_sq_address(address)) begin
       if (id >= 16) env.fail($sformatf("SQ fetch at %0h uses ID %0d", address, id));
+      check_fetch(address, len);
     end else if (id < 16) env.fail($sformatf("read at %0h outside every SQ uses ID %0d", address, id));
     if (env.check_host_access && !is_sq_address(address)) begin
       for (addr_t beat = first; beat < last_excl; beat += 64) begin
@@ -118,6 +119,26 @@ module fxn_tb_host_mem
                              beat, id, len + 1));
           break;
         end
+      end
+    end
+  endfunction
+
+  // A fetch reads at most 8 entries of one SQ and stops at the rung tail
+  function automatic void check_fetch(addr_t address, int len);
+    for (int q = 0; q < QueueCount; q++) begin
+      fxn_tb_sq sq = env.sqs[q];
+      if (sq.exists && address >= sq.base && address < sq.base + 64 * sq.entries) begin
+        int unsigned first = (address - sq.base) / 64;
+        if (address[5:0] != 0) env.fail($sformatf("SQ %0d fetch at %0h is not entry aligned", q, address));
+        if (len + 1 > 8) env.fail($sformatf("SQ %0d fetch of %0d entries", q, len + 1));
+        if (first + len >= sq.entries)
+          env.fail($sformatf("SQ %0d fetch of entries %0d to %0d runs past the queue end", q, first,
+                             first + len));
+        for (int unsigned k = first; k <= first + len; k++)
+        if (k == sq.tail_rung)
+          env.fail($sformatf("SQ %0d fetch of entries %0d to %0d reads the tail entry %0d", q, first,
+                             first + len, sq.tail_rung));
+        return;
       end
     end
   endfunction
@@ -161,8 +182,7 @@ module fxn_tb_host_mem
                                   byte_t bytes[addr_t]);
     int cqid;
     int unsigned index;
-    if (code != RespOkay) return;
-    foreach (bytes[a]) env.host_mem[a] = bytes[a];
+    if (code == RespOkay) foreach (bytes[a]) env.host_mem[a] = bytes[a];
     for (addr_t entry = address & ~addr_t'(15); entry < (address & ~addr_t'(63)) + 64 * (burst_len + 1);
          entry += 16) begin
       bit [31:0] dw[4];
@@ -171,7 +191,12 @@ module fxn_tb_host_mem
       if (!is_cq_address(entry, cqid, index)) continue;
       for (int i = 0; i < 16; i++) if (!bytes.exists(entry + i)) whole = 0;
       if (!whole) continue;
-      for (int d = 0; d < 4; d++) dw[d] = env.host_dword(entry + 4 * d);
+      for (int d = 0; d < 4; d++)
+      for (int i = 0; i < 4; i++) dw[d][8*i+:8] = bytes[entry+4*d+i];
+      if (code != RespOkay) begin
+        env.completion_lost(cqid, index, dw);
+        continue;
+      end
       cmd_id = env.completion_arrived(cqid, index, dw);
       foreach (pending[p])
       if (cmd_id >= 0 && pending[p] == cmd_id)

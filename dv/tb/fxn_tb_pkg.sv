@@ -385,6 +385,7 @@ package fxn_tb_pkg;
     fxn_tb_cmd write_history[$];
     int next_command_id;
     int completions;
+    int lost_completions;
     int status_count[bit [14:0]];
     longint unsigned bytes_checked;
     cqe_t cqe_log[$];
@@ -904,6 +905,24 @@ package fxn_tb_pkg;
       outstanding[key] = cmd;
       open_ranges(cmd);
       snapshot(cmd);
+    endfunction
+
+    // Account for a CQE whose write got an error response
+    function void completion_lost(int cqid, int unsigned index, bit [31:0] dw[4]);
+      fxn_tb_cq cq = cqs[cqid];
+      string key = command_key(dw[2][31:16], dw[3][15:0]);
+      if (index != cq.expected_index)
+        fail($sformatf("CQ %0d: CQE written at entry %0d, expected entry %0d", cqid, index,
+                       cq.expected_index));
+      cq.expected_index = (index + 1) % cq.entries;
+      if (cq.expected_index == 0) cq.phase = !cq.phase;
+      lost_completions++;
+      if (outstanding.exists(key)) begin
+        outstanding[key].done = 1;
+        outstanding.delete(key);
+      end else fail($sformatf("CQ %0d: lost CQE for SQ %0d CID %0d matches no outstanding command",
+                              cqid, dw[2][31:16], dw[3][15:0]));
+      note($sformatf("CQE at CQ %0d entry %0d got an error response", cqid, index));
     endfunction
 
     // Check one CQE written to host memory

@@ -743,6 +743,19 @@
     repeat (300) @(posedge clk);
     if (messages_on(1) != earlier + 1) env.fail("enabling MSI-X did not send the pending message");
 
+    env.note("error response on a CQE write");
+    earlier = messages_on(1);
+    env.host_write_errors.push_back(make_range(env.cqs[1].base + 16 * env.cqs[1].expected_index,
+                                               env.cqs[1].base + 16 * env.cqs[1].expected_index + 16,
+                                               -1, 1));
+    io(cmd, 1, OpRead, 1, 0, 0);
+    cmd.may_vanish = 1;
+    expect_event(EvCqWriteError, 1);
+    repeat (500) @(posedge clk);
+    if (messages_on(1) != earlier) env.fail("message sent for a CQE whose write failed");
+    if (env.lost_completions != 1) env.fail("the failed CQE write was not seen");
+    write_read(1, 1, 2, 1);
+
     env.note("error response on a message");
     msix.error_count = 1;
     io(cmd, 1, OpRead, 1, 0, 0);
