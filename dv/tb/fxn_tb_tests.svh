@@ -807,6 +807,15 @@
     if (messages_on(1) - earlier != 3)
       env.fail($sformatf("3 spaced CQEs without coalescing sent %0d messages, expected 3",
                          messages_on(1) - earlier));
+
+    env.note("CQ with interrupts disabled");
+    set_vector(2, 64'hFEE0_2000, 32'h102);
+    create_cq(2, 16, 2, 0);
+    create_sq(2, 16, 2, 0);
+    for (int i = 0; i < 4; i++) io(cmd, 2, OpRead, 1, i, 0);
+    wait_idle();
+    repeat (300) @(posedge clk);
+    if (messages_on(2) != 0) env.fail("message sent for a CQ with interrupts disabled");
   endtask
 
   // Submit one admin command
