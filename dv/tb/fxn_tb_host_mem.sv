@@ -352,6 +352,14 @@ module fxn_tb_host_mem
     end
   end
 
+  // Watch for long read response stalls
+  int read_stall;
+  always @(posedge clk) begin
+    if (rvalid && !rready) read_stall++;
+    else read_stall = 0;
+    if (read_stall == 256) env.fail("m_axi_rready held low for 256 cycles with read data waiting");
+  end
+
 `ifndef SYNTHESIS
   // Request rules
   assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arsize == 3'd6 && arburst == 2'b01)
