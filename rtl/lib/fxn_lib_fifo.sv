@@ -17,17 +17,14 @@ module fxn_lib_fifo #(
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned WIDTH = $bits(T);
+  localparam int unsigned FLOP_LIMIT_BITS = 4096;
 
-  T storage[DEPTH];
-  logic [PTR_W-1:0] write_ptr;
-  logic [PTR_W-1:0] read_ptr;
   logic push;
   logic pop;
   logic accepting;
 
   assign in_ready = accepting && (count != CNT_W'(DEPTH));
-  assign out_valid = (count != '0);
-  assign out_data = storage[read_ptr];
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
 
@@ -40,32 +37,115 @@ module fxn_lib_fifo #(
     end
   end
 
-  // Advance pointers and count
+  // Track occupancy
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_ptr <= '0;
-      read_ptr <= '0;
       count <= '0;
-    end else begin
-      if (push) begin
-        write_ptr <= (write_ptr == PTR_W'(DEPTH - 1)) ? '0 : write_ptr + 1'b1;
-      end
-      if (pop) begin
-        read_ptr <= (read_ptr == PTR_W'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
-      end
-      if (push && !pop) begin
-        count <= count + 1'b1;
-      end else if (pop && !push) begin
-        count <= count - 1'b1;
-      end
+    end else if (push && !pop) begin
+      count <= count + 1'b1;
+    end else if (pop && !push) begin
+      count <= count - 1'b1;
     end
   end
 
-  // Store entries
-  always_ff @(posedge clk) begin
-    if (push) begin
-      storage[write_ptr] <= in_data;
+  if (DEPTH * WIDTH <= FLOP_LIMIT_BITS) begin : g_flops
+
+    T storage[DEPTH];
+    logic [PTR_W-1:0] write_ptr;
+    logic [PTR_W-1:0] read_ptr;
+
+    assign out_valid = (count != '0);
+    assign out_data = storage[read_ptr];
+
+    // Advance pointers
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_ptr <= '0;
+        read_ptr <= '0;
+      end else begin
+        if (push) begin
+          write_ptr <= (write_ptr == PTR_W'(DEPTH - 1)) ? '0 : write_ptr + 1'b1;
+        end
+        if (pop) begin
+          read_ptr <= (read_ptr == PTR_W'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
+        end
+      end
     end
+
+    // Store entries
+    always_ff @(posedge clk) begin
+      if (push) begin
+        storage[write_ptr] <= in_data;
+      end
+    end
+
+  end else begin : g_ram
+
+    // Large FIFOs keep their entries in a RAM and prefetch the head into two output registers
+    logic [PTR_W-1:0] write_ptr;
+    logic [PTR_W-1:0] read_ptr;
+    logic [CNT_W-1:0] ram_count;
+    logic [1:0] out_count;
+    logic inflight;
+    logic read_issue;
+    logic [WIDTH-1:0] ram_read_data;
+    T out_entry[2];
+    logic [1:0] kept;
+
+    assign out_valid = (out_count != 2'd0);
+    assign out_data = out_entry[0];
+    assign read_issue = (ram_count != '0) &&
+        ((3'(out_count) + 3'(inflight)) < (3'd2 + 3'(pop)));
+    assign kept = out_count - 2'(pop);
+
+    fxn_lib_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_ram (
+        .clk(clk),
+        .write_en(push),
+        .write_addr(write_ptr),
+        .write_data(in_data),
+        .read_en(read_issue),
+        .read_addr(read_ptr),
+        .read_data(ram_read_data)
+    );
+
+    // Advance RAM pointers and the prefetch state
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_ptr <= '0;
+        read_ptr <= '0;
+        ram_count <= '0;
+        inflight <= 1'b0;
+        out_count <= 2'd0;
+      end else begin
+        if (push) begin
+          write_ptr <= (write_ptr == PTR_W'(DEPTH - 1)) ? '0 : write_ptr + 1'b1;
+        end
+        if (read_issue) begin
+          read_ptr <= (read_ptr == PTR_W'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
+        end
+        if (push && !read_issue) begin
+          ram_count <= ram_count + 1'b1;
+        end else if (read_issue && !push) begin
+          ram_count <= ram_count - 1'b1;
+        end
+        inflight <= read_issue;
+        out_count <= kept + 2'(inflight);
+      end
+    end
+
+    // Shift out the popped head and place arriving data behind the kept entries
+    always_ff @(posedge clk) begin
+      if (pop) begin
+        out_entry[0] <= out_entry[1];
+      end
+      if (inflight) begin
+        out_entry[kept[0]] <= T'(ram_read_data);
+      end
+    end
+
   end
 
 `ifndef SYNTHESIS

@@ -1,0 +1,4 @@
+-f rtl/lib/macro/macro_models.f
+rtl/lib/fxn_lib_ram_1r1w.sv
+rtl/lib/fxn_lib_fifo.sv
+dv/unit/lib/tb_fifo.sv
