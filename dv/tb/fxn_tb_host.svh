@@ -9,7 +9,6 @@
 
   // Read plusargs into the models
   task automatic apply_plusargs();
-    /* verilator no_inline_task */
     int value;
     if ($value$plusargs("host_latency=%d", value)) begin
       env.host_read_latency = value;
@@ -45,7 +44,6 @@
   endfunction
 
   task automatic lite_lock();
-    /* verilator no_inline_task */
     while (lite_busy) @(posedge clk);
     lite_busy = 1;
   endtask
@@ -53,7 +51,6 @@
   // Write one word and check the response
   task automatic lite_write(int unsigned address, bit [31:0] data, bit [3:0] strobe = 4'hF,
                             bit [2:0] prot = 3'b000);
-    /* verilator no_inline_task */
     bit address_done = 0;
     bit data_done = 0;
     bit [1:0] expected = expected_lite_response(address, prot);
@@ -90,7 +87,6 @@
 
   // Read one word and check the response
   task automatic lite_read(int unsigned address, output bit [31:0] data, input bit [2:0] prot = 3'b000);
-    /* verilator no_inline_task */
     bit [1:0] expected = expected_lite_response(address, prot);
     lite_lock();
     repeat ($urandom_range(0, lite_gap_max)) @(posedge clk);
@@ -117,7 +113,6 @@
   endtask
 
   task automatic lite_expect(int unsigned address, bit [31:0] expected, bit [31:0] mask = '1);
-    /* verilator no_inline_task */
     bit [31:0] data;
     lite_read(address, data);
     if ((data & mask) != (expected & mask))
@@ -127,7 +122,6 @@
 
   // Pop every queued event
   task automatic fw_poll_events();
-    /* verilator no_inline_task */
     bit [31:0] status;
     bit [31:0] word;
     lite_read(FwEvtStatus, status);
@@ -147,7 +141,6 @@
 
   // Wait for one event and remove it
   task automatic expect_event(int unsigned code, int unsigned argument, int timeout = 4000);
-    /* verilator no_inline_task */
     longint unsigned limit = env.cycle + timeout;
     while (env.cycle < limit) begin
       foreach (env.events[i]) begin
@@ -163,7 +156,6 @@
   endtask
 
   task automatic expect_no_event(int unsigned code);
-    /* verilator no_inline_task */
     fw_poll_events();
     foreach (env.events[i])
     if (env.events[i].code == code)
@@ -173,7 +165,6 @@
   // Run one queue operation
   task automatic qcmd(int unsigned op, int unsigned qid, int unsigned size, addr_t base,
                       bit [31:0] attr, int unsigned expected_status);
-    /* verilator no_inline_task */
     bit [31:0] status;
     int polls = 0;
     lite_write(FwQcmdQid, qid);
@@ -195,7 +186,6 @@
 
   task automatic create_cq(int unsigned qid, int unsigned entries, int unsigned vector = 0,
                            bit interrupts = 1, int unsigned expected_status = QstDone);
-    /* verilator no_inline_task */
     fxn_tb_cq cq = env.cqs[qid % QueueCount];
     addr_t base = env.alloc_pages((entries * 16 + PageBytes - 1) / PageBytes);
     qcmd(QopCreateCq, qid, entries - 1, base, {8'(vector), 5'b0, interrupts, 18'b0},
@@ -217,7 +207,6 @@
   task automatic create_sq(int unsigned qid, int unsigned entries, int unsigned cqid,
                            int unsigned tenant = 0, int unsigned prio = 0,
                            int unsigned expected_status = QstDone);
-    /* verilator no_inline_task */
     fxn_tb_sq sq = env.sqs[qid % QueueCount];
     addr_t base = env.alloc_pages((entries * 64 + PageBytes - 1) / PageBytes);
     qcmd(QopCreateSq, qid, entries - 1, base, {14'b0, 2'(prio), 3'b0, 5'(tenant), 8'(cqid)},
@@ -238,13 +227,11 @@
   endtask
 
   task automatic delete_sq(int unsigned qid, int unsigned expected_status = QstDone);
-    /* verilator no_inline_task */
     qcmd(QopDeleteSq, qid, 0, 0, 0, expected_status);
     if (expected_status == QstDone) env.sqs[qid].exists = 0;
   endtask
 
   task automatic delete_cq(int unsigned qid, int unsigned expected_status = QstDone);
-    /* verilator no_inline_task */
     qcmd(QopDeleteCq, qid, 0, 0, 0, expected_status);
     if (expected_status == QstDone) env.cqs[qid].exists = 0;
   endtask
@@ -254,7 +241,6 @@
                                int unsigned tenant, longint unsigned nsze, bit dulbe = 0,
                                bit [31:0] pattern = 32'hDEAD_BEEF, bit valid = 1,
                                int unsigned pi_type = 0);
-    /* verilator no_inline_task */
     fxn_tb_namespace space = env.namespaces[index];
     int unsigned base = FwNamespace + 64 * index;
     space.valid = valid;
@@ -274,7 +260,6 @@
 
   task automatic set_tenant(int unsigned tenant, int unsigned slot_quota, int unsigned credit_cap = 512,
                             int unsigned read_cap = 40960);
-    /* verilator no_inline_task */
     env.slot_quota[tenant] = slot_quota;
     lite_write(FwTenant + 16 * tenant, slot_quota);
     lite_write(FwTenant + 16 * tenant + 4, credit_cap);
@@ -283,7 +268,6 @@
 
   // Program one MSI-X table entry
   task automatic set_vector(int unsigned vector, addr_t address, bit [31:0] data, bit masked = 0);
-    /* verilator no_inline_task */
     int unsigned base = RegMsixTable + 16 * vector;
     env.msix_address[vector] = address;
     env.msix_data[vector] = data;
@@ -296,7 +280,6 @@
   endtask
 
   task automatic mask_vector(int unsigned vector, bit masked);
-    /* verilator no_inline_task */
     if (!masked) env.msix_masked[vector] = 0;
     lite_write(RegMsixTable + 16 * vector + 12, {31'b0, masked});
     if (masked) env.msix_masked[vector] = 1;
@@ -305,7 +288,6 @@
   // Bring the controller up with its admin pair
   task automatic host_enable(int unsigned sq_entries = 32, int unsigned cq_entries = 32,
                              bit weighted = 0);
-    /* verilator no_inline_task */
     fxn_tb_sq sq = env.sqs[0];
     fxn_tb_cq cq = env.cqs[0];
     bit [31:0] status;
@@ -348,7 +330,6 @@
   // Namespace 1, tenant 0 and one I/O queue pair
   task automatic basic_setup(bit lba4k = 0, int unsigned md_bytes = 0, bit extended = 0,
                              int unsigned sq_entries = 64);
-    /* verilator no_inline_task */
     set_vector(0, 64'hFEE0_0000, 32'h100);
     set_vector(1, 64'hFEE0_1000, 32'h101);
     host_enable();
@@ -359,14 +340,12 @@
 
   // Ring doorbells
   task automatic ring_sq(int unsigned qid);
-    /* verilator no_inline_task */
     doorbell_writes++;
     env.sqs[qid].tail_rung = env.sqs[qid].tail;
     lite_write(RegDoorbell + 8 * qid, env.sqs[qid].tail);
   endtask
 
   task automatic ring_cq(int unsigned qid, int unsigned head);
-    /* verilator no_inline_task */
     env.cqs[qid].head = head;
     env.cqs[qid].head_rung = head;
     doorbell_writes++;
@@ -375,7 +354,6 @@
 
   // Free CQ entries as completions arrive
   task automatic cq_consumer();
-    /* verilator no_inline_task */
     forever begin
       repeat (12) @(posedge clk);
       if (!consumer_enable) continue;
@@ -389,7 +367,6 @@
 
   // Serve admin commands from the mailbox
   task automatic fw_admin_server();
-    /* verilator no_inline_task */
     forever begin
       bit [31:0] status;
       bit [31:0] sqe[16];
@@ -483,7 +460,6 @@
 
   // Place a command in its SQ
   task automatic submit(fxn_tb_cmd cmd, bit ring = 1, bit keep_cid = 0);
-    /* verilator no_inline_task */
     fxn_tb_sq sq = env.sqs[cmd.sqid];
     longint unsigned limit = env.cycle + 200000;
     while ((sq.tail + 1) % sq.entries == sq.head && env.cycle < limit) @(posedge clk);
@@ -515,7 +491,6 @@
 
   // Submit and allow only the given status
   task automatic submit_expect(fxn_tb_cmd cmd, bit [14:0] status, bit ring = 1);
-    /* verilator no_inline_task */
     submit(cmd, ring);
     if (!cmd.allows(status) || cmd.allowed.size() != 1)
       env.fail($sformatf("model predicts %s for %s, the test expects %s", cmd.allowed_text(),
@@ -524,7 +499,6 @@
 
   // Wait until every command has completed
   task automatic wait_idle(int timeout = 100000);
-    /* verilator no_inline_task */
     longint unsigned limit = env.cycle + timeout;
     while (env.cycle < limit) begin
       int left = 0;
@@ -538,12 +512,10 @@
   endtask
 
   task automatic drain();
-    /* verilator no_inline_task */
     wait_idle((budget > env.cycle + 100) ? int'(budget - env.cycle - 100) : 100);
   endtask
 
   task automatic final_checks();
-    /* verilator no_inline_task */
     if (env.cqe_log.size() == 0 && test_name != "lite_responses" && test_name != "reset_traffic")
       env.fail("no CQE was seen in the whole test");
     $display("%0d commands completed, %0d MSI-X messages, %0d admin commands served",

@@ -12,7 +12,6 @@
   endfunction
 
   task automatic run_test(string name);
-    /* verilator no_inline_task */
     case (name)
       "smoke": test_smoke();
       "prp2": test_prp2();
@@ -55,7 +54,6 @@
                     input bit [31:0] nsid, input longint unsigned slba, input int unsigned nlb,
                     input int unsigned first_offset = 0, input int unsigned list_offset = 0,
                     input bit ring = 1);
-    /* verilator no_inline_task */
     cmd = make_io(sqid, opcode, nsid, slba, nlb, first_offset, list_offset);
     submit(cmd, ring);
   endtask
@@ -64,7 +62,6 @@
   task automatic write_read(int unsigned sqid, int unsigned nsid, longint unsigned slba,
                             int unsigned nlb, int unsigned first_offset = 0,
                             int unsigned list_offset = 0);
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     io(cmd, sqid, OpWrite, nsid, slba, nlb, first_offset, list_offset);
     if (!cmd.allows(StSuccess)) env.fail($sformatf("model rejects %s", cmd.describe()));
@@ -74,7 +71,6 @@
   endtask
 
   task automatic test_smoke();
-    /* verilator no_inline_task */
     basic_setup();
     env.note("write 8 blocks and read them back");
     write_read(1, 1, 16, 7);
@@ -82,7 +78,6 @@
   endtask
 
   task automatic test_prp2();
-    /* verilator no_inline_task */
     basic_setup();
     env.note("two-page transfers through PRP2");
     write_read(1, 1, 0, 15);
@@ -91,7 +86,6 @@
   endtask
 
   task automatic test_prp_list();
-    /* verilator no_inline_task */
     basic_setup();
     env.note("PRP list in one page");
     write_read(1, 1, 0, 31);
@@ -102,7 +96,6 @@
   endtask
 
   task automatic test_first_offset();
-    /* verilator no_inline_task */
     int unsigned offsets[4] = '{4, 'h1FC, 'h800, 'hFFC};
     basic_setup();
     foreach (offsets[i]) begin
@@ -112,7 +105,6 @@
   endtask
 
   task automatic test_formats();
-    /* verilator no_inline_task */
     int unsigned index = 0;
     int unsigned md_sizes[3] = '{0, 8, 64};
     set_vector(0, 64'hFEE0_0000, 32'h100);
@@ -136,7 +128,6 @@
   endtask
 
   task automatic test_nlb_zero();
-    /* verilator no_inline_task */
     basic_setup();
     set_namespace(1, 1, 0, 0, 0, 256);
     env.note("one block on 512 B and 4 KiB formats");
@@ -145,7 +136,6 @@
   endtask
 
   task automatic test_lba_range();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     basic_setup();
     env.note("range ending at NSZE - 1");
@@ -161,7 +151,6 @@
   endtask
 
   task automatic test_validation();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     bit [7:0] opcodes[5] = '{8'h04, 8'h08, 8'h09, 8'h7F, 8'hFF};
     bit [31:0] nsids[5] = '{0, 33, 7, 2, 32'hFFFF_FFFF};
@@ -265,7 +254,6 @@
   // Compare FUSE=01 followed by the Write it pairs with
   task automatic fused_pair(int unsigned sqid, longint unsigned slba, bit same_range,
                             output fxn_tb_cmd first, output fxn_tb_cmd second);
-    /* verilator no_inline_task */
     first = make_io(sqid, OpCompare, 1, slba, 0);
     first.fuse = 2'b01;
     second = make_io(sqid, OpWrite, 1, same_range ? slba : slba + 1, 0);
@@ -273,7 +261,6 @@
   endtask
 
   task automatic test_fused();
-    /* verilator no_inline_task */
     fxn_tb_cmd first;
     fxn_tb_cmd second;
     fxn_tb_cmd cmd;
@@ -348,7 +335,6 @@
   endtask
 
   task automatic test_doorbell_errors();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     env.note("doorbells before the controller is ready");
     lite_write(RegDoorbell + 8, 1);
@@ -416,7 +402,6 @@
   endtask
 
   task automatic test_cq_wrap_full();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     int seen;
     set_vector(0, 64'hFEE0_0000, 32'h100);
@@ -465,7 +450,6 @@
   endtask
 
   task automatic test_sq_fetch_boundary();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     basic_setup(0, 0, 0, 128);
     env.note("advance the SQ to entry 61");
@@ -483,7 +467,6 @@
   endtask
 
   task automatic test_sq_fetch_error();
-    /* verilator no_inline_task */
     fxn_tb_cmd broken[$];
     fxn_tb_cmd cmd;
     set_vector(0, 64'hFEE0_0000, 32'h100);
@@ -529,7 +512,6 @@
   endtask
 
   task automatic test_data_write_error();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     fxn_tb_cmd failing;
     set_vector(0, 64'hFEE0_0000, 32'h100);
@@ -567,7 +549,6 @@
   endtask
 
   task automatic test_data_read_error();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     basic_setup();
     set_namespace(1, 0, 8, 0, 0, 4096);
@@ -605,7 +586,6 @@
   endtask
 
   task automatic test_media_errors();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     basic_setup();
     env.preload_blocks(0, 0, 512);
@@ -643,7 +623,6 @@
   endtask
 
   task automatic test_dealloc();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     basic_setup();
     set_namespace(0, 0, 8, 0, 0, 4096, 1);
@@ -673,7 +652,6 @@
   endtask
 
   task automatic test_media_reorder();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     basic_setup();
     set_namespace(1, 1, 8, 0, 0, 4096);
@@ -692,7 +670,6 @@
   endtask
 
   task automatic test_overlap();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     basic_setup();
     set_namespace(1, 0, 8, 0, 0, 4096);
@@ -715,7 +692,6 @@
   endtask
 
   task automatic test_small_limits();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     basic_setup();
     set_namespace(1, 1, 8, 0, 0, 4096);
@@ -737,7 +713,6 @@
   endfunction
 
   task automatic test_msix_mask();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     int earlier;
     basic_setup();
@@ -806,7 +781,6 @@
   endtask
 
   task automatic test_coalescing();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     int earlier;
     longint unsigned first_cqe;
@@ -863,7 +837,6 @@
 
   // Submit one admin command
   task automatic admin_command(bit [7:0] opcode, bit ring = 1);
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd = new();
     cmd.sqid = 0;
     cmd.opcode = opcode;
@@ -873,7 +846,6 @@
   endtask
 
   task automatic test_admin();
-    /* verilator no_inline_task */
     bit [31:0] status;
     basic_setup();
     lite_write(FwIrqMask, 3);
@@ -908,7 +880,6 @@
   endtask
 
   task automatic test_sq_delete();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     fxn_tb_cmd batch[$];
     env.note("queue operations before the controller is ready");
@@ -956,7 +927,6 @@
   endtask
 
   task automatic test_ctrl_disable();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     bit [31:0] status;
     int polls = 0;
@@ -1012,7 +982,6 @@
   // Issue a write and a read in the same cycle
   task automatic lite_write_read_together(int unsigned address, bit [31:0] data,
                                           output bit [31:0] read_data);
-    /* verilator no_inline_task */
     bit write_done = 0;
     bit read_done = 0;
     lite_lock();
@@ -1047,7 +1016,6 @@
   endtask
 
   task automatic test_lite_responses();
-    /* verilator no_inline_task */
     bit [31:0] data;
     int unsigned addresses[3] = '{'h4000, 'h8000, 'hFFFC};
     env.note("reset values");
@@ -1126,7 +1094,6 @@
   endtask
 
   task automatic test_reset_traffic();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     bit saw_write_burst = 0;
     bit saw_packet = 0;
@@ -1198,7 +1165,6 @@
 
   // Mixed traffic from several tenants with errors
   task automatic test_random(int count);
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     longint unsigned next_lba[4];
     longint unsigned fault_lba[4] = '{216, 216, 56, 216};
@@ -1276,13 +1242,11 @@
 
   // Report a measured figure
   task automatic figure(string name, real value, string unit, string target, bit met);
-    /* verilator no_inline_task */
     $display("FIGURE %s %0.2f %s %s", name, value, unit, target);
     if (!met) env.fail($sformatf("%s is %0.2f %s, target %s", name, value, unit, target));
   endtask
 
   task automatic test_perf_random_read();
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     int total = 1600;
     int queues = 8;
@@ -1327,7 +1291,6 @@
   endtask
 
   task automatic test_perf_sequential(bit lba4k);
-    /* verilator no_inline_task */
     fxn_tb_cmd cmd;
     int count = 12;
     int blocks = lba4k ? 32 : 256;
