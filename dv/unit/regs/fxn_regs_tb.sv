@@ -438,6 +438,32 @@ module fxn_regs_tb;
     write(17'h1000, 32'h1);
     expect_event(EVT_DB_INVALID_REG, 0);
 
+    // Vector 5 still holds its entry in the table RAM, which has no reset. After a reset
+    // the entry must read zero, even once only its mask word has been written.
+    $display("regs test: MSI-X table after reset");
+    @(negedge clk);
+    rst_n = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    @(negedge clk);
+    expect_read(17'h2000 + 16 * 5 + 4, 32'h0);
+    expect_read(17'h2000 + 16 * 5 + 12, 32'h1);
+    write(17'h2000 + 16 * 5 + 12, 32'h0);
+    expect_read(17'h2000 + 16 * 5 + 12, 32'h0);
+    expect_read(17'h2000 + 16 * 5, 32'h0);
+    expect_read(17'h2000 + 16 * 5 + 4, 32'h0);
+    expect_read(17'h2000 + 16 * 5 + 8, 32'h0);
+    @(negedge clk);
+    msix_rd_valid  = 1;
+    msix_rd_vector = 5;
+    @(negedge clk);
+    msix_rd_valid = 0;
+    if (msix_rd_entry.addr != 64'h0 || msix_rd_entry.data != 32'h0) begin
+      $error("MSI-X entry 5 after reset and a mask write: %h %h", msix_rd_entry.addr,
+             msix_rd_entry.data);
+      errors++;
+    end
+
     $display("regs test: %0d accesses checked", checks);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
