@@ -1027,8 +1027,62 @@ module tb_fetch;
     $display("[%0d] phase 4 done", cycle);
   endtask
 
+  // The pool keeps its last NT slots for fused seconds. SQ 91 of tenant 25 comes after tenant 24
+  // in round robin, and it must stay out of the pick while the pool is full, or it would shut
+  // out the fused SQ.
+  task automatic phase_pool_full();
+    $display("[%0d] phase 5: full pool and fused reserve", cycle);
+    arb_cfg.wrr_en = 1'b0;
+    arb_cfg.burst = 3'd3;
+    tenant_cfg[24].slot_quota = 10'd600;
+    tenant_limit[24] = 600;
+    hold_tenant = 24;
+    make_sq(90, 512, 64'h0700_0000, 24, PRIO_MEDIUM);
+    ring(90, 500);
+    step(1500);
+    if (tenant_held[24] != NS - NT || admin_held != 0) begin
+      fail($sformatf(
+           "tenant 24 holds %0d slots with the pool full, expected %0d", tenant_held[24], NS - NT));
+    end
+    $display("[%0d] pool full with %0d slots", cycle, tenant_held[24]);
+
+    // Ring a plain SQ of tenant 25, then a fused SQ of tenant 24
+    make_sq(91, 64, 64'h0710_0000, 25, PRIO_MEDIUM);
+    make_sq(92, 64, 64'h0720_0000, 24, PRIO_MEDIUM);
+    ring(91, 8);
+    step(20);
+    ring(92, 8);
+    fused_held[92] = 1'b1;
+    step(400);
+    if (q_delivered[92] != 1 || tenant_held[24] != NS - NT + 1) begin
+      fail($sformatf(
+           "fused SQ got %0d entries from the reserve with the pool full, expected one",
+           q_delivered[92]
+           ));
+    end
+    if (q_delivered[91] != 0) begin
+      fail($sformatf("SQ 91 got %0d entries with the pool full", q_delivered[91]));
+    end
+
+    // Release the held slots and drain
+    fused_held[92] = 1'b0;
+    hold_tenant = -1;
+    wait_settled("phase 5", 20000);
+    if (q_delivered[90] != 500 || q_delivered[91] != 8 || q_delivered[92] != 8) begin
+      fail($sformatf(
+           "full pool phase delivered %0d, %0d and %0d entries",
+           q_delivered[90],
+           q_delivered[91],
+           q_delivered[92]
+           ));
+    end
+    tenant_cfg[24].slot_quota = 10'd100;
+    tenant_limit[24] = 100;
+    $display("[%0d] phase 5 done", cycle);
+  endtask
+
   task automatic phase_error();
-    $display("[%0d] phase 5: read error isolation", cycle);
+    $display("[%0d] phase 6: read error isolation", cycle);
     arb_cfg.burst = 3'd1;
     read_latency_max = 120;
     make_sq(80, 128, 64'h0800_0000, 22, PRIO_MEDIUM);
@@ -1036,7 +1090,7 @@ module tb_fetch;
     poison[64'h0800_0000+64*13] = 1'b1;
     ring(80, 40);
     ring(81, 40);
-    wait_settled("phase 5", 20000);
+    wait_settled("phase 6", 20000);
     $display("[%0d] SQ 80 delivered %0d, dropped %0d of %0d granted", cycle, q_delivered[80],
              q_stop_total[80], q_granted[80]);
     if (q_delivered[80] != 12) begin
@@ -1057,14 +1111,17 @@ module tb_fetch;
       fail("SQ 81 was disturbed by the error on SQ 80");
     end
     read_latency_max = 60;
-    $display("[%0d] phase 5 done", cycle);
+    $display("[%0d] phase 6 done", cycle);
   endtask
 
   task automatic phase_host();
     int reads;
     int tag;
     int beats_queued;
-    $display("[%0d] phase 6: host data reads and writes", cycle);
+    int waited;
+    int last_done;
+    longint last_progress;
+    $display("[%0d] phase 7: host data reads and writes", cycle);
     io_cfg.read_cap = 20'd4096;
     tenant_cfg[1].read_cap = 20'd1024;
     reads = 0;
@@ -1086,8 +1143,16 @@ module tb_fetch;
           data_reads[request.addr] = request;
           hrd_by_tag[request.ctag] = request;
           hrd_beat_next[request.ctag] = 0;
-          do step(1); while (!hrd_ready_seen);
+          waited = 0;
+          do begin
+            step(1);
+            waited++;
+          end while (!hrd_ready_seen && waited < 2000);
           hrd_valid = 1'b0;
+          if (!hrd_ready_seen) begin
+            fail($sformatf("data read %0d not accepted within 2000 cycles", i));
+            break;
+          end
           step($urandom_range(0, 3));
           reads++;
         end
@@ -1147,8 +1212,16 @@ module tb_fetch;
         end
       end
     join
-    while ((hrd_done < 200 || writes_done < 300) && cycle < 2_000_000) begin
+
+    // Stop waiting once nothing has finished for 5000 cycles
+    last_done = hrd_done + writes_done;
+    last_progress = cycle;
+    while ((hrd_done < 200 || writes_done < 300) && cycle - last_progress < 5000) begin
       step(1);
+      if (hrd_done + writes_done != last_done) begin
+        last_done = hrd_done + writes_done;
+        last_progress = cycle;
+      end
     end
     step(50);
     if (hrd_done != 200 || writes_done != 300) begin
@@ -1157,7 +1230,7 @@ module tb_fetch;
     if (data_flight_global != 0) begin
       fail("data read bytes still counted in flight");
     end
-    $display("[%0d] phase 6 done, %0d reads and %0d writes", cycle, hrd_done, writes_done);
+    $display("[%0d] phase 7 done, %0d reads and %0d writes", cycle, hrd_done, writes_done);
   endtask
 
   // Handshake sampling for the procedural drivers
@@ -1233,6 +1306,7 @@ module tb_fetch;
     phase_wrr();
     phase_urgent();
     phase_quota();
+    phase_pool_full();
     phase_error();
     phase_host();
 
