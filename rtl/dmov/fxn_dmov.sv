@@ -109,6 +109,7 @@ module fxn_dmov
   logic [3:0] grant_md8;
   logic grant_extended;
   logic grant_has_meta;
+  logic grant_meta_packed;
   bytes_t grant_data_offset;
   bytes_t grant_data_length;
   bytes_t grant_meta_offset;
@@ -147,6 +148,7 @@ module fxn_dmov
       .grant_md8(grant_md8),
       .grant_extended(grant_extended),
       .grant_has_meta(grant_has_meta),
+      .grant_meta_packed(grant_meta_packed),
       .grant_data_offset(grant_data_offset),
       .grant_data_length(grant_data_length),
       .grant_meta_offset(grant_meta_offset),
@@ -189,6 +191,7 @@ module fxn_dmov
     granted.md8 = grant_md8;
     granted.extended = grant_extended;
     granted.has_meta = grant_has_meta;
+    granted.meta_packed = grant_meta_packed;
   end
 
   assign sink_ready = write_piece_ready && read_piece_ready && job_ready;
@@ -449,6 +452,9 @@ module fxn_dmov
 
   // Host-in: write piece data from the host
   logic landed_write_en;
+  logic side_write_en;
+  logic [TAG_AW-1:0] side_write_tag;
+  logic [META_W-1:0] side_write_data;
   logic [TAG_AW-1:0] landed_write_tag;
   dmov_landed_t landed_write_data;
   logic hin_evt_valid;
@@ -492,6 +498,9 @@ module fxn_dmov
       .evt_valid(hin_evt_valid),
       .evt_ready(hin_evt_ready),
       .evt(hin_evt),
+      .side_write_en(side_write_en),
+      .side_write_tag(side_write_tag),
+      .side_write_data(side_write_data),
       .free_valid(free_valid[0]),
       .free_ready(free_ready[0]),
       .free_start(free_start[0]),
@@ -508,6 +517,9 @@ module fxn_dmov
       .landed_write_en(landed_write_en),
       .landed_write_tag(landed_write_tag),
       .landed_write_data(landed_write_data),
+      .side_write_en(side_write_en),
+      .side_write_tag(side_write_tag),
+      .side_write_data(side_write_data),
       .wr_go_valid(wr_go_valid),
       .wr_go_ready(wr_go_ready),
       .wr_go_tag(wr_go_tag),

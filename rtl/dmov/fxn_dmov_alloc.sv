@@ -28,6 +28,7 @@ module fxn_dmov_alloc
     output logic        [             3:0]               grant_md8,
     output logic                                         grant_extended,
     output logic                                         grant_has_meta,
+    output logic                                         grant_meta_packed,
     output bytes_t                                       grant_data_offset,
     output bytes_t                                       grant_data_length,
     output bytes_t                                       grant_meta_offset,
@@ -68,6 +69,7 @@ module fxn_dmov_alloc
   logic extended;
   logic has_meta;
   logic is_write;
+  logic meta_packed;
   logic [NBLK_W-1:0] blocks;
   logic [CHUNK_W:0] credit_cap;
   logic [14:0] md_product;
@@ -157,7 +159,13 @@ module fxn_dmov_alloc
       end
       INTAKE_SUM: begin
         // Landing room for host alignment takes one spare line per area
-        if (is_write) begin
+        meta_packed <= is_write && has_meta && (blocks == NBLK_W'(1));
+        if (is_write && has_meta && blocks == NBLK_W'(1)) begin
+          // Land the metadata of a one-block write right after its data, in the same chunks
+          data_chunks <= (block_lines + ((LINES_W'(md_product) + LINES_W'(7)) >> 3) + LINES_W'(2) +
+                          LINES_W'(7)) >> 3;
+          meta_chunks <= '0;
+        end else if (is_write) begin
           data_chunks <= (block_lines + (extended ? ((LINES_W'(md_product) + LINES_W'(7)) >> 3) : '0) +
                           LINES_W'(1) + LINES_W'(7)) >> 3;
           meta_chunks <= has_meta ? (((LINES_W'(md_product) + LINES_W'(7)) >> 3) + LINES_W'(8)) >> 3 : '0;
@@ -191,6 +199,7 @@ module fxn_dmov_alloc
   assign grant_md8 = md8;
   assign grant_extended = extended;
   assign grant_has_meta = has_meta;
+  assign grant_meta_packed = meta_packed;
 
   // Pick a range to release
   fxn_lib_rr_arb #(

@@ -49,6 +49,9 @@ module fxn_dmov_hin
     output logic                             evt_valid,
     input  logic                             evt_ready,
     output piece_evt_t                       evt,
+    output logic                             side_write_en,
+    output logic         [       TAG_AW-1:0] side_write_tag,
+    output logic         [       META_W-1:0] side_write_data,
     output logic                             free_valid,
     input  logic                             free_ready,
     output logic         [     VCHUNK_W-1:0] free_start,
@@ -57,10 +60,15 @@ module fxn_dmov_hin
 );
 
   localparam int unsigned VLINE_W = VCHUNK_W + 3;
-  localparam int unsigned RING_W = 6;
+  localparam int unsigned RING_W = 8;
   localparam int unsigned RING_N = 2 ** RING_W;
   localparam int unsigned BEATS_W = 7;
   localparam int unsigned REL_W = 12;
+  localparam int unsigned MERGE_MAX = 8;
+  localparam int unsigned COUNT_W = 3;
+  localparam int unsigned AGE_W = 4;
+  localparam int unsigned MERGE_WAIT = 12;
+  localparam int unsigned BLOCK_BYTES = 512;
 
   typedef struct packed {
     tag_t tag;
@@ -74,6 +82,27 @@ module fxn_dmov_hin
     tenant_t tenant;
   } free_entry_t;
 
+  // Read tag: first slot, slot count and how the beats map to slots
+  typedef struct packed {
+    logic [CTAG_W-RING_W-COUNT_W-3-1:0] spare;
+    logic [COUNT_W-1:0] count_less;
+    logic side;
+    logic stride_two;
+    logic merged;
+    logic [RING_W-1:0] first;
+  } read_tag_t;
+
+  // Open merge of consecutive block reads, 0 for data and 1 for metadata
+  typedef struct packed {
+    logic [RING_W-1:0] first;
+    logic [RING_W-1:0] last;
+    logic [COUNT_W-1:0] count_less;
+    logic stride_two;
+    addr_t addr;
+    addr_t next_addr;
+    tenant_t tenant;
+  } merge_t;
+
   // Read slots in issue order
   logic [RING_W:0] ring_head;
   logic [RING_W:0] ring_tail;
@@ -85,6 +114,7 @@ module fxn_dmov_hin
   logic [RING_N-1:0] slot_final;
   status_t slot_status[RING_N];
   tag_t slot_tag[RING_N];
+  logic [5:0] slot_offset[RING_N];
   logic [VCHUNK_W-1:0] slot_vbase[RING_N];
   logic [DMOV_NCHUNK_W-1:0] slot_chunks[RING_N];
   tenant_t slot_tenant[RING_N];
@@ -96,12 +126,33 @@ module fxn_dmov_hin
   logic [REL_W-1:0] data_line;
   logic [REL_W-1:0] meta_line;
   logic [REL_W-1:0] seg_rel;
+  logic [REL_W-1:0] meta_base;
   logic [5:0] data_offset;
   logic [5:0] meta_offset;
   logic first_data;
   logic first_meta;
   logic take_seg;
   logic hrd_free;
+
+  merge_t merge[2];
+  logic [1:0] merge_open;
+  logic [AGE_W-1:0] merge_age[2];
+  logic kind;
+  logic seg_here;
+  logic block_read;
+  logic side_read;
+  logic can_merge;
+  logic extend;
+  logic [RING_W-1:0] stride;
+  logic [1:0] merge_due;
+  logic conflict;
+  logic flush;
+  logic flush_kind;
+  logic push;
+  hrd_req_t push_req;
+  read_tag_t push_tag;
+  logic [1:0] extend_kind;
+  logic [1:0] open_kind;
 
   logic retire;
   logic retire_final;
@@ -116,10 +167,22 @@ module fxn_dmov_hin
   logic [1:0] evt_count;
   logic [1:0] free_fifo_count;
 
+  read_tag_t beat_tag;
+  logic beat_take;
+  logic beat_side;
+  logic [RING_N-1:0] beat_member;
   logic [RING_W-1:0] beat_slot;
+  logic [AXI_LEN_W-1:0] beat_line;
   logic [VLINE_W-1:0] beat_vline;
   logic [RING_W-1:0] commit_slot;
   logic [HDATA_W-1:0] land_data;
+  logic xlate_ready;
+
+  logic unpack_busy;
+  logic [HDATA_W-1:0] unpack_data;
+  logic [RING_W-1:0] unpack_slot;
+  logic [COUNT_W-1:0] unpack_left;
+  logic unpack_stride_two;
 
   assign head_index = ring_head[RING_W-1:0];
   assign tail_index = ring_tail[RING_W-1:0];
@@ -127,11 +190,76 @@ module fxn_dmov_hin
 
   // Size the read and place it in the landing area
   assign seg_beats = BEATS_W'((13'(seg.seg.addr[5:0]) + 13'(seg.seg.length) + 13'd63) >> 6);
-  assign seg_rel = seg.is_meta ? (REL_W'(piece.data_chunks) << 3) + meta_line : data_line;
+  assign meta_base = piece.meta_packed ? (piece.lba_4k ? REL_W'(65) : REL_W'(9)) :
+                                         REL_W'(piece.data_chunks) << 3;
+  assign seg_rel = seg.is_meta ? meta_base + meta_line : data_line;
   assign hrd_free = !hrd_valid || hrd_ready;
-  assign take_seg = piece_valid && seg_valid && !ring_full && (seg.seg.err || hrd_free);
+
+  // Spot block reads that can share one host read with their neighbours
+  assign seg_here = piece_valid && seg_valid;
+  assign kind = seg.is_meta;
+  assign block_read = !seg.is_meta && !seg.seg.err && (seg.seg.length == SEG_LEN_W'(BLOCK_BYTES)) &&
+      (seg.seg.addr[5:0] == '0);
+  assign side_read = seg.is_meta && !seg.seg.err && (seg.seg.length == SEG_LEN_W'(8)) &&
+      (seg.seg.addr[5:0] <= 6'd56) && (piece.blocks == DMOV_NBLK_W'(1)) && (piece.md8 == 4'd1) &&
+      !piece.extended && !piece.lba_4k;
+  assign can_merge = block_read || side_read;
+  assign stride = head_index - merge[kind].last;
+
+  always_comb begin
+    extend = merge_open[kind] && can_merge && (merge[kind].tenant == piece.tenant) &&
+        (merge[kind].count_less != COUNT_W'(MERGE_MAX - 1));
+    if (merge[kind].count_less == '0) begin
+      extend = extend && (stride == RING_W'(1) || stride == RING_W'(2));
+    end else begin
+      extend = extend && (stride == (merge[kind].stride_two ? RING_W'(2) : RING_W'(1)));
+    end
+    if (kind) begin
+      extend = extend && (seg.seg.addr[ADDR_W-1:6] == merge[kind].addr[ADDR_W-1:6]);
+    end else begin
+      extend = extend && (seg.seg.addr == merge[kind].next_addr) && (seg.seg.addr[11:0] != '0);
+    end
+  end
+
+  // Issue a merge when it is full or its next piece is late, or when a segment can't extend it
+  for (genvar index = 0; index < 2; index++) begin : g_due
+    assign merge_due[index] = merge_open[index] &&
+        ((merge[index].count_less == COUNT_W'(MERGE_MAX - 1)) ||
+         (merge_age[index] >= AGE_W'(MERGE_WAIT)));
+  end
+
+  assign conflict = seg_here && !seg.seg.err && merge_open[kind] && !extend;
+  assign flush = conflict || (merge_due != '0);
+  assign flush_kind = conflict ? kind : merge_due[1];
+  assign take_seg = seg_here && !ring_full && !flush && (seg.seg.err || can_merge || hrd_free);
+  assign push = (flush && hrd_free) || (take_seg && !seg.seg.err && !can_merge);
   assign seg_ready = take_seg;
   assign piece_ready = take_seg && seg.final_seg;
+  assign extend_kind = {take_seg && extend && kind, take_seg && extend && !kind};
+  assign open_kind = {
+    take_seg && can_merge && !extend && kind, take_seg && can_merge && !extend && !kind
+  };
+
+  // Build the read from the merge or the segment
+  always_comb begin
+    push_tag = '0;
+    push_req = '0;
+    push_req.tenant = piece.tenant;
+    push_req.addr = seg.seg.addr;
+    push_req.len = AXI_LEN_W'(seg_beats - 1'b1);
+    push_tag.first = head_index;
+    if (flush) begin
+      push_req.tenant = merge[flush_kind].tenant;
+      push_req.addr = merge[flush_kind].addr;
+      push_req.len = flush_kind ? '0 : AXI_LEN_W'({merge[flush_kind].count_less, 3'b111});
+      push_tag.first = merge[flush_kind].first;
+      push_tag.count_less = merge[flush_kind].count_less;
+      push_tag.stride_two = merge[flush_kind].stride_two;
+      push_tag.merged = !flush_kind;
+      push_tag.side = flush_kind;
+    end
+    push_req.ctag = push_tag;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,11 +273,11 @@ module fxn_dmov_hin
       if (hrd_ready) begin
         hrd_valid <= 1'b0;
       end
+      if (push) begin
+        hrd_valid <= 1'b1;
+      end
       if (take_seg) begin
         ring_head <= ring_head + 1'b1;
-        if (!seg.seg.err) begin
-          hrd_valid <= 1'b1;
-        end
         if (seg.final_seg) begin
           data_line  <= '0;
           meta_line  <= '0;
@@ -167,11 +295,8 @@ module fxn_dmov_hin
   end
 
   always_ff @(posedge clk) begin
-    if (take_seg && !seg.seg.err) begin
-      hrd.addr <= seg.seg.addr;
-      hrd.len <= AXI_LEN_W'(seg_beats - 1'b1);
-      hrd.tenant <= piece.tenant;
-      hrd.ctag <= CTAG_W'(head_index);
+    if (push) begin
+      hrd <= push_req;
     end
     if (take_seg) begin
       if (!seg.is_meta && first_data) begin
@@ -179,6 +304,42 @@ module fxn_dmov_hin
       end
       if (seg.is_meta && first_meta) begin
         meta_offset <= seg.seg.addr[5:0];
+      end
+    end
+  end
+
+  // Track the open merges
+  for (genvar index = 0; index < 2; index++) begin : g_merge
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        merge_open[index] <= 1'b0;
+        merge_age[index]  <= '0;
+      end else if (flush && hrd_free && flush_kind == 1'(index)) begin
+        merge_open[index] <= 1'b0;
+      end else if (open_kind[index]) begin
+        merge_open[index] <= 1'b1;
+        merge_age[index]  <= '0;
+      end else if (extend_kind[index]) begin
+        merge_age[index] <= '0;
+      end else if (merge_open[index] && merge_age[index] != '1) begin
+        merge_age[index] <= merge_age[index] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (open_kind[index]) begin
+        merge[index].first <= head_index;
+        merge[index].last <= head_index;
+        merge[index].count_less <= '0;
+        merge[index].stride_two <= 1'b0;
+        merge[index].addr <= seg.seg.addr;
+        merge[index].next_addr <= seg.seg.addr + ADDR_W'(BLOCK_BYTES);
+        merge[index].tenant <= piece.tenant;
+      end else if (extend_kind[index]) begin
+        merge[index].last <= head_index;
+        merge[index].count_less <= merge[index].count_less + 1'b1;
+        merge[index].stride_two <= (stride == RING_W'(2));
+        merge[index].next_addr <= merge[index].next_addr + ADDR_W'(BLOCK_BYTES);
       end
     end
   end
@@ -199,6 +360,8 @@ module fxn_dmov_hin
     landed_write_data.md8 = piece.md8;
     landed_write_data.extended = piece.extended;
     landed_write_data.has_meta = piece.has_meta;
+    landed_write_data.meta_packed = piece.meta_packed;
+    landed_write_data.side_meta = side_read;
     landed_write_data.tenant = piece.tenant;
   end
 
@@ -206,17 +369,37 @@ module fxn_dmov_hin
   always_ff @(posedge clk) begin
     if (take_seg) begin
       slot_vline[head_index] <= {piece.vbase[VCHUNK_W-1:0], 3'b0} + VLINE_W'(seg_rel);
-      slot_beats[head_index] <= seg.seg.err ? '0 : seg_beats;
+      slot_beats[head_index] <= seg.seg.err ? '0 : (side_read ? BEATS_W'(1) : seg_beats);
       slot_status[head_index] <= seg.seg.status;
       slot_tag[head_index] <= piece.tag;
+      slot_offset[head_index] <= seg.seg.addr[5:0];
       slot_vbase[head_index] <= piece.vbase[VCHUNK_W-1:0];
       slot_chunks[head_index] <= piece.chunks;
       slot_tenant[head_index] <= piece.tenant;
     end
   end
 
+  // Find the slot of each returned beat
   assign commit_slot = commit_side[RING_W-1:0];
-  assign beat_slot   = hrd_beat.ctag[RING_W-1:0];
+  assign beat_tag = read_tag_t'(hrd_beat.ctag);
+  assign beat_side = beat_tag.side;
+  assign beat_slot = beat_tag.merged ?
+      beat_tag.first + (RING_W'(hrd_beat.beat[5:3]) << beat_tag.stride_two) : beat_tag.first;
+  assign beat_line = beat_tag.merged ? AXI_LEN_W'(hrd_beat.beat[2:0]) : hrd_beat.beat;
+  assign beat_take = hrd_beat_valid && hrd_beat_ready;
+  assign hrd_beat_ready = beat_side ? !unpack_busy : xlate_ready;
+
+  always_comb begin
+    for (int slot = 0; slot < RING_N; slot++) begin
+      logic [RING_W-1:0] distance;
+      distance = RING_W'(slot) - beat_tag.first;
+      if (beat_tag.stride_two) begin
+        beat_member[slot] = !distance[0] && ((distance >> 1) <= RING_W'(beat_tag.count_less));
+      end else begin
+        beat_member[slot] = distance <= RING_W'(beat_tag.count_less);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -234,11 +417,12 @@ module fxn_dmov_hin
           slot_resp_err[slot] <= 1'b0;
           slot_final[slot] <= seg.final_seg;
         end else begin
-          if (commit_valid && commit_slot == RING_W'(slot)) begin
+          if ((commit_valid && commit_slot == RING_W'(slot)) ||
+              (unpack_busy && unpack_slot == RING_W'(slot))) begin
             slot_landed[slot] <= slot_landed[slot] + 1'b1;
           end
-          if (hrd_beat_valid && hrd_beat_ready && beat_slot == RING_W'(slot) &&
-              hrd_beat.resp != AXI_RESP_OKAY) begin
+          // Fail every piece a read serves on any error beat
+          if (beat_take && beat_member[slot] && hrd_beat.resp != AXI_RESP_OKAY) begin
             slot_resp_err[slot] <= 1'b1;
           end
         end
@@ -246,8 +430,8 @@ module fxn_dmov_hin
     end
   end
 
-  // Land each beat at its line
-  assign beat_vline = slot_vline[beat_slot] + VLINE_W'(hrd_beat.beat);
+  // Land each data beat at its line
+  assign beat_vline = slot_vline[beat_slot] + VLINE_W'(beat_line);
 
   fxn_dmov_xlate #(
       .T(logic [HDATA_W+RING_W-1:0]),
@@ -260,8 +444,8 @@ module fxn_dmov_hin
       .map_write_data(map_write_data),
       .map_tail(map_tail),
       .map_filled(map_filled),
-      .in_valid(hrd_beat_valid),
-      .in_ready(hrd_beat_ready),
+      .in_valid(hrd_beat_valid && !beat_side),
+      .in_ready(xlate_ready),
       .in_vline(beat_vline),
       .in_data({hrd_beat.data, beat_slot}),
       .out_valid(wr_valid),
@@ -275,6 +459,33 @@ module fxn_dmov_hin
   if (SIDE_W > RING_W) begin : g_side_pad
     assign wr_side[SIDE_W-1:RING_W] = '0;
   end
+
+  // Hand out a metadata beat to its pieces one a cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpack_busy <= 1'b0;
+    end else if (beat_take && beat_side) begin
+      unpack_busy <= 1'b1;
+    end else if (unpack_busy && unpack_left == '0) begin
+      unpack_busy <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_take && beat_side) begin
+      unpack_data <= hrd_beat.data;
+      unpack_slot <= beat_tag.first;
+      unpack_left <= beat_tag.count_less;
+      unpack_stride_two <= beat_tag.stride_two;
+    end else if (unpack_busy) begin
+      unpack_slot <= unpack_slot + (unpack_stride_two ? RING_W'(2) : RING_W'(1));
+      unpack_left <= unpack_left - 1'b1;
+    end
+  end
+
+  assign side_write_en = unpack_busy;
+  assign side_write_tag = slot_tag[unpack_slot][TAG_AW-1:0];
+  assign side_write_data = META_W'(unpack_data >> {slot_offset[unpack_slot], 3'b000});
 
   // Retire slots in order and report landed pieces
   assign retire = (ring_tail != ring_head) &&
@@ -351,7 +562,8 @@ module fxn_dmov_hin
   assign free_tenant = free_out.tenant;
 
   logic unused_status;
-  assign unused_status = ^{seg_rel, piece.slot, hrd_beat.last, commit_side, evt_count, free_fifo_count};
+  assign unused_status = ^{seg_rel, piece.slot, hrd_beat.last, commit_side, evt_count, free_fifo_count,
+                          beat_tag.spare};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -367,8 +579,12 @@ module fxn_dmov_hin
       commit_valid |-> slot_landed[commit_slot] < slot_beats[commit_slot])
   else $error("fxn_dmov_hin: more beats landed than requested");
   assert property (@(posedge clk) disable iff (!rst_n)
-      hrd_beat_valid && hrd_beat_ready |-> hrd_beat.beat < AXI_LEN_W'(slot_beats[beat_slot]))
+      beat_take && !beat_side |-> beat_line < AXI_LEN_W'(slot_beats[beat_slot]))
   else $error("fxn_dmov_hin: beat outside its read");
+  assert property (@(posedge clk) disable iff (!rst_n) beat_take && beat_side |-> hrd_beat.last)
+  else $error("fxn_dmov_hin: metadata read longer than one beat");
+  assert property (@(posedge clk) disable iff (!rst_n) unpack_busy |-> slot_landed[unpack_slot] == '0)
+  else $error("fxn_dmov_hin: metadata landed twice");
 `endif
 
 endmodule

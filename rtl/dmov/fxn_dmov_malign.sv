@@ -121,8 +121,13 @@ module fxn_dmov_malign
       step.data_high_cur ? next_data_cur : next_data_prev,
       step.data_shift
   );
-  assign beat.meta = step.lane_valid ? lanes[{step.lane, 6'b000}+:META_W] : '0;
-  assign beat.tag = step.tag;
+  always_comb begin
+    beat.meta = '0;
+    if (step.lane_valid) begin
+      beat.meta = step.side_valid ? step.side_meta : lanes[{step.lane, 6'b000}+:META_W];
+    end
+  end
+  assign beat.tag  = step.tag;
   assign beat.last = step.last;
 
   fxn_lib_skid #(

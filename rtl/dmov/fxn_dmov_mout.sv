@@ -16,6 +16,9 @@ module fxn_dmov_mout
     input  logic                             landed_write_en,
     input  logic         [       TAG_AW-1:0] landed_write_tag,
     input  dmov_landed_t                     landed_write_data,
+    input  logic                             side_write_en,
+    input  logic         [       TAG_AW-1:0] side_write_tag,
+    input  logic         [       META_W-1:0] side_write_data,
     // Write go from the media port
     input  logic                             wr_go_valid,
     output logic                             wr_go_ready,
@@ -56,7 +59,6 @@ module fxn_dmov_mout
 
   typedef enum logic [2:0] {
     GEN_IDLE,
-    GEN_LOAD,
     GEN_META,
     GEN_DATA,
     GEN_FREE_DATA,
@@ -66,6 +68,16 @@ module fxn_dmov_mout
   gen_state_e gen_state;
   dmov_landed_t info;
   dmov_landed_t table_read;
+  logic [META_W-1:0] side_read;
+  logic [META_W-1:0] side_meta;
+  logic fill_pending;
+  tag_t fill_tag;
+  logic next_valid;
+  dmov_landed_t next_info;
+  logic [META_W-1:0] next_side;
+  tag_t next_tag;
+  logic start;
+  logic final_free;
   tag_t tag;
 
   logic [DMOV_NBLK_W-1:0] block;
@@ -133,12 +145,60 @@ module fxn_dmov_mout
       .read_data(table_read)
   );
 
-  assign wr_go_ready = (gen_state == GEN_IDLE);
+  // Metadata of one-block pieces that skipped the buffer
+  fxn_lib_ram_1r1w #(
+      .DEPTH(CFG.num_tag),
+      .WIDTH(META_W)
+  ) u_side_table (
+      .clk(clk),
+      .write_en(side_write_en),
+      .write_addr(side_write_tag),
+      .write_data(side_write_data),
+      .read_en(wr_go_valid && wr_go_ready),
+      .read_addr(wr_go_tag[TAG_AW-1:0]),
+      .read_data(side_read)
+  );
+
+  // Look up the next piece while the current one streams
+  assign wr_go_ready = !next_valid && !fill_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_pending <= 1'b0;
+      next_valid   <= 1'b0;
+    end else begin
+      fill_pending <= wr_go_valid && wr_go_ready;
+      if (fill_pending) begin
+        next_valid <= 1'b1;
+      end else if (start) begin
+        next_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_go_valid && wr_go_ready) begin
+      fill_tag <= wr_go_tag;
+    end
+    if (fill_pending) begin
+      next_info <= table_read;
+      next_side <= side_read;
+      next_tag  <= fill_tag;
+    end
+  end
 
   // Block geometry
   assign meta_bytes = {info.md8, 3'b000};
   assign lines_per_block = info.lba_4k ? 6'd63 : 6'd7;
-  assign meta_base = info.extended ? '0 : REL_W'(info.data_chunks) << 3;
+  always_comb begin
+    if (info.extended) begin
+      meta_base = '0;
+    end else if (info.meta_packed) begin
+      meta_base = info.lba_4k ? REL_W'(65) : REL_W'(9);
+    end else begin
+      meta_base = REL_W'(info.data_chunks) << 3;
+    end
+  end
   assign meta_pos = info.extended ? data_pos + (info.lba_4k ? POS_W'(4096) : POS_W'(512)) : meta_stream_pos;
   assign meta_line_first = meta_base + REL_W'(meta_pos >> 6);
   assign meta_line_last = meta_base + REL_W'((meta_pos + POS_W'(meta_bytes) - 1'b1) >> 6);
@@ -225,6 +285,8 @@ module fxn_dmov_mout
     step.data_shift = data_shift;
     step.lane = line_in_block[2:0];
     step.lane_valid = (line_in_block < 6'(info.md8));
+    step.side_valid = info.side_meta;
+    step.side_meta = side_meta;
     step_valid = 1'b0;
     read_rel = data_load_line;
     case (gen_state)
@@ -277,9 +339,17 @@ module fxn_dmov_mout
     block_done = step.emit && (line_in_block == lines_per_block);
     piece_done = block_done && (block == info.blocks - 1'b1);
     step.last  = piece_done;
+    // Release the whole remaining range with the last beat when no metadata chunk has gone yet
+    final_free = piece_done && (meta_front == info.data_chunks);
+    if (final_free) begin
+      step.free_valid = 1'b1;
+      step.free_start = DMOV_VCHUNK_W'(info.vbase[VCHUNK_W-1:0] + VCHUNK_W'(data_front));
+      step.free_count = info.chunks - data_front;
+    end
   end
 
   assign issue = step_valid && step_ready && (!step_reads || read_in_ready);
+  assign start = next_valid && ((gen_state == GEN_IDLE) || (issue && final_free));
 
   // Advance the generator
   always_ff @(posedge clk or negedge rst_n) begin
@@ -291,18 +361,7 @@ module fxn_dmov_mout
       meta_cur_ok <= 1'b0;
     end else begin
       case (gen_state)
-        GEN_IDLE: begin
-          if (wr_go_valid) begin
-            gen_state <= GEN_LOAD;
-          end
-        end
-        GEN_LOAD: begin
-          gen_state <= (table_read.md8 != '0) ? GEN_META : GEN_DATA;
-          data_prev_ok <= 1'b0;
-          data_cur_ok <= 1'b0;
-          meta_prev_ok <= 1'b0;
-          meta_cur_ok <= 1'b0;
-        end
+        GEN_IDLE: ;
         GEN_FREE_DATA: begin
           if (issue || !step_valid) begin
             gen_state <= GEN_FREE_META;
@@ -327,8 +386,8 @@ module fxn_dmov_mout
               gen_state <= GEN_DATA;
             end
             if (piece_done) begin
-              gen_state <= GEN_FREE_DATA;
-            end else if (block_done && info.md8 != '0) begin
+              gen_state <= final_free ? GEN_IDLE : GEN_FREE_DATA;
+            end else if (block_done && info.md8 != '0 && !info.side_meta) begin
               gen_state <= GEN_META;
             end else if (block_done) begin
               gen_state <= GEN_DATA;
@@ -336,21 +395,27 @@ module fxn_dmov_mout
           end
         end
       endcase
+      if (start) begin
+        gen_state <= (next_info.md8 != '0 && !next_info.side_meta) ? GEN_META : GEN_DATA;
+        data_prev_ok <= 1'b0;
+        data_cur_ok <= 1'b0;
+        meta_prev_ok <= 1'b0;
+        meta_cur_ok <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (gen_state == GEN_IDLE && wr_go_valid) begin
-      tag <= wr_go_tag;
-    end
-    if (gen_state == GEN_LOAD) begin
-      info <= table_read;
+    if (start) begin
+      tag <= next_tag;
+      info <= next_info;
+      side_meta <= next_side;
       block <= '0;
       line_in_block <= '0;
-      data_pos <= POS_W'(table_read.data_offset);
-      meta_stream_pos <= POS_W'(table_read.meta_offset);
+      data_pos <= POS_W'(next_info.data_offset);
+      meta_stream_pos <= POS_W'(next_info.meta_offset);
       data_front <= '0;
-      meta_front <= table_read.data_chunks;
+      meta_front <= next_info.data_chunks;
     end else if (issue && (gen_state == GEN_META || gen_state == GEN_DATA)) begin
       if (step.load == LOAD_DATA) begin
         data_prev_id <= data_cur_id;

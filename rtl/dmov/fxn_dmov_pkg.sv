@@ -22,6 +22,7 @@ package fxn_dmov_pkg;
     logic [3:0] md8;
     logic extended;
     logic has_meta;
+    logic meta_packed;
   } dmov_piece_t;
 
   // Landed write piece, read back at write go
@@ -36,6 +37,8 @@ package fxn_dmov_pkg;
     logic [3:0] md8;
     logic extended;
     logic has_meta;
+    logic meta_packed;
+    logic side_meta;
     tenant_t tenant;
   } dmov_landed_t;
 
@@ -72,6 +75,8 @@ package fxn_dmov_pkg;
     logic [5:0] data_shift;
     logic lane_valid;
     logic [2:0] lane;
+    logic side_valid;
+    logic [META_W-1:0] side_meta;
     logic last;
     tag_t tag;
     logic free_valid;
