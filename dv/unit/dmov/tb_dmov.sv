@@ -135,6 +135,10 @@ module tb_dmov;
   bit busy_mode = 0;
   int ready_percent = 70;
   bit inject_errors = 0;
+  bit shared_buffer = 0;
+  int shared_data_pages[$];
+  int shared_meta_pages[$];
+  int shared_meta_in_page = 0;
 
   function automatic byte host_byte(longint addr);
     longint mix;
@@ -212,6 +216,13 @@ module tb_dmov;
       entry.meta_pages.push_back(next_page);
       page_owner[next_page] = tag;
       next_page += 1 + $urandom_range(3);
+    end
+    // Pieces of one command share its host buffer, so their reads can merge
+    if (shared_buffer) begin
+      entry.data_in_page = 0;
+      entry.meta_in_page = shared_meta_in_page;
+      entry.data_pages   = shared_data_pages;
+      entry.meta_pages   = shared_meta_pages;
     end
     entry.seg_err_data = -1;
     entry.seg_err_meta = -1;
@@ -800,6 +811,28 @@ module tb_dmov;
     $display("  %0d errors", errors);
     busy_mode = 0;
     ready_percent = 70;
+
+    $display("phase 3e: one-block writes of one command, 512 + 8 separate");
+    for (int command = 0; command < 4; command++) begin
+      shared_data_pages.delete();
+      shared_meta_pages.delete();
+      for (int page = 0; page < 8; page++) begin
+        shared_data_pages.push_back(next_page);
+        next_page += 1 + page % 2;
+      end
+      shared_meta_pages.push_back(next_page);
+      next_page += 2;
+      shared_meta_in_page = 8 * $urandom_range(200);
+      shared_buffer = 1;
+      clear_rates();
+      for (int block = 0; block < 48; block++) begin
+        send_piece(1'b1, 2, 1, block);
+      end
+      shared_buffer = 0;
+      wait_idle(200000);
+      report_rates();
+    end
+    $display("  %0d pieces done, %0d errors", pieces_done, errors);
 
     $display("phase 4: walker, host and media errors");
     inject_errors = 1;
