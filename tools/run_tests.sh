@@ -85,6 +85,13 @@ run_one() {
   read -r -a words <<< "${spec[$name]}"
   local filelist=${words[0]} top=${words[1]} seed=${words[2]}
   local -a plusargs=("${words[@]:3}")
+  local -a start_state=()
+  # Start the design from random two-state values when the test asks for it
+  for word in "${plusargs[@]}"; do
+    if [ "$word" = +random_init ]; then
+      start_state=(--two-state="random:$seed" --two-state-module fxn_top)
+    fi
+  done
   rm -rf "$dir"
   mkdir -p "$dir"
   local log="$dir/sim.log"
@@ -101,7 +108,7 @@ run_one() {
 
   rc=0
   timeout --kill-after=10 "$timeout_s" \
-    $sim_command -f "$filelist" --top "$top" --seed "$seed" "${plusargs[@]}" \
+    $sim_command -f "$filelist" --top "$top" --seed "$seed" "${start_state[@]}" "${plusargs[@]}" \
     > "$log" 2>&1 < /dev/null || rc=$?
   end=$(date +%s.%N)
 
