@@ -322,11 +322,11 @@ module fxn_tb;
   assert property (@(posedge clk) reset_checks && !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
                    !s_axil_bvalid && !s_axil_rvalid && !msix_awvalid && !msix_wvalid)
   else env.fail("AXI-Lite or MSI-X valid or ready high in reset");
-  assert property (@(posedge clk) s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ))
   else env.fail("AXI-Lite write response dropped before it was taken");
-  assert property (@(posedge clk) s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       {s_axil_rdata, s_axil_rresp}
   ))
   else env.fail("AXI-Lite read data changed before it was taken");
