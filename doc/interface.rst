@@ -372,9 +372,11 @@ left, every queue is deleted and CSTS.RDY clears. Firmware sees CTRL_STOPPED whe
 fetching has stopped and no command is left, then CTRL_CLEARED when the queues are
 gone. Writing CC.EN back to 1 before CSTS.RDY clears has no effect until it does.
 
-Writing CC.SHN with a nonzero value while enabled sets CSTS.SHST to 10b
-(shutdown complete) once no command is outstanding. It does not stop fetching.
-Clearing SHN sets SHST back to 00b.
+Writing CC.SHN with a nonzero value while enabled sets CSTS.SHST to 01b
+(shutdown in progress) and then to 10b (shutdown complete) once no command is
+outstanding. It does not stop fetching. Clearing SHN sets SHST back to 00b. If the
+admin queue can't be created at enable (for example ASQS = 0), CSTS.RDY stays 0,
+and clearing CC.EN runs the normal reset sequence.
 
 Doorbells
 ~~~~~~~~~
@@ -423,7 +425,7 @@ Offsets are from 0x1_0000.
      - CTRL_STATE
      - RO
      - 0
-     - 0 enabled, 1 ready, 2 clearing
+     - 0 not ready, 1 ready, 2 stopping or clearing
    * - 0x0008
      - EVT_STATUS
      - RO/W1C
@@ -443,7 +445,7 @@ Offsets are from 0x1_0000.
      - IO_CFG
      - RW
      - 6
-     - 3:0 MDTS. The largest transfer is 4 KiB times 2 to the power MDTS
+     - 3:0 MDTS. The largest transfer is 4 KiB times 2 to the power MDTS (MDTS = 0 allows 4 KiB)
    * - 0x0018
      - ADMIT_WINDOW
      - RW
@@ -541,8 +543,10 @@ Queue management
 Firmware creates and deletes I/O queues (1 to 128) by filling QCMD_QID, QCMD_SIZE,
 QCMD_BASE and QCMD_ATTR and writing QCMD_OP. QCMD_STATUS shows busy until the
 operation ends, and the end raises QCMD_DONE with argument
-{status[3:0], 0, op[2:0], qid[7:0]}. A write to QCMD_OP while busy is ignored. Queue 0
-can't be created or deleted this way.
+{status[3:0], 0, op[2:0], qid[7:0]}. A write to QCMD_OP while busy, or with an
+operation code other than 1 to 4, is ignored. Queue 0 can't be created or deleted
+this way. When several statuses apply, status 1 wins, then 8, then the lowest of 2
+to 7.
 
 .. list-table:: Queue operation status
    :header-rows: 1
@@ -846,6 +850,8 @@ Errors during data transfer
 
    * - Condition
      - Completion status
+   * - A PRP2 page pointer, list pointer or list entry with a bad offset
+     - PRP Offset Invalid (generic 13h), DNR set
    * - Error response on a data, metadata or PRP list read, or on a data write
      - Data Transfer Error (generic 04h)
    * - Media response WRITE_FAULT or UNRECOVERED_READ
@@ -857,7 +863,8 @@ Errors during data transfer
    * - A read block flagged deallocated, DULBE clear
      - none; the block's data is READ_PATTERN repeated and its metadata zero
 
-After an error the rest of the command is cancelled and the command completes
+Data Transfer Error and the media statuses have DNR clear. After an error the
+rest of the command is cancelled and the command completes
 once, with the status of its first failing piece in LBA order. On a failed Read,
 host bytes of blocks before the first failing block hold their data, and bytes of
 the failing block and later blocks are undefined. On a failed Write, blocks of
@@ -885,7 +892,10 @@ Each CQ with interrupts enabled has a vector. For vectors other than 0 without
 coalescing disable, a message is due when THRESHOLD + 1 CQEs have been posted on
 the vector since its last message, or when TIME times COAL_TICK cycles have passed
 since the first of them, whichever comes first. With TIME = 0, coalescing disable,
-or vector 0, every posted CQE makes a message due. A due message is sent when
+or vector 0, every posted CQE makes a message due. The time limit is counted in whole COAL_TICK periods of a free-running counter
+shared by all vectors, so the message is due on the (TIME + 1)-th period boundary
+after the first CQE. It is never early and at most one period late. A due message
+is sent when
 ``msix_enable`` is set and neither ``msix_function_mask`` nor the vector's mask is
 set, after the write response of the last CQE that it covers. While it can't be
 sent, the vector's PBA bit is set, and it is sent when the masks clear. Messages
@@ -906,7 +916,10 @@ in this release.
 
 Behind admission each tenant is bounded by CREDIT_CAP chunks of buffer and
 READ_CAP bytes of host data reads in flight, and all tenants together by READ_CAP
-of the firmware window.
+of the firmware window. So that a cap smaller than one piece or one read can't
+stop a tenant for good, a piece is granted buffer credit when its tenant holds no
+chunks at all, and a data read is issued when no data read of that tenant (or, for
+the global cap, of any tenant) is in flight.
 
 Ordering where requests meet
 ----------------------------

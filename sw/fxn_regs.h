@@ -89,10 +89,10 @@
 #define FXN_FW_TENANT(t)         (0x1800u + 16u * (uint32_t)(t))
 #define FXN_FW_VEC_CFG(v)        (0x2000u + 4u * (uint32_t)(v))
 
-/* CTRL_STATE bits */
-#define FXN_CTRL_ENABLED         (1u << 0)
-#define FXN_CTRL_READY           (1u << 1)
-#define FXN_CTRL_CLEARING        (1u << 2)
+/* CTRL_STATE values */
+#define FXN_CTRL_NOT_READY       0u
+#define FXN_CTRL_READY           1u
+#define FXN_CTRL_STOPPING        2u
 
 /* EVT_STATUS and IRQ_MASK bits */
 #define FXN_EVT_COUNT_MASK       0x1Fu
