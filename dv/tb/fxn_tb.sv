@@ -309,6 +309,28 @@ module fxn_tb;
   // random values in a two-state run only see that reset at the first edge
   always @(posedge clk) reset_checks <= 1;
 
+  // Sample AXI-Lite handshakes before the edge's updates land, then wake the driver
+  event lite_edge;
+  bit lite_aw_fire;
+  bit lite_w_fire;
+  bit lite_b_fire;
+  bit lite_ar_fire;
+  bit lite_r_fire;
+  bit [1:0] lite_bresp;
+  bit [1:0] lite_rresp;
+  bit [31:0] lite_rdata;
+  always @(posedge clk) begin
+    lite_aw_fire = s_axil_awvalid && s_axil_awready;
+    lite_w_fire = s_axil_wvalid && s_axil_wready;
+    lite_b_fire = s_axil_bvalid && s_axil_bready;
+    lite_ar_fire = s_axil_arvalid && s_axil_arready;
+    lite_r_fire = s_axil_rvalid && s_axil_rready;
+    lite_bresp = s_axil_bresp;
+    lite_rresp = s_axil_rresp;
+    lite_rdata = s_axil_rdata;
+    ->lite_edge;
+  end
+
   // Watchdog
   always @(posedge clk) begin
     if (!finished && budget != 0 && env.cycle > budget) begin

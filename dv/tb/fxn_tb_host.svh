@@ -64,20 +64,20 @@
     s_axil_wstrb <= strobe;
     s_axil_bready <= 1;
     forever begin
-      @(posedge clk);
-      if (s_axil_awvalid && s_axil_awready) begin
+      @(lite_edge);
+      if (lite_aw_fire) begin
         address_done = 1;
         s_axil_awvalid <= 0;
       end
-      if (s_axil_wvalid && s_axil_wready) begin
+      if (lite_w_fire) begin
         data_done = 1;
         s_axil_wvalid <= 0;
       end
-      if (s_axil_bvalid && s_axil_bready) begin
+      if (lite_b_fire) begin
         if (!(address_done && data_done)) env.fail("AXI-Lite write response before the write was taken");
-        if (s_axil_bresp != expected)
+        if (lite_bresp != expected)
           env.fail($sformatf("AXI-Lite write %05h: response %0d, expected %0d", address,
-                             s_axil_bresp, expected));
+                             lite_bresp, expected));
         s_axil_bready <= 0;
         break;
       end
@@ -95,13 +95,13 @@
     s_axil_arprot <= prot;
     s_axil_rready <= 1;
     forever begin
-      @(posedge clk);
-      if (s_axil_arvalid && s_axil_arready) s_axil_arvalid <= 0;
-      if (s_axil_rvalid && s_axil_rready) begin
-        data = s_axil_rdata;
-        if (s_axil_rresp != expected)
+      @(lite_edge);
+      if (lite_ar_fire) s_axil_arvalid <= 0;
+      if (lite_r_fire) begin
+        data = lite_rdata;
+        if (lite_rresp != expected)
           env.fail($sformatf("AXI-Lite read %05h: response %0d, expected %0d", address,
-                             s_axil_rresp, expected));
+                             lite_rresp, expected));
         if (expected != RespOkay && data != 0)
           env.fail($sformatf("AXI-Lite read %05h with error response returned %08h, expected 0",
                              address, data));

@@ -998,17 +998,17 @@
     s_axil_arprot <= 0;
     s_axil_rready <= 1;
     while (!(write_done && read_done)) begin
-      @(posedge clk);
-      if (s_axil_awvalid && s_axil_awready) s_axil_awvalid <= 0;
-      if (s_axil_wvalid && s_axil_wready) s_axil_wvalid <= 0;
-      if (s_axil_arvalid && s_axil_arready) s_axil_arvalid <= 0;
-      if (s_axil_bvalid && s_axil_bready) begin
+      @(lite_edge);
+      if (lite_aw_fire) s_axil_awvalid <= 0;
+      if (lite_w_fire) s_axil_wvalid <= 0;
+      if (lite_ar_fire) s_axil_arvalid <= 0;
+      if (lite_b_fire) begin
         write_done = 1;
         s_axil_bready <= 0;
       end
-      if (s_axil_rvalid && s_axil_rready) begin
+      if (lite_r_fire) begin
         read_done = 1;
-        read_data = s_axil_rdata;
+        read_data = lite_rdata;
         s_axil_rready <= 0;
       end
     end
@@ -1140,12 +1140,12 @@
     lite_busy = 1;
     limit = env.cycle + 100;
     while (env.cycle < limit) begin
-      @(posedge clk);
-      if (s_axil_arvalid && s_axil_arready) s_axil_arvalid <= 0;
-      if (s_axil_rvalid && s_axil_rready) begin
-        if (s_axil_rdata != 32'h0001_0400 || s_axil_rresp != RespOkay)
-          env.fail($sformatf("first read after reset returned %08h response %0d", s_axil_rdata,
-                             s_axil_rresp));
+      @(lite_edge);
+      if (lite_ar_fire) s_axil_arvalid <= 0;
+      if (lite_r_fire) begin
+        if (lite_rdata != 32'h0001_0400 || lite_rresp != RespOkay)
+          env.fail($sformatf("first read after reset returned %08h response %0d", lite_rdata,
+                             lite_rresp));
         s_axil_rready <= 0;
         break;
       end
@@ -1323,10 +1323,10 @@
         batch.push_back(cmd);
       end
       ring_sq(1);
-      wait (batch[1].done);
+      while (!batch[1].done) @(posedge clk);
       beats_before = direction ? host.read_beats : host.write_beats;
       cycle_before = env.cycle;
-      wait (batch[count-2].done);
+      while (!batch[count-2].done) @(posedge clk);
       beats = (direction ? host.read_beats : host.write_beats) - beats_before;
       utilization = 100.0 * real'(beats) / real'(env.cycle - cycle_before);
       figure(name, utilization, "percent", ">=90", utilization >= 90.0);
