@@ -338,6 +338,13 @@
     create_sq(1, sq_entries, 1, 0);
   endtask
 
+  // Set the arbitration burst and weights
+  task automatic set_arbitration(int unsigned burst, int unsigned low_weight,
+                                 int unsigned medium_weight, int unsigned high_weight);
+    env.fetch_limit = (burst >= 3) ? 8 : 1 << burst;
+    lite_write(FwArb, {8'(high_weight), 8'(medium_weight), 8'(low_weight), 5'b0, 3'(burst)});
+  endtask
+
   // Ring doorbells
   task automatic ring_sq(int unsigned qid);
     doorbell_writes++;

@@ -130,7 +130,9 @@ module fxn_tb_host_mem
       if (sq.exists && address >= sq.base && address < sq.base + 64 * sq.entries) begin
         int unsigned first = (address - sq.base) / 64;
         if (address[5:0] != 0) env.fail($sformatf("SQ %0d fetch at %0h is not entry aligned", q, address));
-        if (len + 1 > 8) env.fail($sformatf("SQ %0d fetch of %0d entries", q, len + 1));
+        if (len + 1 > env.fetch_limit)
+          env.fail($sformatf("SQ %0d fetch of %0d entries, at most %0d allowed", q, len + 1,
+                             env.fetch_limit));
         if (first + len >= sq.entries)
           env.fail($sformatf("SQ %0d fetch of entries %0d to %0d runs past the queue end", q, first,
                              first + len));

@@ -369,6 +369,7 @@ package fxn_tb_pkg;
     fxn_tb_cq cqs[QueueCount];
     int unsigned slot_quota[TenantCount];
     int unsigned mdts;
+    int unsigned fetch_limit = 8;
     bit [63:0] msix_address[VectorCount];
     bit [31:0] msix_data[VectorCount];
     bit msix_masked[VectorCount];
@@ -760,15 +761,27 @@ package fxn_tb_pkg;
       if (!prp_error && !host_error && !media_error) cmd.allow(StSuccess);
     endfunction
 
-    // Check a range against error ranges, data that lies past the transfer excluded
+    // Check the beats of a transfer that lie in [low, high) against error ranges
     function bit overlaps_any(ref fxn_tb_range ranges[$], input addr_t low, input addr_t high,
                               input fxn_tb_cmd cmd, input bit metadata);
       foreach (ranges[i]) begin
         if (ranges[i].hits == 0) continue;
-        for (longint unsigned offset = 0; offset < (metadata ? high - low : cmd.data_length);
-             offset += 64) begin
-          addr_t address = metadata ? low + offset : cmd.data_address(offset);
-          if (address >= low && address < high && ranges[i].overlaps(address, address + 64)) return 1;
+        if (metadata) begin
+          if (ranges[i].overlaps(low & ~addr_t'(63), (high + 63) & ~addr_t'(63))) return 1;
+          continue;
+        end
+        for (longint unsigned offset = 0; offset < cmd.data_length; ) begin
+          addr_t address = cmd.data_address(offset);
+          longint unsigned chunk = PageBytes - (address & (PageBytes - 1));
+          addr_t first;
+          addr_t last_excl;
+          if (chunk > cmd.data_length - offset) chunk = cmd.data_length - offset;
+          first = address & ~addr_t'(63);
+          last_excl = (address + chunk + 63) & ~addr_t'(63);
+          if (first < low) first = low & ~addr_t'(63);
+          if (last_excl > high) last_excl = high;
+          if (first < last_excl && ranges[i].overlaps(first, last_excl)) return 1;
+          offset += chunk;
         end
       end
       return 0;

@@ -1169,12 +1169,15 @@
     longint unsigned next_lba[4];
     longint unsigned fault_lba[4] = '{216, 216, 56, 216};
     int sq_of_tenant[3][2];
+    bit weighted = $urandom_range(0, 1);
     env.host_ready_percent = 70;
     env.media_ready_percent = 70;
     msix.ready_percent = 60;
     lite_gap_max = 6;
     for (int v = 0; v < 8; v++) set_vector(v, 64'hFEE0_0000 + 'h1000 * v, 32'h100 + v);
-    host_enable();
+    host_enable(32, 32, weighted);
+    set_arbitration($urandom_range(0, 7), $urandom_range(0, 3), $urandom_range(0, 3),
+                    $urandom_range(0, 3));
     for (int t = 0; t < 3; t++) set_tenant(t, 8 + 4 * t);
     set_namespace(0, 0, 0, 0, 0, 1 << 20);
     set_namespace(1, 0, 8, 0, 1, 1 << 20, 1);
@@ -1188,7 +1191,7 @@
     for (int t = 0; t < 3; t++)
     for (int k = 0; k < 2; k++) begin
       int qid = 1 + 2 * t + k;
-      create_sq(qid, 32, 1 + (qid % 3), t, 0);
+      create_sq(qid, 32, 1 + (qid % 3), t, $urandom_range(0, 3));
       sq_of_tenant[t][k] = qid;
     end
     env.preload_blocks(0, 0, 256);
@@ -1220,6 +1223,8 @@
           addr_t beat = cmd.data_address($urandom_range(0, 511));
           if (opcode == OpWrite) env.host_read_errors.push_back(make_range(beat, beat + 1, -1, 1));
           else env.host_write_errors.push_back(make_range(beat, beat + 1, -1, 1));
+          if (env.verbosity > 1)
+            env.note($sformatf("host error at %0h for SQ %0d CID %0d", beat, sqid, env.sqs[sqid].next_cid));
         end
         3: if (opcode == OpWrite) env.arm_media_fault(ns_index, slba, MediaWriteFault, MediaWrite);
         else if (opcode == OpRead && ns_index != 3 && fault_lba[ns_index] < (ns_index == 2 ? 64 : 256)) begin
@@ -1257,7 +1262,7 @@
     env.verbosity = 0;
     for (int v = 0; v <= queues; v++) set_vector(v, 64'hFEE0_0000 + 'h1000 * v, 32'h100 + v);
     host_enable();
-    lite_write(FwArb, 7);
+    set_arbitration(7, 0, 0, 0);
     for (int t = 0; t < queues; t++) set_tenant(t, 64);
     for (int q = 1; q <= queues; q++) begin
       set_namespace(q - 1, 0, 0, 0, q - 1, 1 << 16);
