@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# Mutant equivalence proof
+set -euo pipefail
+
+usage() {
+  echo "usage: $0 ROW, run from the top of the tree" >&2
+  exit 2
+}
+
+[ $# -eq 1 ] || usage
+row=$1
+table=dv/mutants/mutants.tsv
+config=formal/mutants/$row/proof.eqy
+out=${FORMAL_OUT:-build/formal/mutants}/$row
+[ -f "$table" ] && [ -f "$config" ] || usage
+
+# Look up the row
+entry=$(awk -F'\t' -v id="$row" '$1 == id' "$table")
+[ -n "$entry" ] || { echo "prove: $row is not in $table" >&2; exit 1; }
+IFS=$'\t' read -r _ _ file line _ _ old new _ <<< "$entry"
+echo "prove: $row, $file line $line"
+
+# Put the mutated file beside a link to the original sources
+rm -rf "$out"
+mkdir -p "$out/mutant/$(dirname "$file")"
+ln -s "$PWD/rtl" "$out/rtl"
+OLD=$old NEW=$new TARGET=$line perl -pe '
+  if ($. == $ENV{TARGET}) {
+    my ($lead, $text) = /^(\s*)(.*?)\s*$/;
+    die "prove: line $ENV{TARGET} does not hold the row text\n" unless $text eq $ENV{OLD};
+    $_ = $lead . $ENV{NEW} . "\n";
+  }
+' "$file" > "$out/mutant/$file"
+cp "$config" "$out/proof.eqy"
+
+# Prove
+echo "prove: running the equivalence check in $out"
+if (cd "$out" && eqy -j "${FORMAL_JOBS:-$(nproc)}" -f proof.eqy > eqy.log 2>&1); then
+  echo "prove: $row is equivalent to the original design"
+else
+  tail -n 20 "$out/eqy.log"
+  echo "prove: $row not proven, see $out/eqy.log" >&2
+  exit 1
+fi
