@@ -309,8 +309,8 @@ module fxn_tb;
   // random values in a two-state run only see that reset at the first edge
   always @(posedge clk) reset_checks <= 1;
 
-  // Sample AXI-Lite handshakes before the edge's updates land, then wake the driver
-  event lite_edge;
+  // Sample AXI-Lite handshakes before the edge's updates land, then count the sample
+  longint unsigned lite_samples;
   bit lite_aw_fire;
   bit lite_w_fire;
   bit lite_b_fire;
@@ -328,8 +328,14 @@ module fxn_tb;
     lite_bresp = s_axil_bresp;
     lite_rresp = s_axil_rresp;
     lite_rdata = s_axil_rdata;
-    ->lite_edge;
+    lite_samples++;
   end
+
+  // Wait for the next sampled edge
+  task automatic lite_wait_edge();
+    longint unsigned seen = lite_samples;
+    wait (lite_samples != seen);
+  endtask
 
   // Watchdog
   always @(posedge clk) begin

@@ -64,7 +64,7 @@
     s_axil_wstrb <= strobe;
     s_axil_bready <= 1;
     forever begin
-      @(lite_edge);
+      lite_wait_edge();
       if (lite_aw_fire) begin
         address_done = 1;
         s_axil_awvalid <= 0;
@@ -95,7 +95,7 @@
     s_axil_arprot <= prot;
     s_axil_rready <= 1;
     forever begin
-      @(lite_edge);
+      lite_wait_edge();
       if (lite_ar_fire) s_axil_arvalid <= 0;
       if (lite_r_fire) begin
         data = lite_rdata;

@@ -998,7 +998,7 @@
     s_axil_arprot <= 0;
     s_axil_rready <= 1;
     while (!(write_done && read_done)) begin
-      @(lite_edge);
+      lite_wait_edge();
       if (lite_aw_fire) s_axil_awvalid <= 0;
       if (lite_w_fire) s_axil_wvalid <= 0;
       if (lite_ar_fire) s_axil_arvalid <= 0;
@@ -1140,7 +1140,7 @@
     lite_busy = 1;
     limit = env.cycle + 100;
     while (env.cycle < limit) begin
-      @(lite_edge);
+      lite_wait_edge();
       if (lite_ar_fire) s_axil_arvalid <= 0;
       if (lite_r_fire) begin
         if (lite_rdata != 32'h0001_0400 || lite_rresp != RespOkay)
