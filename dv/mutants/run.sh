@@ -87,6 +87,7 @@ run_row() {
 
 killed=0
 survived=0
+equivalent=0
 waived=0
 timed_out=0
 not_built=0
@@ -105,7 +106,11 @@ report() {
       killed=$((killed + 1))
       printf 'KILLED     %-5s %-8s %s:%s by %s\n' "$id" "$unit" "$file" "$line" "$test" ;;
     SURVIVED|TIMEOUT)
-      if [ -n "$waiver" ]; then
+      # A proof of equivalence is no waiver, but its script must be there
+      if [[ "$waiver" == equivalent,* ]] && [ -f "formal/mutants/$id/proof.eqy" ]; then
+        equivalent=$((equivalent + 1))
+        printf 'EQUIVALENT %-5s %-8s %s:%s (%s)\n' "$id" "$unit" "$file" "$line" "$waiver"
+      elif [ -n "$waiver" ]; then
         waived=$((waived + 1))
         printf 'WAIVED     %-5s %-8s %s:%s %s (%s)\n' "$id" "$unit" "$file" "$line" "$status" "$waiver"
       elif [ "$status" = TIMEOUT ]; then
@@ -146,7 +151,7 @@ while [ $running -gt 0 ]; do
   running=$((running - 1))
 done
 
-echo "mutants: $killed killed, $survived survived, $timed_out timed out, $waived waived, $not_built not built, $gone gone, $broken without a result"
+echo "mutants: $killed killed, $survived survived, $equivalent proved equivalent, $timed_out timed out, $waived waived, $not_built not built, $gone gone, $broken without a result"
 status=0
 if [ $survived -gt 0 ] || [ $timed_out -gt 0 ] || [ $broken -gt 0 ]; then
   status=1
