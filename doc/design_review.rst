@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed twice before design work, by working concrete cases through it. Each fault found is listed below with its failing case, its severity, the change made to the design, and the test or run that covers it. Where the covering test is not written yet, the table says so. Identifiers D1 to D18 are used only to refer to a row.
+The architecture was reviewed twice, by working concrete cases through it. Each fault found is listed below with its failing case, its severity, the change made to the design, and the test or run that covers it. Where the covering test is not written yet, the table says so. Identifiers D1 to D18 are used only to refer to a row.
 
 First review
 ------------
@@ -19,62 +19,62 @@ First review
      - The Compare of a fused pair is admitted and locked on its own while its Write is stuck behind the tenant's slot quota, the admission window or a Hard bucket. Commands waiting on the lock hold slots and credit, so the namespace deadlocks, and other namespaces behind the same resources hang.
      - high
      - Decode holds the first fused command with only its slot. The pair is one admission entry, one credit reservation and one piece, and the lock is taken only when both are present. The first command is aborted as a missing fused command when the next entry of its queue does not match, when it was the last entry before the tail, on queue deletion and on controller reset.
-     - Top-level tests, not yet written: a pair split across two fetches at the queue end and at the burst end with the tenant at its quota, a first fused command at the tail, a lone second command, and a pair under a Hard limit.
+     - Top-level test ``fused``: formed pairs, an unpaired first, a lone second, a first at the tail, a held first on SQ deletion, and pairs that fill the tenant's slot quota. A pair split at the burst end and a pair under a Hard limit are not yet written (Hard limits are not built).
    * - D2
      - With one bucket table hashed over all namespaces, a flooding tenant's writes hold about 5% of the buckets, so a victim's read collides and waits behind a host read and a media write, past twice its solo latency.
      - high
      - Each namespace has its own power-of-two range of buckets. Locks are held only during the media access (a write locks after its host data has landed, a read releases at the media response).
-     - Tracker unit test ``track_namespaces_apart`` and the victim latency run, neither written yet.
+     - Not yet covered. Region locks are not built, and the tracker test ``track_namespaces_apart`` and the victim latency run are not yet written.
    * - D3
      - The completion entry is written after data writes were issued but before their responses. An error response on a data write then can't be reported, or lands on the next owner of the slot.
      - high
      - Completion counts each command's outstanding write responses (one write ID, so responses return in order) and writes the entry only when all have returned, with Data Transfer Error if any failed. The slot is freed on the entry's own write response, and the interrupt follows that.
-     - Top-level test, not yet written: an error response on one data beat of a Read, with the slot reused at once by another tenant.
+     - Top-level test ``data_write_error``: an error response on one data beat of a Read, with the slot reused at once by another tenant.
    * - D4
      - After a reset in mid-traffic, read data on an old ID or media packets on an old tag arrive after release and are taken as new, possibly into another tenant's buffer.
      - high
      - The reset clears the far end of every port together with the block, the testbench models reset with it, and an assertion flags any response for an ID or tag that is not outstanding.
-     - Top-level test, not yet written: reset with fetches, data reads, media reads, a half-sent write burst and an open media packet outstanding, then an access in the first cycle after release.
+     - Top-level test ``reset_traffic``: reset with fetches, data reads, media reads, a half-sent write burst and an open media packet outstanding, then an access in the first cycle after release.
    * - D5
      - A Copy of 8 ranges into one destination piece fails the protection check of range 3 on the write stream. The abort drops the whole piece, yet the completion reports range 3 as the first failure and so claims ranges 0 to 2 were copied.
      - high
      - Source protection and media flags are checked as the sources land, and write-side checks are made on the staged data before the write starts. The destination piece is cut before the failing range and the good part is written. A media write fault reports the lowest source range in the piece.
-     - Top-level test, not yet written: a Copy failing at range 3 of 8 inside one granule, by a protection error, a media read error and a media write fault, with the media contents checked.
+     - Not yet covered, because Copy is not built. The test to write: a Copy failing at range 3 of 8 inside one granule, by a protection error, a media read error and a media write fault, with the media contents checked.
    * - D6
      - Buffer credit taken for a whole command: two 128 KiB commands (263 KiB with metadata) never fit the 256 KiB buffer, so sequential writes reach at most 69% of the host port.
      - high
      - Credit is reserved per piece before its lock and returned chunk by chunk. Buffer occupancy is budgeted as rate times residence time.
-     - Sequential read and write target runs, not yet written.
+     - Target runs ``perf_seq_4k`` and ``perf_seq_512`` (see the README for the figures).
    * - D7
      - One metadata beat per block on the media stream limits a 512 B plus 8 B format to 88.9% of the host port.
      - high
      - A 64-bit metadata lane runs beside the 512-bit data on both media streams and in the buffer.
-     - Sequential target run on a 512 B plus 8 B format, not yet written.
+     - Target run ``perf_seq_512``. Reads reach 93.8% and Writes 75.5%, a miss listed in the README.
    * - D8
      - A flooding tenant holds all 40 data read IDs with 4 KiB reads (160 KiB). They queue for 2,100 cycles on the read data channel ahead of the victim's command fetch.
      - high
      - Outstanding data read bytes are capped by a register (40 KiB by default) and per tenant, and buffer credit is capped per tenant.
-     - Victim latency run with a 4 KiB write flood, not yet written.
+     - The caps are checked in the unit test ``fetch_hif_s1``. The victim latency run with a 4 KiB write flood is not yet written.
    * - D9
      - The admission loop (deficit compare, 32-way round robin, cost selection, bucket update) takes about 3.1 ns against the 2.22 ns clock, and 4.6 ns with the write bandwidth multiply.
      - high
      - Charges are multiplied when a command is queued, eligibility bits are registered, and a namespace is not eligible in the cycle after its own admission.
-     - Synthesis of the rate limiter at 450 MHz (``make synth``), and a rate limiter unit test of back-to-back admissions of one namespace at zero slack. The test is not yet written, and the synthesis has not run yet.
+     - ``make synth`` meets 450 MHz on the whole design by the synthesis estimate (the routed unit has not been run). The unit test ``rate_unit`` checks that no namespace is admitted in two consecutive cycles.
    * - D10
      - Two Soft namespaces limited in IOPS (200k and 100k) share a backend that delivers 150k. Deficit round robin on bytes splits 75k and 75k instead of 100k and 50k.
      - high
      - Deficit round robin on normalized cost, which is the largest charge times the reciprocal of its limit. The reciprocals come from a sequential divider.
-     - Soft sharing target runs with IOPS limits and with byte limits, not yet written.
+     - The unit test ``rate_unit`` checks the admission shares for IOPS and byte limits. The Soft sharing target runs are not yet written, because token buckets are not built.
    * - D11
      - A fetch at entry 61 of a queue whose tail is 70 reads entries 61 to 68 in one burst, across a 4 KiB boundary, which AXI forbids.
      - medium
      - Every host burst is split at 4 KiB boundaries, and queue bursts end at multiples of 64 entries.
-     - An assertion on the host AXI master and a top-level fetch across a page boundary, neither written yet.
+     - Top-level test ``sq_fetch_boundary`` (entries 61 to 68 in one doorbell), and the host memory model's check that no burst crosses 4 KiB, in every top-level test.
    * - D12
      - 512 B random reads with 256 chunks and 8-bit media tags leave only 6,144 cycles per command at one completion per 24 cycles.
      - high
      - 9-bit media tags, 512 pieces in flight, and chunks of 8 lines (512 chunks).
-     - Random read target run with the stated backend latency, not yet written.
+     - Target run ``perf_random_read``.
 
 Two wording faults were fixed with these. A command is now admitted only if it fits the admission window, where before it could overshoot it. The resource order now lists credit before locks, and shows that Copy and fused pairs keep that order.
 
@@ -114,7 +114,7 @@ Second review
      - First halves of fused pairs fill a tenant's slot quota, so their second halves can never be fetched and the tenant hangs.
      - high
      - Each tenant has one reserved slot, outside its quota but within the 512, that may be used only to fetch the entry after a held first fused command.
-     - Top-level test, not yet written: a tenant at its quota whose queues all end in a first fused command.
+     - Unit test ``fetch_hif_s1`` (the reserve with the slot pool full) and top-level test ``fused`` (formed pairs that fill the tenant's quota).
    * - D18
      - A Copy is charged before its size is known, so it escapes Hard limits. A very large Verify never fits the admission window.
      - high
