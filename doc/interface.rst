@@ -354,7 +354,9 @@ Host window registers
      - pending bit of vector 32i + b in bit b
 
 Doorbell words read 0. MSI-X table entries reset to address 0, data 0 and mask 1.
-Table entries past the last vector and PBA words past the last vector read 0.
+There are 129 vectors, one per queue pair. Table entries past the last vector and
+PBA bits past the last vector read 0. In the firmware window, words of a namespace
+entry past +0x20 and of a tenant entry at +0xC are unmapped.
 
 Controller enable
 ~~~~~~~~~~~~~~~~~
@@ -573,9 +575,10 @@ to 7.
      - controller not ready
 
 Every queue is physically contiguous. Deleting an SQ stops its fetch at once, then
-waits until every command fetched from it has completed. Commands from it that
-have not yet been admitted complete with Command Aborted due to SQ Deletion.
-Commands already admitted run to their end. The delete then ends with
+waits until every command fetched from it has completed. Entries not yet fetched
+are never fetched and never complete. Commands from it that have not yet been
+admitted complete with Command Aborted due to SQ Deletion, and commands already
+admitted run to their end, so which of the two a fetched command gets is free. The delete then ends with
 SQ_DELETED (argument qid) followed by QCMD_DONE. Deleting a CQ discards nothing,
 because no SQ can still use it.
 
@@ -837,6 +840,9 @@ to the next list page. A PRP2 page pointer or list entry whose bits 11:0 are not
 zero ends the command with PRP Offset Invalid. A PRP list pointer's bits 2:0 must
 be zero, or the command ends with PRP Offset Invalid. Pages are 4 KiB.
 
+Force Unit Access (CDW12 bit 30) and Limited Retry (CDW12 bit 31) are copied to
+``med_req_fua`` and ``med_req_lr`` of every media request of the command.
+
 A Write reads its data from host memory and writes it to the media. A Read reads the
 media and writes the data to host memory. Host writes of a command may be issued
 in any order and in any split that keeps the AXI rules. The host buffer bytes
@@ -861,10 +867,11 @@ Errors during data transfer
    * - A read block flagged deallocated, DULBE set
      - Deallocated or Unwritten Logical Block (media error 87h)
    * - A read block flagged deallocated, DULBE clear
-     - none; the block's data is READ_PATTERN repeated and its metadata zero
+     - none. Data byte i of the block is byte (i mod 4) of READ_PATTERN, counting from its least significant byte, and the block's metadata is zero
 
-Data Transfer Error and the media statuses have DNR clear. After an error the
-rest of the command is cancelled and the command completes
+Data Transfer Error, the media statuses, Internal Error, and the abort statuses
+(SQ Deletion, Failed Fused, Missing Fused) have DNR clear. After an error the rest
+of the command is cancelled and the command completes
 once, with the status of its first failing piece in LBA order. On a failed Read,
 host bytes of blocks before the first failing block hold their data, and bytes of
 the failing block and later blocks are undefined. On a failed Write, blocks of
