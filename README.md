@@ -1,0 +1,147 @@
+# Flaxen-NVMe
+
+Flaxen-NVMe is an NVMe I/O command and data-path controller for one PCIe host
+function group: 128 I/O queue pairs plus the admin pair, 32 namespaces owned by
+tenants, 512 commands in flight, a 512-bit host data path and a media backend port,
+all on one 450 MHz clock in ASAP7. It is written in SystemVerilog by hand.
+
+```
+             AXI4-Lite (doorbells, registers, firmware window)
+                  |
+            +-----v-----+     +-------+     +--------+     +--------+     +--------+
+            | fxn_regs  |---->| qctx  |<--->| fetch  |---->| decode |---->|  rate  |
+            | mailbox   |     | SQ/CQ |     | WRR    |     | checks |     | admit  |
+            +-----------+     +---^---+     +---+----+     +---+----+     +---+----+
+              fw_irq              |             |              |              |
+                                  |             |        (failed checks)      v
+   MSI-X AXI  +-----------+       |             |              |         +---------+
+  <-----------|   cpl     |<------+-------------+--------------+---------|  track  |
+              | CQE, IRQ  |                     |                        | pieces  |
+              +-----^-----+                     |                        +--+---+--+
+                    |                           |                           |   |
+   host AXI4  +-----+-----+     +-------+       |                           |   |
+  <---------->|   hif     |<--->| walk  |<------+------------+              |   |
+   512 bit    | IDs, caps |     |  PRP  |                    |              |   |
+              +-----^-----+     +-------+              +-----v------+       |   |
+                    |                                  |   dmov     |<------+   |
+                    +--------------------------------->| 256 KiB    |           |
+                                                       | buffer     |     +-----v----+
+                                                       +--+------^--+     |  media   |
+                                                          |      |        | tags     |
+                                                 media write     media read <-------> media
+                                                 stream          stream     req/rsp   backend
+```
+
+The design guide is in `doc/architecture.rst`, the port and register
+specification in `doc/interface.rst`, the lock protocol in `doc/ordering.rst`,
+and the review of the plan in `doc/design_review.rst`. Software sees the block
+through `sw/fxn_regs.h`.
+
+## Features that work
+
+- Host registers (CAP, VS, CC, CSTS, AQA, ASQ, ACQ), doorbells with checks and
+  firmware events, MSI-X table and PBA, controller enable, disable and shutdown.
+- Firmware window: namespace and tenant tables, queue create and delete, event
+  queue, admin command mailbox, arbitration weights, coalescing settings,
+  admission window and host read caps.
+- 129 queue pairs with fetch bursts of up to 8 entries, 16 fetches in flight,
+  admin, urgent and weighted round robin arbitration with tenant-first order,
+  slot quotas with a reserve slot for fused second halves, fetch error isolation.
+- Decode and validation of every I/O command in a fixed check order, including
+  namespace ownership by tenant, zero-based NLB range checks, MDTS and PRP
+  offsets, and the fused-pair hold.
+- Admission per namespace with an admission window and deficit round robin on
+  normalized cost.
+- Read, Write and Flush end to end: pieces at lock granules, PRP1, PRP2 and
+  chained PRP lists, 512-byte and 4 KiB blocks with 0 to 64 bytes of metadata,
+  extended or separate, a banked 256 KiB buffer, media reads landing out of order,
+  deallocated and uncorrectable blocks, media error mapping.
+- Completion after every data write response, CQ-full parking per CQ, phase
+  flips, per-vector coalescing, MSI-X after the CQE write response, masking.
+
+## Build and test
+
+The test command is `make ci`, which runs `make lint`, `make test`, `make elab`
+and `make mutants`. `.ci/run` installs what it needs and calls it. The commands
+of the simulator, synthesis, router and equivalence checker are kept in `tools/`
+(see `tools/README.rst`).
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the full and the reduced build, waivers in `rtl/lint.vlt` and `rtl/lint_reduced.vlt` with their reasons |
+| `make test` | every test of `dv/tests.list` (top-level and unit), ending with `N passed, N failed`. Tests in `dv/known_failing.list` are reported apart |
+| `make elab` | the synthesis front end reads the whole design and refuses latches, loops, undriven and multiply driven nets |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each in a copy of the tree against its test |
+| `make model` | the Murphi models of the lock protocol (outside CI, needs rumur) |
+| `make synth` | synthesis of the full design at the slow corner (outside CI) |
+| `make pnr UNIT=fxn_rate` | one unit through synthesis, the router and equivalence (outside CI) |
+
+`make pnr` takes the block one unit at a time, from one `syn/config.mk` and one
+`syn/fxn.sdc`, because the whole block is far past 40,000 cells.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| 512-byte random reads, cycles per completion | 24 or fewer | 13.7 | `make test TEST=perf_random_read` |
+| 128 KiB sequential Reads, 4 KiB + 8 B separate metadata, host port use | 90% | 100.0% | `make test TEST=perf_seq_4k` |
+| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, host port use | 90% | 93.9% | `make test TEST=perf_seq_4k` |
+| 128 KiB sequential Reads, 512 B + 8 B separate metadata, host port use | 90% | 93.8% | `make test TEST=perf_seq_512` |
+| 128 KiB sequential Writes, 512 B + 8 B separate metadata, host port use | 90% | 75.5% (missed) | `make test TEST=perf_seq_512` |
+| Full design synthesis at the slow corner | 450 MHz | 623,112 cells, 139,194 registers, 2,222 ps met with 94 ps to spare by the synthesis estimate | `make synth` |
+
+The performance runs use a host memory model with 450 cycles (1 µs) of latency
+and a media model with 900 cycles of read and 450 cycles of write latency. Type 1
+protection information is not part of the sequential runs, because the protection
+engine is not built yet.
+
+## Known issues
+
+Each line gives the issue and its reason. Tests that fail are also listed in
+`dv/known_failing.list`, so `make test` reports them apart.
+
+1. 128 KiB sequential Writes on a 512 B + 8 B format with one-block lock granules
+   reach 75.5% of the host port against the 90% target (`make test
+   TEST=perf_seq_512`), after two attempts. Each one-block piece reads its data
+   and metadata from the host separately, and only 40 read IDs serve data. Reads
+   of merged consecutive pieces raised the figure from 17.7% to 75.5%. The rest of
+   the gap was traced to buffer credit, which new pieces wait for most of the time.
+2. The testbench compiles in Verilator, but every test except `lite_responses`
+   hangs there, so line and branch coverage have not been measured.
+3. Region locks are not built. Overlapping commands may interleave at block
+   granularity, AWUN, NABO boundaries and Multiple Atomicity Mode are not honoured,
+   and the lock table and namespace barrier exist only in the Murphi models.
+4. Compare, Verify, Write Zeroes, Write Uncorrectable, Dataset Management and Copy
+   complete with Invalid Command Opcode, and fused Compare-and-Write pairs are
+   rejected as the specification states, because their engines are not built.
+5. The protection engine is not built. Namespaces with a PI type are refused with
+   Invalid Namespace or Format, so the sequential targets run without Type 1 PI.
+6. Token buckets with Hard and Soft limits are not built, so the Hard ceiling,
+   Soft sharing and victim latency targets have not been measured.
+7. SGL transfers (PSDT other than 00b) are refused with Invalid Field in Command.
+8. The admin data mailbox, statistics and error records are not built.
+9. The media port has no drain handshake, so one instance can't be reset alone
+   while others share its backend.
+10. `make pnr` has not been run, so no unit has been routed or proved equal to its
+    RTL, and no netlist has been simulated from X. The synthesis figure above is
+    the synthesis tool's estimate.
+11. Formal proofs of the block's properties and coverage are not part of CI yet.
+12. Twice, on RTL that was still being changed, `random_2` and `random_3` tripped
+    the data mover's chunk ring overrun assertion. It was not seen again on any
+    later commit or seed, and its cause is not known.
+13. Inside one piece, the data mover expects host segments to meet on 64-byte
+    boundaries. PRP pages and the metadata pointer always do, SGL will not, and no
+    assertion checks it yet.
+14. A media beat still in the data mover's landing pipeline when its tag is freed
+    and reused would land in the new piece. The tracker's path is far longer than
+    that pipeline, so this is thought unreachable, but nothing checks it.
+15. The reduced build's 16 KiB buffer can't hold a 64 KiB piece, so the reduced
+    build lints but can't move data.
+16. An error response on a merged host read of one-block write pieces is handled
+    in the RTL but not tested. Neither are a doorbell written while its SQ is being
+    deleted, nor fetching from an SQ that was stopped by a read error and then
+    deleted and created again.
+17. Two mutant rows are waived (m12, m22), with their reasons in
+    `dv/mutants/mutants.tsv`.
+18. `fxn_fetch.sv` and `fxn_regs.sv` are longer than the 600 lines of logic after
+    which a module should be split.
