@@ -112,6 +112,7 @@ module fxn_dmov_hin
   logic [RING_N-1:0] slot_seg_err;
   logic [RING_N-1:0] slot_resp_err;
   logic [RING_N-1:0] slot_final;
+  logic [RING_N-1:0] slot_read_open;
   status_t slot_status[RING_N];
   tag_t slot_tag[RING_N];
   logic [5:0] slot_offset[RING_N];
@@ -406,6 +407,7 @@ module fxn_dmov_hin
       slot_seg_err <= '0;
       slot_resp_err <= '0;
       slot_final <= '0;
+      slot_read_open <= '0;
       for (int slot = 0; slot < RING_N; slot++) begin
         slot_landed[slot] <= '0;
       end
@@ -416,6 +418,7 @@ module fxn_dmov_hin
           slot_seg_err[slot] <= seg.seg.err;
           slot_resp_err[slot] <= 1'b0;
           slot_final[slot] <= seg.final_seg;
+          slot_read_open[slot] <= !seg.seg.err && block_read;
         end else begin
           if ((commit_valid && commit_slot == RING_W'(slot)) ||
               (unpack_busy && unpack_slot == RING_W'(slot))) begin
@@ -424,6 +427,11 @@ module fxn_dmov_hin
           // Fail every piece a read serves on any error beat
           if (beat_take && beat_member[slot] && hrd_beat.resp != AXI_RESP_OKAY) begin
             slot_resp_err[slot] <= 1'b1;
+          end
+
+          // Hold a merged block until the last beat of the whole read is in
+          if (beat_take && !beat_side && hrd_beat.last && beat_member[slot]) begin
+            slot_read_open[slot] <= 1'b0;
           end
         end
       end
@@ -488,8 +496,10 @@ module fxn_dmov_hin
   assign side_write_data = META_W'(unpack_data >> {slot_offset[unpack_slot], 3'b000});
 
   // Retire slots in order and report landed pieces
+  // A merged block must not retire on its own beats alone, because an error response on a later
+  // beat of the shared read still has to fail its piece.
   assign retire = (ring_tail != ring_head) &&
-      (slot_landed[tail_index] == slot_beats[tail_index]) &&
+      (slot_landed[tail_index] == slot_beats[tail_index]) && !slot_read_open[tail_index] &&
       (!slot_final[tail_index] || (evt_in_ready && free_in_ready));
   assign retire_final = retire && slot_final[tail_index];
 
@@ -562,7 +572,7 @@ module fxn_dmov_hin
   assign free_tenant = free_out.tenant;
 
   logic unused_status;
-  assign unused_status = ^{seg_rel, piece.slot, hrd_beat.last, commit_side, evt_count, free_fifo_count,
+  assign unused_status = ^{seg_rel, piece.slot, commit_side, evt_count, free_fifo_count,
                           beat_tag.spare};
 
 `ifndef SYNTHESIS

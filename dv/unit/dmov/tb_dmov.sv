@@ -121,6 +121,7 @@ module tb_dmov;
     bit resp_err;
     int media_err_block;
     int epoch;
+    bit shared;
     status_t expect_status;
   } piece_model_t;
 
@@ -139,6 +140,11 @@ module tb_dmov;
   int shared_data_pages[$];
   int shared_meta_pages[$];
   int shared_meta_in_page = 0;
+  bit bad_line[longint];
+  int bad_data_reads = 0;
+  int bad_meta_reads = 0;
+  int merged_data_fails = 0;
+  int merged_meta_fails = 0;
 
   function automatic byte host_byte(longint addr);
     longint mix;
@@ -228,6 +234,7 @@ module tb_dmov;
     entry.seg_err_meta = -1;
     entry.resp_err = 0;
     entry.media_err_block = -1;
+    entry.shared = shared_buffer;
     entry.expect_status = STATUS_SUCCESS;
     if (inject_errors && rnd(30)) begin
       case ($urandom_range(
@@ -336,9 +343,58 @@ module tb_dmov;
 
   host_read_t host_reads[$];
 
+  function automatic bit overlaps(longint start, int length, longint low, longint high);
+    return (start < high) && (start + length > low);
+  endfunction
+
+  // Fail every shared-buffer write piece with bytes in a read that meets a bad line
+  function automatic void fail_read_pieces(hrd_req_t request);
+    longint low;
+    longint high;
+    bit hit;
+    bit is_meta;
+    int served;
+    low  = longint'(request.addr);
+    high = (low & ~64'd63) + (longint'(request.len) + 1) * 64;
+    hit  = 0;
+    for (longint line = low >> 6; line < high >> 6; line++) begin
+      if (bad_line.exists(line)) hit = 1;
+    end
+    if (!hit) return;
+    served = 0;
+    foreach (model[tag]) begin
+      int fmt;
+      int unit;
+      fmt  = model[tag].fmt;
+      unit = unit_bytes(fmt);
+      if (model[tag].is_write && model[tag].shared && (overlaps(
+              data_addr(tag, model[tag].blk_offset * unit), model[tag].nblk * unit, low, high
+          ) || (!fmt_ext[fmt] && fmt_meta[fmt] != 0 && overlaps(
+              meta_addr(
+                  tag, model[tag].blk_offset * fmt_meta[fmt]
+              ),
+              model[tag].nblk * fmt_meta[fmt],
+              low,
+              high
+          )))) begin
+        model[tag].expect_status = make_status(SCT_GENERIC, SC_DATA_XFER_ERROR, 1'b0);
+        served++;
+      end
+    end
+    is_meta = (shared_meta_pages.size() != 0) && (low / PAGE == longint'(shared_meta_pages[0]));
+    if (is_meta) begin
+      bad_meta_reads++;
+      if (served > 1) merged_meta_fails++;
+    end else begin
+      bad_data_reads++;
+      if (request.len > 7) merged_data_fails++;
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (hrd_valid && hrd_ready) begin
       host_read_t entry;
+      fail_read_pieces(hrd);
       entry.request   = hrd;
       entry.next_beat = 0;
       host_reads.push_back(entry);
@@ -367,9 +423,11 @@ module tb_dmov;
         hrd_beat.ctag <= host_reads[pick].request.ctag;
         hrd_beat.beat <= AXI_LEN_W'(host_reads[pick].next_beat);
         hrd_beat.last <= (host_reads[pick].next_beat == int'(host_reads[pick].request.len));
-        hrd_beat.resp <= (page_owner.exists(
+        hrd_beat.resp <= ((page_owner.exists(
             int'(line_addr / PAGE)
-        ) && model[page_owner[int'(line_addr/PAGE)]].resp_err) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        ) && model[page_owner[int'(line_addr/PAGE)]].resp_err) || bad_line.exists(
+            line_addr >> 6
+        )) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         hrd_beat_valid <= 1'b1;
         host_reads[pick].next_beat++;
         if (host_reads[pick].next_beat > int'(host_reads[pick].request.len)) begin
@@ -724,6 +782,19 @@ module tb_dmov;
   int start_cycle;
   int cycles;
 
+  // Lay out a fresh host buffer shared by the pieces of one command
+  task automatic new_shared_buffer();
+    shared_data_pages.delete();
+    shared_meta_pages.delete();
+    for (int page = 0; page < 8; page++) begin
+      shared_data_pages.push_back(next_page);
+      next_page += 1 + page % 2;
+    end
+    shared_meta_pages.push_back(next_page);
+    next_page += 2;
+    shared_meta_in_page = 8 * $urandom_range(200);
+  endtask
+
   // Port rates: beats between the first and last beat of a phase
   localparam int NUM_PORT = 4;
   string port_name[NUM_PORT] = '{"host-in", "host-out", "media-in", "media-out"};
@@ -814,15 +885,7 @@ module tb_dmov;
 
     $display("phase 3e: one-block writes of one command, 512 + 8 separate");
     for (int command = 0; command < 4; command++) begin
-      shared_data_pages.delete();
-      shared_meta_pages.delete();
-      for (int page = 0; page < 8; page++) begin
-        shared_data_pages.push_back(next_page);
-        next_page += 1 + page % 2;
-      end
-      shared_meta_pages.push_back(next_page);
-      next_page += 2;
-      shared_meta_in_page = 8 * $urandom_range(200);
+      new_shared_buffer();
       shared_buffer = 1;
       clear_rates();
       for (int block = 0; block < 48; block++) begin
@@ -831,6 +894,41 @@ module tb_dmov;
       shared_buffer = 0;
       wait_idle(200000);
       report_rates();
+    end
+    $display("  %0d pieces done, %0d errors", pieces_done, errors);
+
+    $display("phase 3f: error responses on merged data and metadata reads of one command");
+    for (int command = 0; command < 6; command++) begin
+      int data_block;
+      int meta_block;
+      longint addr;
+      new_shared_buffer();
+      bad_line.delete();
+
+      // Spoil one data line of a block and the metadata line of another
+      data_block = $urandom_range(47);
+      meta_block = $urandom_range(47);
+      addr = longint'(shared_data_pages[data_block/8]) * PAGE + (data_block % 8) * 512 +
+          64 * $urandom_range(7);
+      bad_line[addr>>6] = 1'b1;
+      addr = longint'(shared_meta_pages[0]) * PAGE + shared_meta_in_page + meta_block * 8;
+      bad_line[addr>>6] = 1'b1;
+      $display("  command %0d: bad data line in block %0d, bad metadata line at block %0d",
+               command, data_block, meta_block);
+
+      shared_buffer = 1;
+      for (int block = 0; block < 48; block++) begin
+        send_piece(1'b1, 2, 1, block);
+      end
+      shared_buffer = 0;
+      wait_idle(200000);
+    end
+    bad_line.delete();
+    $display("  %0d data and %0d metadata reads failed, %0d and %0d of them merged",
+             bad_data_reads, bad_meta_reads, merged_data_fails, merged_meta_fails);
+    if (merged_data_fails == 0 || merged_meta_fails == 0) begin
+      $error("no error response reached a merged data read and a merged metadata read");
+      errors++;
     end
     $display("  %0d pieces done, %0d errors", pieces_done, errors);
 
