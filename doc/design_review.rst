@@ -49,7 +49,7 @@ First review
      - One metadata beat per block on the media stream limits a 512 B plus 8 B format to 88.9% of the host port.
      - high
      - A 64-bit metadata lane runs beside the 512-bit data on both media streams and in the buffer.
-     - Target run ``perf_seq_512``. Reads reach 93.8% and Writes 75.5%, a miss listed in the README.
+     - Target run ``perf_seq_512``. Reads reach 94.6% and Writes 76.1%, a miss listed in the README.
    * - D8
      - A flooding tenant holds all 40 data read IDs with 4 KiB reads (160 KiB). They queue for 2,100 cycles on the read data channel ahead of the victim's command fetch.
      - high

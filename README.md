@@ -83,11 +83,11 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| 512-byte random reads, cycles per completion | 24 or fewer | 13.7 | `make test TEST=perf_random_read` |
+| 512-byte random reads, cycles per completion | 24 or fewer | 13.6 | `make test TEST=perf_random_read` |
 | 128 KiB sequential Reads, 4 KiB + 8 B separate metadata, host port use | 90% | 100.0% | `make test TEST=perf_seq_4k` |
-| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, host port use | 90% | 93.9% | `make test TEST=perf_seq_4k` |
-| 128 KiB sequential Reads, 512 B + 8 B separate metadata, host port use | 90% | 93.8% | `make test TEST=perf_seq_512` |
-| 128 KiB sequential Writes, 512 B + 8 B separate metadata, host port use | 90% | 75.5% (missed) | `make test TEST=perf_seq_512` |
+| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, host port use | 90% | 95.7% | `make test TEST=perf_seq_4k` |
+| 128 KiB sequential Reads, 512 B + 8 B separate metadata, host port use | 90% | 94.6% | `make test TEST=perf_seq_512` |
+| 128 KiB sequential Writes, 512 B + 8 B separate metadata, host port use | 90% | 76.1% (missed) | `make test TEST=perf_seq_512` |
 | Full design synthesis at the slow corner | 450 MHz | 623,112 cells, 139,194 registers, 2,222 ps met with 94 ps to spare by the synthesis estimate | `make synth` |
 
 The performance runs use a host memory model with 450 cycles (1 µs) of latency
@@ -101,10 +101,10 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 `dv/known_failing.list`, so `make test` reports them apart.
 
 1. 128 KiB sequential Writes on a 512 B + 8 B format with one-block lock granules
-   reach 75.5% of the host port against the 90% target (`make test
+   reach 76.1% of the host port against the 90% target (`make test
    TEST=perf_seq_512`), after two attempts. Each one-block piece reads its data
    and metadata from the host separately, and only 40 read IDs serve data. Reads
-   of merged consecutive pieces raised the figure from 17.7% to 75.5%. The rest of
+   of merged consecutive pieces raised the figure from 17.7% to 76.1%. The rest of
    the gap was traced to buffer credit, which new pieces wait for most of the time.
 2. The testbench compiles in Verilator, but every test except `lite_responses`
    hangs there, so line and branch coverage have not been measured.
@@ -130,17 +130,16 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     the data mover's chunk ring overrun assertion. It was not seen again on any
     later commit or seed, and its cause is not known.
 13. Inside one piece, the data mover expects host segments to meet on 64-byte
-    boundaries. PRP pages and the metadata pointer always do, SGL will not, and no
-    assertion checks it yet.
+    boundaries. PRP pages and the metadata pointer always do, and an assertion
+    checks it, but SGL segments will not, so SGL needs the packing stage of the
+    design guide.
 14. A media beat still in the data mover's landing pipeline when its tag is freed
     and reused would land in the new piece. The tracker's path is far longer than
     that pipeline, so this is thought unreachable, but nothing checks it.
 15. The reduced build's 16 KiB buffer can't hold a 64 KiB piece, so the reduced
     build lints but can't move data.
-16. An error response on a merged host read of one-block write pieces is handled
-    in the RTL but not tested. Neither are a doorbell written while its SQ is being
-    deleted, nor fetching from an SQ that was stopped by a read error and then
-    deleted and created again.
+16. No test writes a doorbell while its SQ is being deleted, or fetches from an SQ
+    that was stopped by a read error and then deleted and created again.
 17. Two mutant rows are waived (m12, m22), with their reasons in
     `dv/mutants/mutants.tsv`.
 18. The data mover's host-in and host-out sides serve pieces in the order the
