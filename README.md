@@ -88,7 +88,7 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, host port use | 90% | 95.7% | `make test TEST=perf_seq_4k` |
 | 128 KiB sequential Reads, 512 B + 8 B separate metadata, host port use | 90% | 94.6% | `make test TEST=perf_seq_512` |
 | 128 KiB sequential Writes, 512 B + 8 B separate metadata, host port use | 90% | 76.1% (missed) | `make test TEST=perf_seq_512` |
-| Full design synthesis at the slow corner | 450 MHz | 623,112 cells, 139,194 registers, 2,222 ps met with 94 ps to spare by the synthesis estimate | `make synth` |
+| Full design synthesis at the slow corner | 450 MHz | 696,938 cells, 157,969 registers, 2,222 ps met with 58 ps to spare by the synthesis estimate | `make synth` |
 
 The performance runs use a host memory model with 450 cycles (1 µs) of latency
 and a media model with 900 cycles of read and 450 cycles of write latency. Type 1
