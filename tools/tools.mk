@@ -1,6 +1,7 @@
 # Tool command lines
 
-FLOW_HOME ?= /opt/orfs/flow
+# The stock OpenROAD-flow-scripts install gives FLOW_HOME in the environment
+FLOW_CHECK = test -d "$(FLOW_HOME)/platforms/asap7" || { echo "error: FLOW_HOME does not name an OpenROAD-flow-scripts flow folder" >&2; exit 1; }
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_WC_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -21,7 +22,7 @@ TEST_RUNNER := tools/run_tests.sh
 ELAB_LINT = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(DESIGN_F)
 
 # Full design synthesis at the slow corner
-SYNTH_FULL = gatesyn --top $(TOP) \
+SYNTH_FULL = $(FLOW_CHECK); gatesyn --top $(TOP) \
   $(foreach lib,$(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
   $(foreach cell,$(ASAP7_DONT_USE),--dont-use $(cell)) \
   --sdc syn/fxn.sdc --reset rst_n --same-polarity --threads $(JOBS) \
@@ -33,7 +34,7 @@ PNR_DIR = $(abspath $(BUILD))/pnr/$(UNIT)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$(UNIT) FXN_ROOT=$(CURDIR) \
   WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(JOBS)
-PNR_UNIT = tools/pnr_unit.sh $(UNIT) $(PNR_DIR) '$(PNR_FLOW)'
+PNR_UNIT = $(FLOW_CHECK); tools/pnr_unit.sh $(UNIT) $(PNR_DIR) '$(PNR_FLOW)'
 
 # Commands that CI checks for
 TOOL_COMMANDS := poppy gatesyn
