@@ -331,6 +331,23 @@ module fxn_tb;
     lite_samples++;
   end
 
+  // Drive the AXI-Lite handshake from one process
+  // One transaction can lower a valid or ready in the same time step as the next one raises it,
+  // often from another process. Tasks set these variables and only this block writes the ports,
+  // because Verilator commits nonblocking writes to a variable in source order, not run order.
+  bit lite_awvalid;
+  bit lite_wvalid;
+  bit lite_bready;
+  bit lite_arvalid;
+  bit lite_rready;
+  always @(lite_awvalid, lite_wvalid, lite_bready, lite_arvalid, lite_rready) begin
+    s_axil_awvalid <= lite_awvalid;
+    s_axil_wvalid <= lite_wvalid;
+    s_axil_bready <= lite_bready;
+    s_axil_arvalid <= lite_arvalid;
+    s_axil_rready <= lite_rready;
+  end
+
   // Wait for the next sampled edge
   task automatic lite_wait_edge();
     longint unsigned seen = lite_samples;

@@ -56,29 +56,29 @@
     bit [1:0] expected = expected_lite_response(address, prot);
     lite_lock();
     repeat ($urandom_range(0, lite_gap_max)) @(posedge clk);
-    s_axil_awvalid <= 1;
+    lite_awvalid = 1;
     s_axil_awaddr <= address[16:0];
     s_axil_awprot <= prot;
-    s_axil_wvalid <= 1;
+    lite_wvalid = 1;
     s_axil_wdata <= data;
     s_axil_wstrb <= strobe;
-    s_axil_bready <= 1;
+    lite_bready = 1;
     forever begin
       lite_wait_edge();
       if (lite_aw_fire) begin
         address_done = 1;
-        s_axil_awvalid <= 0;
+        lite_awvalid = 0;
       end
       if (lite_w_fire) begin
         data_done = 1;
-        s_axil_wvalid <= 0;
+        lite_wvalid = 0;
       end
       if (lite_b_fire) begin
         if (!(address_done && data_done)) env.fail("AXI-Lite write response before the write was taken");
         if (lite_bresp != expected)
           env.fail($sformatf("AXI-Lite write %05h: response %0d, expected %0d", address,
                              lite_bresp, expected));
-        s_axil_bready <= 0;
+        lite_bready = 0;
         break;
       end
     end
@@ -90,13 +90,13 @@
     bit [1:0] expected = expected_lite_response(address, prot);
     lite_lock();
     repeat ($urandom_range(0, lite_gap_max)) @(posedge clk);
-    s_axil_arvalid <= 1;
+    lite_arvalid = 1;
     s_axil_araddr <= address[16:0];
     s_axil_arprot <= prot;
-    s_axil_rready <= 1;
+    lite_rready = 1;
     forever begin
       lite_wait_edge();
-      if (lite_ar_fire) s_axil_arvalid <= 0;
+      if (lite_ar_fire) lite_arvalid = 0;
       if (lite_r_fire) begin
         data = lite_rdata;
         if (lite_rresp != expected)
@@ -105,7 +105,7 @@
         if (expected != RespOkay && data != 0)
           env.fail($sformatf("AXI-Lite read %05h with error response returned %08h, expected 0",
                              address, data));
-        s_axil_rready <= 0;
+        lite_rready = 0;
         break;
       end
     end

@@ -986,30 +986,30 @@
     bit read_done = 0;
     lite_lock();
     @(posedge clk);
-    s_axil_awvalid <= 1;
+    lite_awvalid = 1;
     s_axil_awaddr <= address[16:0];
     s_axil_awprot <= 0;
-    s_axil_wvalid <= 1;
+    lite_wvalid = 1;
     s_axil_wdata <= data;
     s_axil_wstrb <= 4'hF;
-    s_axil_bready <= 1;
-    s_axil_arvalid <= 1;
+    lite_bready = 1;
+    lite_arvalid = 1;
     s_axil_araddr <= address[16:0];
     s_axil_arprot <= 0;
-    s_axil_rready <= 1;
+    lite_rready = 1;
     while (!(write_done && read_done)) begin
       lite_wait_edge();
-      if (lite_aw_fire) s_axil_awvalid <= 0;
-      if (lite_w_fire) s_axil_wvalid <= 0;
-      if (lite_ar_fire) s_axil_arvalid <= 0;
+      if (lite_aw_fire) lite_awvalid = 0;
+      if (lite_w_fire) lite_wvalid = 0;
+      if (lite_ar_fire) lite_arvalid = 0;
       if (lite_b_fire) begin
         write_done = 1;
-        s_axil_bready <= 0;
+        lite_bready = 0;
       end
       if (lite_r_fire) begin
         read_done = 1;
         read_data = lite_rdata;
-        s_axil_rready <= 0;
+        lite_rready = 0;
       end
     end
     lite_busy = 0;
@@ -1133,20 +1133,20 @@
     // Offer a read in the very cycle the reset is released
     #0.3;
     rst_n = 1;
-    s_axil_arvalid = 1;
+    lite_arvalid = 1;
     s_axil_araddr = RegVs;
     s_axil_arprot = 0;
-    s_axil_rready = 1;
+    lite_rready = 1;
     lite_busy = 1;
     limit = env.cycle + 100;
     while (env.cycle < limit) begin
       lite_wait_edge();
-      if (lite_ar_fire) s_axil_arvalid <= 0;
+      if (lite_ar_fire) lite_arvalid = 0;
       if (lite_r_fire) begin
         if (lite_rdata != 32'h0001_0400 || lite_rresp != RespOkay)
           env.fail($sformatf("first read after reset returned %08h response %0d", lite_rdata,
                              lite_rresp));
-        s_axil_rready <= 0;
+        lite_rready = 0;
         break;
       end
     end
