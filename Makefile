@@ -25,7 +25,7 @@ UNIT ?=
 
 include tools/tools.mk
 
-.PHONY: ci lint lint-verilator lint-slang test elab mutants model synth pnr clean check-design check-tools
+.PHONY: ci lint lint-verilator lint-slang test test-verilator elab mutants model synth pnr clean check-design check-tools
 
 ci: lint test elab mutants
 
@@ -77,6 +77,29 @@ test:
 	@TEST_COMMAND='$(SIM_TEST)' ELAB_COMMAND='$(SIM_ELAB)' $(TEST_RUNNER) --list $(TEST_LIST) \
 	  --known $(KNOWN_FAILING) --out $(BUILD)/test --jobs $(JOBS) \
 	  $(if $(TEST_TIMEOUT),--timeout $(TEST_TIMEOUT)) $(if $(TEST_ELAB_FIRST),--elab-first) $(TEST)
+
+# Top-level testbench in Verilator, built once, then TEST=name (smoke by default)
+VERILATOR_DIR := $(BUILD)/verilator
+VERILATOR_TB := $(VERILATOR_DIR)/obj/Vfxn_tb
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS)
+VERILATOR_TEST = $(or $(TEST),smoke)
+
+$(VERILATOR_TB): dv/tb/fxn_tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh) $(shell find rtl -type f -name '*.sv*' -o -type f -name '*.f')
+	@mkdir -p $(VERILATOR_DIR)
+	@echo "verilator: building fxn_tb in $(VERILATOR_DIR)"
+	@verilator $(VERILATOR_FLAGS) -f dv/tb/fxn_tb.f --top-module fxn_tb --Mdir $(VERILATOR_DIR)/obj \
+	  > $(VERILATOR_DIR)/build.log 2>&1 || { tail -40 $(VERILATOR_DIR)/build.log; exit 1; }
+
+test-verilator: $(VERILATOR_TB)
+	@line=$$(awk -v name=$(VERILATOR_TEST) '$$1 == name && $$3 == "fxn_tb"' $(TEST_LIST)); \
+	test -n "$$line" || { echo "error: $(VERILATOR_TEST) is not a top-level test in $(TEST_LIST)" >&2; exit 1; }; \
+	set -- $$line; seed=$$4; shift 4; \
+	log=$(VERILATOR_DIR)/$(VERILATOR_TEST).log; \
+	echo "verilator: $(VERILATOR_TEST), seed $$seed, log $$log"; \
+	status=0; $(VERILATOR_TB) +verilator+seed+$$seed +verilator+error+limit+1000 "$$@" > $$log 2>&1 || status=$$?; \
+	tail -5 $$log; \
+	if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $$log; then echo "verilator: $(VERILATOR_TEST) passed"; \
+	else echo "verilator: $(VERILATOR_TEST) failed" >&2; exit 1; fi
 
 # Structural checks of the whole design in the synthesis front end
 elab: check-design
