@@ -76,8 +76,9 @@ rewritten, and two more were drawn in their place.
 What is not run yet
 -------------------
 
-The testbench compiles in Verilator but its tests hang there except
-``lite_responses``, so no line or branch coverage has been measured. Formal
+No test has yet run to the end in Verilator (``make test-verilator TEST=smoke``),
+because its first full build of the testbench takes more than 30 minutes and has
+not finished, so no line or branch coverage has been measured. Formal
 proofs of the block's properties (ordering, exclusive ownership, nothing lost,
 progress) are not written yet. The lock protocol is checked only in the Murphi
 models of ``make model``. No test checks the fairness of weighted round robin at
