@@ -299,14 +299,12 @@ module fxn_decode
          (field_pi_on && (field_ns.md_bytes < field_pi_bytes)));
     field_checks.psdt_fail = (field_entry.sqe[15:14] == PSDT_RESERVED);
 
-    // PRINFO is ignored on a namespace without PI. A Write Zeroes can't carry generated PI to
-    // the media, so PRACT is refused there as for Compare and Verify.
-    // A Copy keeps PRINFOW where a Write keeps PRINFO, for its destination writes
-    field_checks.pi_on = (field_checks.is_data || field_checks.is_verify || field_checks.is_copy) &&
-        field_pi_on;
+    // PRINFO is ignored on a namespace without PI. A Copy keeps PRINFOW where a Write keeps
+    // PRINFO, for its destination writes, and a Write Zeroes keeps it for the PI it generates.
+    field_checks.pi_on = (field_checks.is_data || field_checks.is_verify || field_checks.is_copy ||
+        (field_opcode == OPC_WRITE_ZEROES)) && field_pi_on;
     field_checks.pi_fail = field_pi_on && (
-        (((field_opcode == OPC_COMPARE) || field_checks.is_verify ||
-          (field_opcode == OPC_WRITE_ZEROES)) && field_prinfo[PRINFO_PRACT]) ||
+        (((field_opcode == OPC_COMPARE) || field_checks.is_verify) && field_prinfo[PRINFO_PRACT]) ||
         ((field_checks.is_data || field_checks.is_verify || field_checks.is_copy) &&
          field_prinfo[PRINFO_REF] &&
          ((field_ns.pi_type == PI_TYPE_3) || ((field_ns.pi_type == PI_TYPE_1) && !field_ref_match))) ||

@@ -12,6 +12,7 @@ rtl/dmov/fxn_dmov_min.sv
 rtl/dmov/fxn_dmov_malign.sv
 rtl/dmov/fxn_dmov_mpi.sv
 rtl/dmov/fxn_dmov_mout.sv
+rtl/dmov/fxn_dmov_zero.sv
 rtl/dmov/fxn_dmov_hwb.sv
 rtl/dmov/fxn_dmov_hwr.sv
 rtl/dmov/fxn_dmov_sring.sv

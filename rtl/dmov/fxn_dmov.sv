@@ -139,6 +139,22 @@ module fxn_dmov
   logic [DMOV_VCHUNK_W-1:0] hout_free_start;
   logic alloc_piece_valid;
   logic alloc_piece_ready;
+  logic credit_piece_valid;
+  logic credit_piece_ready;
+  logic zero_piece;
+  logic zero_piece_ready;
+  logic zero_record_valid;
+  logic zero_record_ready;
+  logic [TAG_AW-1:0] zero_record_tag;
+  dmov_landed_t zero_record;
+  logic [TAG_AW-1:0] landed_write_tag;
+  logic landed_write_strip;
+  logic mout_sent_valid;
+  logic mout_sent_ready;
+  piece_evt_t mout_sent;
+  logic mout_evt_valid;
+  logic mout_evt_ready;
+  piece_evt_t mout_evt;
   logic map_write_en;
   logic [VCHUNK_W-1:0] map_write_addr;
   logic [PCHUNK_W-1:0] map_write_data;
@@ -187,8 +203,8 @@ module fxn_dmov
       .ctx_meta_offset(ctx.mptr[5:0]),
       .ctx_strip(ctx_strip),
       .ctx_meta_sgl(ctx.psdt == PSDT_SGL_META),
-      .piece_valid(alloc_piece_valid),
-      .piece_ready(alloc_piece_ready),
+      .piece_valid(credit_piece_valid),
+      .piece_ready(credit_piece_ready),
       .piece(piece),
       .sink_room(sink_room),
       .copy_room(copy_piece_room),
@@ -294,6 +310,33 @@ module fxn_dmov
   assign free_start[5] = VCHUNK_W'(copy_stage.vbase);
   assign free_count[5] = DMOV_NCHUNK_W'(copy_stage.chunks);
   assign free_tenant[5] = copy_stage.tenant;
+
+  // Take pieces of zero blocks apart, because they need no credit and no host data
+  assign zero_piece = (piece.op == POP_ZEROES_PI);
+  assign credit_piece_valid = alloc_piece_valid && !zero_piece;
+  assign alloc_piece_ready = zero_piece ? zero_piece_ready : credit_piece_ready;
+
+  fxn_dmov_zero #(
+      .CFG(CFG),
+      .PIECE_T(PIECE_T)
+  ) u_zero (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ns_cfg(ns_cfg),
+      .piece_valid(alloc_piece_valid && zero_piece),
+      .piece_ready(zero_piece_ready),
+      .piece(piece),
+      .record_valid(zero_record_valid),
+      .record_ready(zero_record_ready),
+      .record_tag(zero_record_tag),
+      .record(zero_record),
+      .sent_valid(mout_sent_valid),
+      .sent_ready(mout_sent_ready),
+      .sent(mout_sent),
+      .evt_valid(mout_evt_valid),
+      .evt_ready(mout_evt_ready),
+      .evt(mout_evt)
+  );
 
   // Protection settings by slot and tag
   fxn_dmov_pictl #(
@@ -427,12 +470,19 @@ module fxn_dmov
       .count(job_count)
   );
 
-  fxn_dmov_wreq u_wreq (
+  fxn_dmov_wreq #(
+      .CFG(CFG)
+  ) u_wreq (
       .clk(clk),
       .rst_n(rst_n),
+      .ctx_valid(ctx_valid),
+      .ctx_slot(ctx.slot),
+      .ctx_strip(ctx_strip),
       .job_valid(job_valid),
       .job_ready(job_take),
       .job(job),
+      .landed_tag(landed_write_tag),
+      .landed_strip(landed_write_strip),
       .seg_req_valid(seg_req_valid),
       .seg_req_ready(seg_req_ready),
       .seg_req(seg_req),
@@ -584,7 +634,6 @@ module fxn_dmov
   logic side_write_en;
   logic [TAG_AW-1:0] side_write_tag;
   logic [META_W-1:0] side_write_data;
-  logic [TAG_AW-1:0] landed_write_tag;
   dmov_landed_t landed_write_data;
   logic hin_evt_valid;
   logic hin_evt_ready;
@@ -664,9 +713,6 @@ module fxn_dmov
   );
 
   // Media-out: landed write pieces to the media
-  logic mout_evt_valid;
-  logic mout_evt_ready;
-  piece_evt_t mout_evt;
   logic cmp_go_valid;
   logic cmp_go_ready;
   tag_t cmp_go_tag;
@@ -685,12 +731,17 @@ module fxn_dmov
       .landed_write_en(landed_write_en),
       .landed_write_tag(landed_write_tag),
       .landed_write_data(landed_write_data),
+      .landed_write_strip(landed_write_strip),
       .stage_write_en(stage_record && !landed_write_en),
       .stage_write_tag(copy_stage.tag[TAG_AW-1:0]),
       .stage_write_data(stage_landed),
       .side_write_en(side_write_en),
       .side_write_tag(side_write_tag),
       .side_write_data(side_write_data),
+      .zero_write_valid(zero_record_valid),
+      .zero_write_ready(zero_record_ready),
+      .zero_write_tag(zero_record_tag),
+      .zero_write_data(zero_record),
       .pi_set_valid(pi_ctl_valid),
       .pi_set_tag(pi_set_tag),
       .pi_set_ctl(pi_set_ctl),
@@ -725,9 +776,9 @@ module fxn_dmov
       .med_wr_tid(med_wr_tid),
       .med_wr_tlast(med_wr_tlast),
       .med_wr_tuser_abort(med_wr_tuser_abort),
-      .evt_valid(mout_evt_valid),
-      .evt_ready(mout_evt_ready),
-      .evt(mout_evt),
+      .evt_valid(mout_sent_valid),
+      .evt_ready(mout_sent_ready),
+      .evt(mout_sent),
       .free_valid(free_valid[1]),
       .free_ready(free_ready[1]),
       .free_start(mout_free_start),

@@ -116,8 +116,8 @@ module fxn_dmov_malign
     end
   end
 
-  // Build the media beat
-  assign beat.data = window(
+  // Build the media beat, all zero for a piece of zero blocks whose PI is inserted later
+  assign beat.data = step.zero ? '0 : window(
       step.data_low_cur ? next_data_cur : next_data_prev,
       step.data_high_cur ? next_data_cur : next_data_prev,
       step.data_shift

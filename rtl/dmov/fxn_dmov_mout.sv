@@ -16,6 +16,7 @@ module fxn_dmov_mout
     input  logic                             landed_write_en,
     input  logic         [       TAG_AW-1:0] landed_write_tag,
     input  dmov_landed_t                     landed_write_data,
+    input  logic                             landed_write_strip,
     // Staged Copy pieces, written when host-in writes none
     input  logic                             stage_write_en,
     input  logic         [       TAG_AW-1:0] stage_write_tag,
@@ -23,6 +24,11 @@ module fxn_dmov_mout
     input  logic                             side_write_en,
     input  logic         [       TAG_AW-1:0] side_write_tag,
     input  logic         [       META_W-1:0] side_write_data,
+    // Pieces of zero blocks, written when neither of the above writes
+    input  logic                             zero_write_valid,
+    output logic                             zero_write_ready,
+    input  logic         [       TAG_AW-1:0] zero_write_tag,
+    input  dmov_landed_t                     zero_write_data,
     // Protection settings by tag
     input  logic                             pi_set_valid,
     input  tag_t                             pi_set_tag,
@@ -91,6 +97,8 @@ module fxn_dmov_mout
   gen_state_e gen_state;
   dmov_landed_t info;
   dmov_landed_t table_read;
+  logic [TAG_AW-1:0] table_write_tag;
+  dmov_landed_t table_write_data;
   logic [META_W-1:0] side_read;
   logic [META_W-1:0] side_meta;
   logic fill_pending;
@@ -173,14 +181,37 @@ module fxn_dmov_mout
   logic ctl_in_ready;
 
   // Landed layout by tag
+  assign zero_write_ready = !landed_write_en && !stage_write_en;
+
+  always_comb begin
+    table_write_tag = zero_write_tag;
+    table_write_data = zero_write_data;
+    if (landed_write_en) begin
+      table_write_tag = landed_write_tag;
+      table_write_data = landed_write_data;
+      // The write region of a fused pair whose Write strips the PI holds data alone
+      if (landed_write_strip) begin
+        table_write_data.md8 = '0;
+        table_write_data.extended = 1'b0;
+        table_write_data.has_meta = 1'b0;
+        table_write_data.meta_packed = 1'b0;
+        table_write_data.side_meta = 1'b0;
+        table_write_data.meta_offset = '0;
+      end
+    end else if (stage_write_en) begin
+      table_write_tag = stage_write_tag;
+      table_write_data = stage_write_data;
+    end
+  end
+
   fxn_lib_ram_1r1w #(
       .DEPTH(CFG.num_tag),
       .WIDTH($bits(dmov_landed_t))
   ) u_landed_table (
       .clk(clk),
-      .write_en(landed_write_en || stage_write_en),
-      .write_addr(landed_write_en ? landed_write_tag : stage_write_tag),
-      .write_data(landed_write_en ? landed_write_data : stage_write_data),
+      .write_en(landed_write_en || stage_write_en || zero_write_valid),
+      .write_addr(table_write_tag),
+      .write_data(table_write_data),
       .read_en(wr_go_valid && wr_go_ready),
       .read_addr(wr_go_tag[TAG_AW-1:0]),
       .read_data(table_read)
@@ -347,6 +378,7 @@ module fxn_dmov_mout
     step.tag = tag;
     step.tenant = info.tenant;
     step.raw = info.raw;
+    step.zero = info.zero;
     step.meta_low_cur = meta_low_cur;
     step.meta_high_cur = meta_high_cur;
     step.meta_shift = meta_pos[5:0];
@@ -376,9 +408,9 @@ module fxn_dmov_mout
       end
       GEN_DATA: begin
         step_valid  = 1'b1;
-        step.load   = data_load ? LOAD_DATA : LOAD_NONE;
+        step.load   = (data_load && !info.zero) ? LOAD_DATA : LOAD_NONE;
         step.source = data_source;
-        step.emit   = data_emit;
+        step.emit   = data_emit || info.zero;
       end
       GEN_FREE_DATA: begin
         step_valid = (data_front != info.data_chunks);
@@ -410,7 +442,7 @@ module fxn_dmov_mout
     piece_done = block_done && (block == info.blocks - 1'b1);
     step.last  = piece_done;
     // Release the whole remaining range with the last beat when no metadata chunk has gone yet
-    final_free = piece_done && (meta_front == info.data_chunks);
+    final_free = piece_done && (meta_front == info.data_chunks) && !info.zero;
     if (final_free) begin
       step.free_valid = 1'b1;
       step.free_start = DMOV_VCHUNK_W'(info.vbase[VCHUNK_W-1:0] + VCHUNK_W'(data_front));
@@ -427,7 +459,8 @@ module fxn_dmov_mout
   end
 
   // Compare regions are freed by the Compare engine, so their pieces skip the free steps
-  assign gen_leave = final_free || (piece_done && gen_compare);
+  // Zero pieces hold no chunks at all
+  assign gen_leave = final_free || (piece_done && (gen_compare || info.zero));
   assign issue = step_valid && step_ready && (!step_reads || read_in_ready);
   assign start = next_valid && ctl_in_ready && ((gen_state == GEN_IDLE) || (issue && gen_leave));
 
@@ -634,6 +667,12 @@ module fxn_dmov_mout
   else $error("fxn_dmov_mout: data read behind released chunks");
   assert property (@(posedge clk) disable iff (!rst_n) !(landed_write_en && stage_write_en))
   else $error("fxn_dmov_mout: staged record written beside a landed one");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && info.zero && (gen_state == GEN_DATA) |-> !step_reads && !step.free_valid)
+  else $error("fxn_dmov_mout: zero piece reads or frees the buffer");
+  assert property (@(posedge clk) disable iff (!rst_n) start && next_info.zero |->
+      !next_compare && (next_info.md8 == '0) && (next_info.chunks == '0))
+  else $error("fxn_dmov_mout: zero piece with buffer lines");
   assert property (@(posedge clk) disable iff (!rst_n) wr_go_valid && !wr_go_ready |=> wr_go_valid)
   else $error("fxn_dmov_mout: write go withdrawn");
 `endif

@@ -159,7 +159,8 @@ module fxn_dmov_pictl
       pi_lookup_ns <= piece.ns;
       pi_lookup_slba <= piece.slba;
       pi_lookup_offset <= piece.blk_offset;
-      pi_lookup_write <= (piece.op == POP_WRITE) || (piece.op == POP_COPY_WRITE);
+      pi_lookup_write <= (piece.op == POP_WRITE) || (piece.op == POP_COPY_WRITE) ||
+          (piece.op == POP_ZEROES_PI);
     end
   end
 

@@ -91,6 +91,7 @@ package fxn_dmov_pkg;
     logic side_meta;
     tenant_t tenant;
     logic raw;
+    logic zero;
   } dmov_landed_t;
 
   // Compare or CAW piece whose host regions have landed
@@ -204,6 +205,7 @@ package fxn_dmov_pkg;
     logic [DMOV_NCHUNK_W-1:0] free_count;
     tenant_t tenant;
     logic raw;
+    logic zero;
   } dmov_mstep_t;
 
   // Bytes handed to a host write builder

@@ -3,13 +3,24 @@
 module fxn_dmov_wreq
   import fxn_pkg::*;
   import fxn_dmov_pkg::*;
-(
+#(
+    parameter fxn_cfg_t CFG = FXN_CFG_FULL,
+    localparam int unsigned SLOT_AW = $clog2(CFG.num_slot),
+    localparam int unsigned TAG_AW = $clog2(CFG.num_tag)
+) (
     input  logic        clk,
     input  logic        rst_n,
+    // Commands that strip the PI on the host side, by slot
+    input  logic        ctx_valid,
+    input  slot_t       ctx_slot,
+    input  logic        ctx_strip,
     // Pieces in grant order
     input  logic        job_valid,
     output logic        job_ready,
     input  dmov_job_t   job,
+    // Whether the write region of a Compare-and-Write landed without metadata, by tag
+    input  logic [TAG_AW-1:0] landed_tag,
+    output logic        landed_strip,
     // Walker requests
     output logic        seg_req_valid,
     input  logic        seg_req_ready,
@@ -51,6 +62,35 @@ module fxn_dmov_wreq
   logic absorb;
   logic request;
   dmov_route_t route_next;
+  logic [CFG.num_slot-1:0] slot_strip;
+  logic [CFG.num_tag-1:0] tag_strip;
+  logic job_second_strip;
+  logic form_strip;
+  logic issue_strip;
+  logic second_plain;
+  bytes_t plain_length;
+
+  // Keep the strip flag of every slot. The Write of a fused pair may strip the PI while its
+  // Compare moves metadata, so each host region of the pair is asked for by its own command.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_strip <= '0;
+    end else if (ctx_valid) begin
+      slot_strip[ctx_slot[SLOT_AW-1:0]] <= ctx_strip;
+    end
+  end
+
+  assign job_second_strip = job.two_regions && slot_strip[job.second_slot[SLOT_AW-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_strip <= '0;
+    end else if (job_valid && job_ready) begin
+      tag_strip[job.tag[TAG_AW-1:0]] <= job_second_strip;
+    end
+  end
+
+  assign landed_strip = tag_strip[landed_tag];
 
   // Gather one-block 512-byte writes of one command whose host bytes follow each other
   assign job_runs = job.is_write && !job.two_regions && (job.data_length == bytes_t'(BLOCK_BYTES));
@@ -80,6 +120,7 @@ module fxn_dmov_wreq
   always_ff @(posedge clk) begin
     if (start) begin
       form_job <= job;
+      form_strip <= job_second_strip;
       form_less <= '0;
       form_runs <= job_runs;
       form_next_data <= job.data_offset + job.data_length;
@@ -101,18 +142,25 @@ module fxn_dmov_wreq
   assign route_push = request;
   assign route = route_next;
 
+  // A write region that strips the PI takes the data alone, which for extended blocks is the
+  // compare length less the metadata bytes
+  assign second_plain = issue_second && issue_strip;
+  assign plain_length = issue_job.has_meta ? issue_job.data_length :
+      issue_job.data_length - issue_job.meta_length;
+
   always_comb begin
     seg_req.tag = issue_job.tag;
     seg_req.slot = issue_second ? issue_job.second_slot : issue_job.slot;
     seg_req.is_meta = issue_half;
     seg_req.offset = issue_half ? issue_job.meta_offset : issue_job.data_offset;
-    seg_req.length = issue_half ? issue_job.meta_length : issue_job.data_length;
+    seg_req.length = issue_half ? issue_job.meta_length :
+        (second_plain ? plain_length : issue_job.data_length);
     route_next.is_write = issue_job.is_write;
     route_next.is_meta = issue_half;
     route_next.second = issue_second;
-    route_next.region_end = issue_half || !issue_job.has_meta;
+    route_next.region_end = issue_half || !issue_job.has_meta || second_plain;
     route_next.final_seg = route_next.region_end && (issue_second || !issue_job.two_regions);
-    route_next.meta_follows = !issue_half && issue_job.has_meta;
+    route_next.meta_follows = !issue_half && issue_job.has_meta && !second_plain;
     route_next.run_less = issue_less;
     route_next.unit = issue_half ? issue_meta_unit : issue_data_unit;
   end
@@ -138,6 +186,7 @@ module fxn_dmov_wreq
   always_ff @(posedge clk) begin
     if (move) begin
       issue_job <= form_job;
+      issue_strip <= form_strip;
       issue_job.data_length <= form_data_total;
       issue_job.meta_length <= form_meta_total;
       issue_less <= form_less;
@@ -155,6 +204,9 @@ module fxn_dmov_wreq
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_less != '0 |->
       !issue_job.two_regions && issue_job.is_write)
   else $error("fxn_dmov_wreq: run of pieces that are not one-block writes");
+  assert property (@(posedge clk) disable iff (!rst_n) request && second_plain |->
+      !issue_half && (issue_job.data_offset == '0))
+  else $error("fxn_dmov_wreq: stripped write region asked for metadata or at an offset");
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid && $stable(
       job
   ))

@@ -463,7 +463,8 @@ package fxn_pkg;
     POP_CAW = 4'd9,
     POP_COPY_READ = 4'd10,
     POP_COPY_WRITE = 4'd11,
-    POP_LIST = 4'd12
+    POP_LIST = 4'd12,
+    POP_ZEROES_PI = 4'd13
   } piece_op_e;
 
   typedef struct packed {

@@ -95,6 +95,8 @@ module fxn_track
   localparam int unsigned PIECE_BYTES_W = 17;
   localparam int unsigned DSM_AD_BIT = 2;
   localparam int unsigned DSM_ENTRY_SHIFT = 4;
+  localparam int unsigned DEAC_BIT = 25;
+  localparam int unsigned NS_IDX_W = (NUM_NS > 1) ? $clog2(NUM_NS) : 1;
 
   trk_ctx_t ctx_fields;
   logic [9:0] copy_ranges;
@@ -190,6 +192,7 @@ module fxn_track
   piece_evt_t media_evt_in;
   cpl_req_t cpl_out;
   logic unused_ctx_fields;
+  logic ctx_pi_zeroes;
 
   assign piece = piece_out;
   assign space_piece = space_piece_out;
@@ -208,6 +211,9 @@ module fxn_track
   assign copy_list_bytes = (NLB_W'(copy_ranges) << 5) +
       ((ctx.cdw12[11:8] == 4'h1) ? (NLB_W'(copy_ranges) << 3) : '0);
 
+  // A Write Zeroes that generates PI runs as a Write of zero blocks instead of under the barrier
+  assign ctx_pi_zeroes = ctx.prinfo[3] && (ns_cfg[NS_IDX_W'(ctx.ns)].pi_type != '0);
+
   always_comb begin
     ctx_fields.slba = ctx.slba;
     ctx_fields.nlb = (ctx.opcode == OPC_COPY) ? copy_list_bytes - 1'b1 : ctx.nlb;
@@ -215,13 +221,14 @@ module fxn_track
     ctx_fields.lr = ctx.lr;
     ctx_fields.tenant = ctx.tenant;
     ctx_fields.sqid = ctx.sqid;
+    ctx_fields.deac = ctx.cdw12[DEAC_BIT];
     case (ctx.opcode)
       OPC_READ: ctx_fields.kind = KIND_READ;
       OPC_WRITE: ctx_fields.kind = KIND_WRITE;
       OPC_COMPARE: ctx_fields.kind = (ctx.fuse == FUSE_FIRST) ? KIND_CAW : KIND_COMPARE;
       OPC_FLUSH: ctx_fields.kind = (ctx.nsid == 32'hFFFF_FFFF) ? KIND_FLUSH_ALL : KIND_FLUSH;
       OPC_VERIFY: ctx_fields.kind = KIND_VERIFY;
-      OPC_WRITE_ZEROES: ctx_fields.kind = KIND_ZEROES;
+      OPC_WRITE_ZEROES: ctx_fields.kind = ctx_pi_zeroes ? KIND_ZEROES_PI : KIND_ZEROES;
       OPC_WRITE_UNCORR: ctx_fields.kind = KIND_UNCORR;
       OPC_DSM: ctx_fields.kind = KIND_DSM;
       OPC_COPY: ctx_fields.kind = KIND_COPY;

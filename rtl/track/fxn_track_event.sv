@@ -373,7 +373,7 @@ module fxn_track_event
     end else if (work_evt.grant) begin
       go_push = 1'b1;
       go_op   = (info.op == POP_WRITE || info.op == POP_VERIFY || compare_op) ? info.op : POP_READ;
-      if (copy_op) begin
+      if (copy_op || (info.op == POP_ZEROES_PI)) begin
         go_op = POP_WRITE;
       end
     end else if (copy_op && !work_copy_write && (evt.kind == PEV_MEDIA_DONE)) begin
@@ -499,7 +499,7 @@ module fxn_track_event
     go_cmd.nlb  = write_nlb;
     go_cmd.fua  = info.fua;
     go_cmd.lr   = info.lr;
-    go_cmd.deac = 1'b0;
+    go_cmd.deac = (info.op == POP_ZEROES_PI) && info.deac;
   end
 
   fxn_lib_fifo #(
@@ -670,7 +670,7 @@ module fxn_track_event
       |-> (evt.kind == PEV_HOST_DONE) || (evt.kind == PEV_MEDIA_DONE))
   else $error("fxn_track_event: event of kind %0d for a read piece", evt.kind);
   assert property (@(posedge clk) disable iff (!rst_n)
-      work_valid && !work_evt.grant && (info.op == POP_WRITE)
+      work_valid && !work_evt.grant && ((info.op == POP_WRITE) || (info.op == POP_ZEROES_PI))
       |-> (evt.kind == PEV_WR_LANDED) || (evt.kind == PEV_WR_SENT) || (evt.kind == PEV_MEDIA_DONE))
   else $error("fxn_track_event: event of kind %0d for a write piece", evt.kind);
   assert property (@(posedge clk) disable iff (!rst_n)

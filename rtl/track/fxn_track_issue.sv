@@ -149,6 +149,7 @@ module fxn_track_issue
     tag_write_info.slba = split_slba;
     tag_write_info.nlb = split_nlb;
     tag_write_info.fua = split_piece.fua;
+    tag_write_info.deac = split_piece.deac;
     tag_write_info.lr = split_piece.lr;
     tag_write_info.lock = split_lock;
     tag_write_info.atomic = split_piece.atomic;

@@ -27,7 +27,8 @@ package fxn_track_pkg;
     KIND_ZEROES = 4'd8,
     KIND_UNCORR = 4'd9,
     KIND_DSM = 4'd10,
-    KIND_COPY = 4'd11
+    KIND_COPY = 4'd11,
+    KIND_ZEROES_PI = 4'd12
   } cmd_kind_e;
 
   // Per-slot fields kept from the context broadcast
@@ -39,6 +40,7 @@ package fxn_track_pkg;
     logic lr;
     tenant_t tenant;
     qid_t sqid;
+    logic deac;
   } trk_ctx_t;
 
   // Command handed to the splitter when its namespace turn starts
@@ -59,6 +61,7 @@ package fxn_track_pkg;
     logic atomic;
     logic multi;
     qid_t sqid;
+    logic deac;
   } trk_load_t;
 
   // Piece leaving the splitter
@@ -80,6 +83,7 @@ package fxn_track_pkg;
     logic spans;
     logic atomic;
     logic multi;
+    logic deac;
   } trk_piece_t;
 
   // Buckets of one piece, bucket0 below bucket1 when two are taken
@@ -103,6 +107,7 @@ package fxn_track_pkg;
     trk_lock_t lock;
     logic atomic;
     logic multi;
+    logic deac;
   } trk_tag_info_t;
 
   typedef struct packed {

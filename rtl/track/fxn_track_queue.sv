@@ -62,6 +62,7 @@ module fxn_track_queue
   lba_t second_slba;
   tenant_t second_tenant;
   logic second_fua;
+  logic second_deac;
   logic second_lr;
   qid_t second_sqid;
   logic [4:0] second_granule_shift;
@@ -244,6 +245,7 @@ module fxn_track_queue
       second_slba <= ctx_data.slba;
       second_tenant <= ctx_data.tenant;
       second_fua <= ctx_data.fua;
+      second_deac <= ctx_data.deac;
       second_lr <= ctx_data.lr;
       second_sqid <= ctx_data.sqid;
       second_granule_shift <= first_shift;
@@ -288,12 +290,14 @@ module fxn_track_queue
     load.lba_4k = second_lba_4k;
     load.tenant = second_tenant;
     load.fua = second_fua;
+    load.deac = second_deac;
     load.lr = second_lr;
     load.sqid = second_sqid;
     load.granule = second_granule;
     load.spans = second_one_piece && spans && !second_space;
     load.atomic = second_one_piece && spans && !second_boundary
-        && ((second_kind == KIND_WRITE) || (second_kind == KIND_CAW));
+        && ((second_kind == KIND_WRITE) || (second_kind == KIND_CAW)
+        || (second_kind == KIND_ZEROES_PI));
     // A Copy reads its sources one granule at a time, so it always counts as multi-piece
     load.multi = (second_kind == KIND_COPY) || (!second_one_piece && !second_space
         && (spans || (second_blocks > (second_lba_4k ? CAP_4K : CAP_512))));

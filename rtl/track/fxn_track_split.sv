@@ -84,6 +84,7 @@ module fxn_track_split
   logic [NUM_NS-1:0] state_4k;
   tenant_t state_tenant[NUM_NS];
   logic [NUM_NS-1:0] state_fua;
+  logic [NUM_NS-1:0] state_deac;
   logic [NUM_NS-1:0] state_lr;
   logic [NUM_NS-1:0] flush_mask;
   slot_t state_second[NUM_NS];
@@ -201,6 +202,7 @@ module fxn_track_split
     for (int n = 0; n < NUM_NS; n++) begin
       space_kind[n] = kind_is_space(state_kind[n]);
       data_kind[n] = (state_kind[n] == KIND_READ) || (state_kind[n] == KIND_WRITE)
+          || (state_kind[n] == KIND_ZEROES_PI)
           || (state_kind[n] == KIND_COMPARE) || (state_kind[n] == KIND_CAW)
           || (state_kind[n] == KIND_VERIFY) || space_kind[n]
           || ((state_kind[n] == KIND_COPY) && copy_run[n]);
@@ -318,6 +320,7 @@ module fxn_track_split
       piece_req.ns <= ns_t'(request_ns);
       piece_req.bytes <= bytes_t'(request_bytes);
       piece_req.is_write <= (state_kind[request_ns] == KIND_WRITE) || space_kind[request_ns] ||
+          (state_kind[request_ns] == KIND_ZEROES_PI) ||
           (state_kind[request_ns] == KIND_COPY) || (state_kind[request_ns] == KIND_CAW);
       piece_req.first <= request_first[request_ns];
       piece_req.fused <= (state_kind[request_ns] == KIND_CAW);
@@ -488,7 +491,7 @@ module fxn_track_split
     end else if (step_live && (select_granted || !step_cancel)) begin
       case (step_kind)
         KIND_READ, KIND_WRITE, KIND_COMPARE, KIND_CAW, KIND_VERIFY, KIND_ZEROES, KIND_UNCORR,
-            KIND_DSM: begin
+            KIND_DSM, KIND_ZEROES_PI: begin
           step_piece = select_granted;
           step_hold  = select_granted && list_due[select_ns];
           step_last  = (step_blocks == step_left) && !step_hold;
@@ -498,6 +501,7 @@ module fxn_track_split
             KIND_CAW: step_op = POP_CAW;
             KIND_VERIFY: step_op = POP_VERIFY;
             KIND_ZEROES: step_op = POP_WRITE_ZEROES;
+            KIND_ZEROES_PI: step_op = POP_ZEROES_PI;
             KIND_UNCORR: step_op = POP_WRITE_UNCORR;
             KIND_DSM: step_op = POP_DEALLOCATE;
             default: step_op = POP_READ;
@@ -556,6 +560,7 @@ module fxn_track_split
       list_after <= '0;
       state_4k <= '0;
       state_fua <= '0;
+      state_deac <= '0;
       state_lr <= '0;
       flush_mask <= '0;
       state_spans <= '0;
@@ -635,6 +640,7 @@ module fxn_track_split
         state_4k[load_index] <= load.lba_4k;
         state_tenant[load_index] <= load.tenant;
         state_fua[load_index] <= load.fua;
+        state_deac[load_index] <= load.deac;
         state_lr[load_index] <= load.lr;
         state_second[load_index] <= load.second_slot;
         state_granule[load_index] <= load.granule;
@@ -700,6 +706,7 @@ module fxn_track_split
     end
     step_out.last = step_last;
     step_out.fua = state_fua[select_ns];
+    step_out.deac = state_deac[select_ns];
     step_out.lr = state_lr[select_ns];
   end
 

@@ -249,7 +249,7 @@ module tb_decode;
       verdict.status = st(SC_INVALID_FIELD, 1'b1);
     end else if (copy && entry.sqe[391:384] > ns.msrc) begin
       verdict.status = make_status(SCT_CMD_SPECIFIC, SC_CMD_SIZE_LIMIT, 1'b1);
-    end else if (ns.pi_type != 0 && ((opcode inside {8'h05, 8'h0C, 8'h08} && pract) ||
+    end else if (ns.pi_type != 0 && ((opcode inside {8'h05, 8'h0C} && pract) ||
                                      (verdict.pi_on && ((ns.pi_type == 3 && ref_check) ||
                                                         (ns.pi_type == 1 && ref_check && !ref_ok))))) begin
       verdict.status = make_status(SCT_CMD_SPECIFIC, SC_INVALID_PI, 1'b1);
@@ -274,6 +274,12 @@ module tb_decode;
     return verdict;
   endfunction
 
+  function automatic bit pi_namespace(input sqe_t entry);
+    logic [31:0] nsid;
+    nsid = entry.sqe[63:32];
+    return (nsid >= 1) && (nsid <= NUM_NS) && (ns_cfg[nsid-1].pi_type != 0);
+  endfunction
+
   task automatic expect_admission(input int slot, input sqe_t entry, input verdict_t verdict);
     logic [31:0] nsid;
     nsid = entry.sqe[63:32];
@@ -284,7 +290,9 @@ module tb_decode;
     expected[slot].data_bytes = verdict.data_bytes;
     expected[slot].meta_bytes = verdict.meta_bytes;
     expected[slot].bytes = verdict.data_bytes + verdict.meta_bytes;
-    expected[slot].prinfo = verdict.pi_on ? entry.sqe[413:410] : 4'h0;
+    // A Write Zeroes keeps PRINFO on a PI namespace for the PI it generates
+    expected[slot].prinfo = (verdict.pi_on || (entry.sqe[7:0] == 8'h08 && pi_namespace(entry))) ?
+        entry.sqe[413:410] : 4'h0;
   endtask
 
   // Model of the checks, in the order of the specification
@@ -932,6 +940,10 @@ module tb_decode;
       directed("type 2 takes any initial tag", entry, SCT_GENERIC, SC_SUCCESS, 0);
       directed("Compare with PRACT on a PI namespace", io_entry(8'h05, 10, 0, 0, 4'h8),
                SCT_CMD_SPECIFIC, SC_INVALID_PI, 0);
+      directed("Write Zeroes with PRACT on a PI namespace", io_entry(8'h08, 10, 40, 7, 4'hF),
+               SCT_GENERIC, SC_SUCCESS, 0);
+      directed("Write Zeroes with PRACT past NSZE on a PI namespace", io_entry(8'h08, 10, 1 << 40, 7,
+               4'h8), SCT_GENERIC, SC_LBA_RANGE, 0);
       directed("Compare without PRACT on a PI namespace", io_entry(8'h05, 16, 0, 0, 4'h7),
                SCT_GENERIC, SC_SUCCESS, 24);
       entry = io_entry(8'h05, 2, 0, 0, 4'hF);

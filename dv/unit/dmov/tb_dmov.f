@@ -7,4 +7,5 @@ rtl/lib/fxn_lib_skid.sv
 -f rtl/lib/macro/macro_models.f
 -f rtl/pi/fxn_pi.f
 -f rtl/dmov/fxn_dmov.f
+dv/tb/fxn_tb_pi_ref.sv
 dv/unit/dmov/tb_dmov.sv

@@ -2,12 +2,15 @@
 
 module tb_dmov;
   import fxn_pkg::*;
+  import fxn_tb_pi_ref_pkg::*;
 
   localparam fxn_cfg_t CFG = FXN_CFG_FULL;
   localparam int NUM_FORMAT = 10;
   localparam int PAGE = 4096;
   localparam int SECOND_SLOT = 256;
   localparam int SHARED_SLOT = 500;
+  // Namespace 10 + f has format f with protection information
+  localparam int PI_NS_BASE = 10;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -184,6 +187,8 @@ module tb_dmov;
     int epoch;
     bit shared;
     status_t expect_status;
+    int ns;
+    bit strip;
   } piece_model_t;
 
   piece_model_t model[int];
@@ -295,6 +300,12 @@ module tb_dmov;
       ns_cfg[ns].md_bytes = 7'(fmt_meta[fmt]);
       ns_cfg[ns].extended = fmt_ext[fmt];
     end
+    for (int fmt = 0; fmt < NUM_FORMAT; fmt++) begin
+      if (fmt_meta[fmt] != 0) begin
+        ns_cfg[PI_NS_BASE+fmt].pi_type = 2'(1 + fmt % 3);
+        ns_cfg[PI_NS_BASE+fmt].guard32 = (fmt_meta[fmt] == 64) && (fmt % 2 == 1);
+      end
+    end
     for (int tenant = 0; tenant < CFG.num_tenant; tenant++) begin
       tenant_cfg[tenant] = '0;
       tenant_cfg[tenant].credit_cap = 10'd512;
@@ -315,8 +326,12 @@ module tb_dmov;
   } pi_model_t;
 
   pi_model_t pi_model[int];
+  pi_model_t pi_write_model[int];
   pi_model_t shared_pi;
   bit pi_zero_prinfo = 0;
+  // Send pieces to the PI namespace of their format, the Write of a CAW with PRACT when asked
+  bit use_pi_ns = 0;
+  bit write_pract = 0;
 
   // Draw the protection fields of a command
   function automatic pi_model_t new_pi_fields();
@@ -390,7 +405,10 @@ module tb_dmov;
     entry.media_err_block = -1;
     entry.shared = shared_buffer;
     entry.expect_status = STATUS_SUCCESS;
-    if (inject_errors && rnd(30)) begin
+    entry.ns = use_pi_ns ? PI_NS_BASE + fmt : fmt;
+    entry.strip = (op == POP_CAW) && use_pi_ns && write_pract &&
+        (fmt_meta[fmt] == (ns_cfg[entry.ns].guard32 ? 16 : 8));
+    if (inject_errors && (op != POP_ZEROES_PI) && rnd(30)) begin
       case ($urandom_range(
           2
       ))
@@ -434,14 +452,19 @@ module tb_dmov;
     // Pieces of one command share its protection fields, and each piece has its own LBA
     pi_entry = entry.shared ? shared_pi : new_pi_fields();
     pi_entry.slba = 64'(lba_t'($urandom));
-    pi_entry.ns = fmt;
+    pi_entry.ns = entry.ns;
     pi_entry.blk_offset = blk_offset;
-    pi_entry.is_write = (op == POP_WRITE);
+    pi_entry.is_write = (op == POP_WRITE) || (op == POP_ZEROES_PI);
+    // Compare refuses PRACT, and a zero piece exists only with it
+    if (use_pi_ns && op inside {POP_COMPARE, POP_CAW}) pi_entry.prinfo[3] = 1'b0;
+    if (op == POP_ZEROES_PI) pi_entry.prinfo[3] = 1'b1;
     pi_model[tag] = pi_entry;
 
     // Broadcast the command context of the piece's slot, as decode does before any piece
     ctx_send = '0;
     ctx_send.slot = slot_t'(entry.shared ? SHARED_SLOT : tag);
+    // Only the PI namespaces need the namespace in the context, for the strip flag of each slot
+    if (use_pi_ns) ctx_send.ns = ns_t'(entry.ns);
     ctx_send.prp1 = addr_t'(data_addr(tag, 0));
     ctx_send.mptr = addr_t'(meta_addr(tag, 0));
     ctx_send.prinfo = pi_entry.prinfo;
@@ -454,6 +477,12 @@ module tb_dmov;
     if (op == POP_CAW) begin
       // Give the Write of the pair protection fields of its own, which reach only the write stream
       write_pi = new_pi_fields();
+      write_pi.prinfo[3] = write_pract;
+      write_pi.slba = pi_entry.slba;
+      write_pi.ns = entry.ns;
+      write_pi.blk_offset = blk_offset;
+      write_pi.is_write = 1'b1;
+      pi_write_model[tag] = write_pi;
       ctx_send.slot = slot_t'(tag + SECOND_SLOT);
       ctx_send.prp1 = addr_t'(data2_addr(tag, 0));
       ctx_send.mptr = addr_t'(meta2_addr(tag, 0));
@@ -472,7 +501,7 @@ module tb_dmov;
     piece_send.tag = tag_t'(tag);
     piece_send.slot = slot_t'(model[tag].shared ? SHARED_SLOT : tag);
     piece_send.second_slot = slot_t'(model[tag].op == POP_CAW ? tag + SECOND_SLOT : tag);
-    piece_send.ns = ns_t'(model[tag].fmt);
+    piece_send.ns = ns_t'(model[tag].ns);
     piece_send.tenant = tenant_t'(model[tag].fmt % 4);
     piece_send.op = model[tag].op;
     piece_send.slba = lba_t'(pi_model[tag].slba);
@@ -901,6 +930,50 @@ module tb_dmov;
     hwr_beat_ready <= rnd(busy_mode ? 100 : ready_percent);
   end
 
+  // Metadata of a block written with generated PI, from the reference model: zero ahead of the PI,
+  // then the Guard over the data and that zero metadata, the application tag and reference tag
+  function automatic pi_byte_q_t generated_meta(pi_model_t fields, int block, pi_byte_q_t data);
+    ns_cfg_t cfg;
+    pi_byte_q_t meta;
+    pi_fields_t pi;
+    cfg = ns_cfg[fields.ns];
+    for (int i = 0; i < int'(cfg.md_bytes); i++) meta.push_back(8'h00);
+    pi.guard = pi_guard(data, meta, cfg.guard32);
+    pi.app_tag = fields.app_tag;
+    case (cfg.pi_type)
+      1: pi.ref_tag = 80'(fields.slba) + 80'(block);
+      2: pi.ref_tag = fields.ilbrt + 80'(fields.blk_offset) + 80'(block);
+      default: pi.ref_tag = fields.ilbrt;
+    endcase
+    pi_pack(meta, pi, cfg.guard32);
+    return meta;
+  endfunction
+
+  // Block image of a zero piece or of the write half of a CAW whose Write strips the PI
+  pi_byte_q_t pi_block_meta;
+  int pi_block_tag = -1;
+  int pi_block_index = -1;
+
+  function automatic void pi_block_image(int tag, int block);
+    pi_byte_q_t data;
+    int fmt;
+    fmt = model[tag].fmt;
+    for (int i = 0; i < fmt_block[fmt]; i++) begin
+      data.push_back((model[tag].op == POP_ZEROES_PI) ? 8'h00 :
+                     host_byte(data2_addr(tag, block * fmt_block[fmt] + i)));
+    end
+    if (model[tag].op == POP_ZEROES_PI) begin
+      pi_block_meta = generated_meta(pi_model[tag], block, data);
+    end else begin
+      pi_block_meta = generated_meta(pi_write_model[tag], block, data);
+    end
+    pi_block_tag = tag;
+    pi_block_index = block;
+  endfunction
+
+  int zero_beats_checked = 0;
+  int strip_beats_checked = 0;
+
   // Media write stream checked against the host buffer
   bit go_hold = 0;
   int go_queue[$];
@@ -964,11 +1037,25 @@ module tb_dmov;
                       meta_addr(tag, (model[tag].blk_offset + block) * fmt_meta[fmt] + meta_index));
           end
         end
+        // Zero pieces and stripped write halves carry data of their own and generated PI
+        if (model[tag].op == POP_ZEROES_PI || model[tag].strip) begin
+          if (pi_block_tag != tag || pi_block_index != block) pi_block_image(tag, block);
+          for (int lane = 0; lane < 64; lane++) begin
+            want_data[lane*8+:8] = (model[tag].op == POP_ZEROES_PI) ? 8'h00 :
+                host_byte(data2_addr(tag, block * fmt_block[fmt] + beat * 64 + lane));
+          end
+          for (int lane = 0; lane < 8; lane++) begin
+            meta_index = pi_block_meta.size() - (beats - beat) * 8 + lane;
+            want_meta[lane*8+:8] = (meta_index < 0) ? 8'h00 : pi_block_meta[meta_index];
+          end
+          if (model[tag].op == POP_ZEROES_PI) zero_beats_checked++;
+          else strip_beats_checked++;
+        end
         if (med_wr_tdata !== want_data || med_wr_tmeta !== want_meta) begin
           if (errors < 20) begin
             $error(
-                "tag %0d fmt %0d block %0d beat %0d: media write data mismatch (meta %h want %h)",
-                tag, fmt, block, beat, med_wr_tmeta, want_meta);
+                "tag %0d fmt %0d block %0d beat %0d: media write data mismatch (data %h want %h, meta %h want %h)",
+                tag, fmt, block, beat, med_wr_tdata[63:0], want_data[63:0], med_wr_tmeta, want_meta);
           end
           errors++;
         end
@@ -983,6 +1070,7 @@ module tb_dmov;
         stream_beat++;
         if (stream_beat == model[tag].nblk * beats) begin
           stream_beat = 0;
+          pi_block_tag = -1;
           void'(stream_queue.pop_front());
           if (caw) begin
             model[tag].stream_done = 1;
@@ -1035,7 +1123,7 @@ module tb_dmov;
                  evt.status, model[tag].expect_status);
           errors++;
         end
-        if (model[tag].op != POP_WRITE) begin
+        if (!(model[tag].op inside {POP_WRITE, POP_ZEROES_PI})) begin
           model[tag].event_seen = 1;
           try_finish_compare(tag);
         end else if (evt.status == STATUS_SUCCESS) begin
@@ -1114,17 +1202,17 @@ module tb_dmov;
         errors++;
       end
     end
-    if (rst_n && u_dut.mout_evt_valid && u_dut.mout_evt_ready) begin
+    if (rst_n && u_dut.mout_sent_valid && u_dut.mout_sent_ready) begin
       if (wr_last_tags.size() == 0) begin
-        $error("sent event for tag %0d before its last beat", int'(u_dut.mout_evt.tag));
+        $error("sent event for tag %0d before its last beat", int'(u_dut.mout_sent.tag));
         errors++;
       end else begin
         int want_tag;
         want_tag = wr_last_tags.pop_front();
-        if (int'(u_dut.mout_evt.tag) != want_tag || u_dut.mout_evt.kind !== PEV_WR_SENT ||
-            u_dut.mout_evt.status !== STATUS_SUCCESS || u_dut.mout_evt.blk !== '0) begin
+        if (int'(u_dut.mout_sent.tag) != want_tag || u_dut.mout_sent.kind !== PEV_WR_SENT ||
+            u_dut.mout_sent.status !== STATUS_SUCCESS || u_dut.mout_sent.blk !== '0) begin
           $error("sent event tag %0d kind %0d status %h, expected tag %0d sent with success",
-                 int'(u_dut.mout_evt.tag), u_dut.mout_evt.kind, u_dut.mout_evt.status, want_tag);
+                 int'(u_dut.mout_sent.tag), u_dut.mout_sent.kind, u_dut.mout_sent.status, want_tag);
           errors++;
         end
       end
@@ -1671,6 +1759,41 @@ module tb_dmov;
              compare_records, compares_done, compares_missed);
     if (compare_records == 0 || compares_done == 0 || compares_missed == 0) begin
       $error("no Compare or CAW piece reached the Compare engine, or none missed");
+      errors++;
+    end
+    $display("  %0d pieces done, %0d errors", pieces_done, errors);
+
+    $display("phase 9: zero pieces with generated PI, and CAW pairs whose Write strips the PI");
+    write_pract = 1;
+    for (int round = 0; round < 2; round++) begin
+      inject_errors = (round == 1);
+      for (int count = 0; count < 60; count++) begin
+        int fmt;
+        int nblk;
+        int pick;
+        fmt  = $urandom_range(NUM_FORMAT - 1);
+        nblk = (fmt_block[fmt] == 512) ? 1 + $urandom_range(15) : 1 + $urandom_range(1);
+        pick = $urandom_range(3);
+        // A stripped pair needs metadata of exactly the PI
+        if (pick == 2 && fmt_meta[fmt] != 8) pick = 0;
+        use_pi_ns = (pick != 3) && (fmt_meta[fmt] != 0);
+        if (!use_pi_ns) begin
+          random_piece(1'b0);
+        end else if (pick == 2) begin
+          send_op(POP_CAW, fmt, nblk, 0);
+        end else begin
+          send_op(POP_ZEROES_PI, fmt, nblk, $urandom_range(9));
+        end
+        use_pi_ns = 0;
+      end
+      wait_idle(400000);
+    end
+    inject_errors = 0;
+    write_pract = 0;
+    $display("  %0d zero piece beats and %0d stripped write beats checked", zero_beats_checked,
+             strip_beats_checked);
+    if (zero_beats_checked == 0 || strip_beats_checked == 0) begin
+      $error("no zero piece or stripped CAW write reached the media write stream");
       errors++;
     end
     $display("  %0d pieces done, %0d errors", pieces_done, errors);
