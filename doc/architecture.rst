@@ -180,7 +180,8 @@ The command charge is spread over the pieces by the blocks left before and after
 each piece. A request with ``left_before`` equal to ``command_blocks`` and
 ``left_after`` zero carries the whole command charge. Fused pairs are sent that
 way, and so are Write Zeroes, Write Uncorrectable and Dataset Management, as one
-request with ``is_write`` set and no bytes.
+request with ``is_write`` set and no bytes. A Write Zeroes with PRACT set on a
+namespace with PI is requested piece by piece like a Write.
 
 The request channel has no ready. The tracker's two-request limit per namespace
 bounds what the rate limiter must hold, and the rate limiter keeps exactly two
@@ -342,7 +343,13 @@ base:
 
 A host region holds the data area and, for separate metadata, a metadata area
 that starts at the chunk after the data area. Both host regions of a
-Compare-and-Write have the same size. A media region holds one block per 8 lines
+Compare-and-Write have the same size. When the Write of the pair strips the PI
+(PRACT set and metadata of exactly the PI), the walker request stage
+(``fxn_dmov_wreq``) asks for the write region's data alone, which for extended
+blocks is the compare length less the metadata bytes, and the media write
+stream's table takes that region's landed record as a format without metadata.
+The stage keeps a strip flag per slot from the context broadcast and one per tag
+for the landed record. The write region keeps the size of the compare region. A media region holds one block per 8 lines
 (512-byte blocks) or per 64 lines (4 KiB blocks), by block index. The sizes are
 fixed at grant in ``dmov_layout_t`` (``host_chunks``, ``media_chunks``), and
 ``fxn_dmov_pkg`` gives the first chunk of each region (``dmov_region_first``), its
@@ -659,6 +666,19 @@ responses to marked tags off the media event stream, and sends the tracker one
 requests no second barrier command of a namespace until the engine reports the
 first one finished, which is why one context per namespace is enough and why the
 issue stage never waits for the engine.
+
+A Write Zeroes with PRACT set on a namespace with PI is not a barrier command.
+Decode keeps its PRINFO, and the tracker gives it a kind of its own that is split,
+admitted, charged and locked like a Write, with ``POP_ZEROES_PI`` pieces. The data
+mover takes these pieces after the protection settings lookup, which makes them
+PI_INSERT with the command's tags, and hands them to a small intake
+(``fxn_dmov_zero``) instead of the allocator. The intake writes a landed record
+with the ``zero`` flag into the media write stream's table and reports the piece
+as landed, so the tracker takes the exclusive lock and sends a media write as for
+any Write. At write go the stream emits zero beats without a buffer read, and the
+protection engine inserts the PI. The intake delays each piece by the three
+cycles of the settings lookup before it reports it, so the settings are always in
+the table before the write go that reads them.
 
 A Dataset Management command with the deallocate attribute has a second piece,
 the list piece of Host lists. The splitter steps it only after the command's own

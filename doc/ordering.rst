@@ -24,7 +24,7 @@ A bucket holds a writer flag, a reader count and a FIFO of waiting pieces. The r
 2. When a release leaves the bucket without a holder, the head waiter is granted. If it is a reader, the readers queued directly behind it are granted too, up to the next writer.
 3. A piece whose range touches two granules takes the bucket with the lower index first and its second bucket only after the first is granted. If both granules hash to one bucket, it takes one lock.
 4. A fused Compare-and-Write takes one exclusive lock when both commands are present and keeps it from the start of the Compare until the Write ends or is aborted. A Compare that fails releases the lock without a write.
-5. A Write Zeroes, Write Uncorrectable or Dataset Management deallocate command raises the barrier of its namespace. New lock requests of that namespace are then held, in arrival order, in front of the lock table. When no piece of the namespace holds a lock, the command runs and lowers the barrier, and the held requests are replayed in order.
+5. A Write Zeroes, Write Uncorrectable or Dataset Management deallocate command raises the barrier of its namespace. A Write Zeroes with PRACT set on a namespace with PI is the exception: its pieces take exclusive locks like a Write's. New lock requests of that namespace are then held, in arrival order, in front of the lock table. When no piece of the namespace holds a lock, the command runs and lowers the barrier, and the held requests are replayed in order.
 6. The second request of a piece that already holds its first lock is never held by a barrier. It goes straight to its bucket.
 
 Rule 6 is needed to avoid a deadlock, which is shown by the protocol model. Take a namespace without atomic boundaries and a granule of 8 blocks. A Write of LBA 4 to 11 is one piece that touches granules 0 and 1 and is granted bucket 3. A deallocate then raises the barrier before the Write asks for bucket 7. Without rule 6 the barrier waits for the Write's lock on bucket 3, and the Write's request for bucket 7 waits behind the barrier, so neither can proceed. With rule 6 the second request passes, the Write completes and releases both locks, and then the deallocate runs.

@@ -439,6 +439,17 @@ frees against its credit model. The tracker's unit testbench models the data
 mover's side of the Compare contract, so a Compare that fails to land gets its
 ``PEV_CMP_DONE`` there from the model.
 
+The last phase of ``dmov_unit`` sends ``POP_ZEROES_PI`` pieces of every format
+with metadata, on namespaces of Types 1 to 3 with both Guard sizes, and
+Compare-and-Write pairs whose Write has PRACT set on formats of 8 bytes of
+metadata, extended and separate, beside ordinary pieces. The expected media beats
+come from the PI reference model (``fxn_tb_pi_ref.sv``): zero data, or the Write's
+own host data, and metadata that is zero ahead of the PI with the Guard,
+application tag and reference tag of each block generated over it. A run in which
+the testbench left the Write's namespace out of its context, so the data mover
+saw no strip flag, failed on the second block of extended 4 KiB pairs, which shows
+that the phase reaches the stripped path.
+
 Test plan for parts not built
 -----------------------------
 

@@ -80,12 +80,16 @@ through `sw/fxn_regs.h`.
   destination lock, with the failing range in DW0.
 - Compare and fused Compare-and-Write, with the host compare data streamed in
   media format against the landed media blocks, the PI left out of the metadata
-  compare, and nothing written after a miscompare.
+  compare, and nothing written after a miscompare. Each command of a pair moves
+  its own host bytes, so a Write with PRACT set lands its data alone and reaches
+  the media with generated PI.
 - Verify without any host transfer, split and admitted like a Read, with the
   protection checks of PRCHK made on the landed blocks at the media port.
 - Write Zeroes (with DEAC and FUA), Write Uncorrectable and Dataset Management
   deallocate, each run under its namespace barrier once no piece of the
-  namespace holds a lock. Dataset Management lists of up to 256 ranges are read
+  namespace holds a lock. A Write Zeroes with PRACT set on a namespace with PI
+  runs instead like a Write, whose zero blocks come from the data mover with
+  generated PI at one beat a cycle, without host data or buffer credit. Dataset Management lists of up to 256 ranges are read
   from the host, checked whole against NSZE, and long ranges are sent in media
   requests of at most 65,536 blocks.
 - End-to-end protection information of Types 1 to 3 with the 16b Guard (CRC-16
@@ -173,10 +177,7 @@ each run. They take from about 1 to 5 minutes each in the simulator.
 Each line gives the issue and its reason. Tests that fail are also listed in
 `dv/known_failing.list`, so `make test` reports them apart.
 
-1. Write Zeroes with PRACT set on a namespace with PI completes with Invalid
-   Protection Information, while NVM Command Set 1.3 (section 3.3.8) asks for
-   generated PI on the zeroed blocks, because a media write zeroes request carries
-   no PI. Dataset Management sends its deallocate requests one at a time on one
+1. Dataset Management sends its deallocate requests one at a time on one
    media tag, so 256 ranges take about 100,000 cycles (`space_bringup_dsm`), and
    its range list keeps its buffer region through the barrier and every request.
    That region holds the tail of the allocator's ring, because only a Copy's list
@@ -209,13 +210,15 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    granules in 32 buckets, 128 KiB sequential 512 B + 8 B Writes reach 50% of the
    host port, because each piece holds its lock through the 450-cycle media write.
    The sequential figures above are measured with 1024 buckets.
-8. A fused Compare-and-Write whose Write has PRACT set, on a namespace whose
-   metadata is exactly the PI, is not handled in the data mover: both host regions
-   are sized from the Compare's slot, where each command of the pair transfers its
-   own host bytes (Fused commands in `doc/interface.rst`). Decode gives each
-   command its own byte counts, and `decode_unit` checks them, but no top-level
-   test sends such a pair. When more than about 10 pairs are
-   in their compare phase at once, lock grants pause until some finish.
+8. No top-level test yet sends a Write Zeroes with PRACT set or a fused pair
+   whose Write has PRACT set. `dmov_unit` checks both in the data mover against
+   the reference PI model (zero pieces of Types 1 to 3 with 16b and 32b Guards,
+   and pairs with 8 bytes of metadata, extended and separate), and `write_zeroes`
+   still expects the Invalid Protection Information that such a Write Zeroes used
+   to get, so it is listed as known failing. The write region of such a pair keeps
+   the size of the compare region, metadata area included, although it lands
+   data alone. When more than about 10 pairs are in their compare phase at once,
+   lock grants pause until some finish.
 9. Line and branch coverage (`make coverage`) is not yet a CI gate, and the test
    plan's cover points are not written. The figure above comes from a run in
    which `decode_unit` failed on its coverage model, `hard_bytes` and
