@@ -1102,7 +1102,7 @@ set, except where noted.
      - PSDT is 11b
      - Invalid Field in Command (02h)
    * - 7
-     - on a namespace with PI_TYPE 1 to 3: a Compare, Verify or Write Zeroes with PRACT set, or a Read, Write, Compare or Verify that is a Type 3 command with the reference tag check set or a Type 1 command with the reference tag check set whose initial reference tag differs from SLBA (see Protection information)
+     - on a namespace with PI_TYPE 1 to 3: a Compare or Verify with PRACT set, or a Read, Write, Compare or Verify that is a Type 3 command with the reference tag check set or a Type 1 command with the reference tag check set whose initial reference tag differs from SLBA (see Protection information)
      - Invalid Protection Information (command specific, SCT 1h, 81h)
    * - 8
      - Read, Write, Compare, Verify, Write Zeroes or Write Uncorrectable with SLBA + NLB + 1 greater than NSZE
@@ -1151,7 +1151,12 @@ Write's slot second, and is counted once with the Write's bytes and blocks.
 Each command of a pair transfers its own host bytes, as its own PRINFO and the
 Actions table of Protection information give them. When only the Write has PRACT
 set on a namespace whose metadata is exactly the PI, the Compare therefore reads
-its data and metadata from the host, and the Write reads its data only.
+its data and metadata from the host, and the Write reads its data only. The
+Compare's media blocks are checked as the Compare's PRCHK asks, and after a match
+the Write's blocks reach the media with PI generated from the Write's own CDW15
+application tag and reference tag fields, as for a Write with PRACT set, so a later
+Read returns the Write's data with that PI. The pair's statuses, locks and charge
+are those of any fused pair.
 
 .. list-table::
    :header-rows: 1
@@ -1399,10 +1404,12 @@ rate limiter are not run, as for a Read.
 Write Zeroes, Write Uncorrectable and Dataset Management
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These commands change blocks without moving their data. Each one raises the
-namespace barrier, sends its media requests while no other piece of the namespace
-is at the media, and lowers the barrier after the last response. The fields that
-they use are the following.
+These commands change blocks without moving data with the host. Each one raises
+the namespace barrier, sends its media requests while no other piece of the
+namespace is at the media, and lowers the barrier after the last response. The one
+exception is a Write Zeroes that generates protection information, which runs as
+a Write (see Write Zeroes with PRACT below). The fields that they use are the
+following.
 
 .. list-table::
    :header-rows: 1
@@ -1416,6 +1423,9 @@ they use are the following.
    * -
      - CDW12 15:0, 25, 29:26, 30, 31
      - NLB, DEAC, PRINFO, FUA, LR
+   * -
+     - CDW14, CDW15, and CDW2 15:0 and CDW3 with the 32b Guard
+     - ILBRT, LBAT and LBATM, used only with PRACT set (see Protection information)
    * - Write Uncorrectable (04h)
      - CDW10, CDW11
      - SLBA
@@ -1443,10 +1453,15 @@ these:
      - ``op``
      - ``slba``, ``nlb``
      - ``fua``, ``lr``, ``deac``
-   * - Write Zeroes
+   * - Write Zeroes, PRACT clear or PI_TYPE 0
      - one
      - 4
      - SLBA, NLB
+     - FUA, LR and DEAC of CDW12
+   * - Write Zeroes, PRACT set and PI_TYPE 1 to 3
+     - one write (op 2) per piece
+     - 2
+     - the piece's blocks
      - FUA, LR and DEAC of CDW12
    * - Write Uncorrectable
      - one
@@ -1464,9 +1479,8 @@ these:
      -
      -
 
-A Write Zeroes with PRACT set on a namespace with PI_TYPE 1 to 3 fails check 7,
-because a media request can't carry generated PI. With PRACT clear, PRCHK and the
-tag fields are ignored and the zeroed blocks get zero metadata, PI included.
+A Write Zeroes with PRACT clear, or on a namespace with PI_TYPE 0, ignores PRCHK
+and the tag fields, and its zeroed blocks get zero metadata, PI included.
 
 Dataset Management reads its range list only when AD is set. IDR, IDW and the
 context attributes of the ranges are hints, and the block ignores them, so with AD
@@ -1524,6 +1538,53 @@ check on a 32b Guard namespace fails with a Guard error, while with the 16b Guar
 the zero Guard matches the zero data and a Reference Tag check fails unless the
 block's reference tag is 0. DEAC is passed to the backend as a hint that it may
 free the space, and changes nothing that a read returns.
+
+Write Zeroes with PRACT
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A Write Zeroes with PRACT set on a namespace with PI_TYPE 1 to 3 writes its blocks
+with generated protection information, as NVM Command Set 1.3 (sections 3.3.8 and
+5.3) asks. It raises no barrier and sends no write zeroes request. It runs as a
+Write of SLBA to SLBA + NLB whose data comes from the block itself, so nothing is
+read from or written to host memory, and PRP1, PRP2 and MPTR are ignored.
+
+The command is split into pieces exactly like a Write, at lock granules and at
+64 KiB of block data, and each piece is admitted and charged like a Write piece
+(see Token buckets). A piece takes no buffer credit. It takes the exclusive lock of
+its granules at once, and on the grant sends one media write request (op 2) with
+the piece's first block and count, FUA, LR and DEAC of CDW12 in ``med_req_fua``,
+``med_req_lr`` and ``med_req_deac``. Its data follows on the write stream like a
+Write's, at one beat a cycle. Every block carries these bytes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes of the block
+     - Value
+   * - data
+     - zero
+   * - metadata ahead of the PI
+     - zero
+   * - Guard
+     - the Guard of the zero data and the zero metadata ahead of the PI
+   * - Application Tag
+     - LBAT (CDW15 bits 15:0)
+   * - Reference Tag
+     - the reference tag of block i as for a Write (see Protection information on
+       the data streams), so SLBA + i for Type 1, ILBRT + i for Type 2, and ILBRT
+       for Type 3
+
+PRCHK and LBATM are ignored, as for any Write with PRACT set. The command
+completes after every piece's media response, with the status of its lowest
+failing piece as for a Write, so a WRITE_FAULT response gives Write Fault and
+leaves the blocks of that piece as the backend left them.
+
+DEAC keeps its meaning as a hint. A backend that sees ``med_req_deac`` set on a
+write request may store the blocks in any form, but a later read must return the
+data and metadata written. A later Read of the blocks returns zero data, zero
+metadata ahead of the PI and the PI above, and its checks pass for any PRCHK
+whose fields agree with what was written (the same LBAT under the Read's mask,
+and for Type 2 the same ILBRT, offset by the block's distance from SLBA).
 
 Namespace barrier
 ^^^^^^^^^^^^^^^^^
@@ -1692,6 +1753,16 @@ Actions
      - any
      - none
      - the PI from the media is checked as PRCHK asks
+   * - Write Zeroes
+     - 0
+     - any
+     - none
+     - zero metadata, PI included, is written and PRCHK is ignored
+   * - Write Zeroes
+     - 1
+     - any
+     - none
+     - zero data and zero metadata ahead of the PI are written with generated PI (Guard, CDW15 application tag, reference tag), and PRCHK is ignored
    * - Copy
      - PRINFOR, PRINFOW
      - any
@@ -2287,7 +2358,12 @@ buckets, and each piece charges some of them:
      - B
      - share of WRIOPSR
      - share of 1
-   * - Write Zeroes, Write Uncorrectable or Dataset Management
+   * - Write Zeroes with PRACT set on a namespace with PI_TYPE 1 to 3
+     - B x WRBWR
+     - B
+     - share of WRIOPSR
+     - share of 1
+   * - Write Zeroes otherwise, Write Uncorrectable or Dataset Management
      - none
      - none
      - WRIOPSR
@@ -2301,8 +2377,10 @@ buckets, and each piece charges some of them:
 B is the data bytes of the piece, without metadata, also for Verify, which moves
 no host data. A Copy destination piece carries the bytes of its source reads, so
 they are not charged again. WRBWR and WRIOPSR are unsigned numbers with four
-fraction bits (16 means 1.0). Write Zeroes, Write Uncorrectable and Dataset
-Management are charged once, as a whole command, whatever their length.
+fraction bits (16 means 1.0). Write Uncorrectable, Dataset Management and a Write
+Zeroes that raises the barrier are charged once, as a whole command, whatever
+their length. A Write Zeroes with PRACT set on a namespace with PI is charged
+like a Write of its blocks, because its blocks cross the media write stream.
 
 The command charge of a command of several pieces is spread over its pieces in
 proportion to their blocks. A share of C is C x b / N, for a piece of b blocks of
@@ -2471,9 +2549,11 @@ Ordering where requests meet
      - take effect in order
    * - An AXI-Lite read and write waiting together
      - the write is taken first
-   * - A Write Zeroes, Write Uncorrectable or Dataset Management command and any other command of its namespace
+   * - A Write Zeroes with PRACT set on a namespace with PI_TYPE 1 to 3 and any other command
+     - as a Write of the same blocks, including the atomicity of a Write that is one piece
+   * - A Write Zeroes (other than the above), Write Uncorrectable or Dataset Management command and any other command of its namespace
      - Order free at piece granularity. Each piece of the other command reaches the media entirely before the barrier command's first media request or entirely after its last response (see Namespace barrier).
-   * - Two Write Zeroes, Write Uncorrectable or Dataset Management commands of one namespace
+   * - Two barrier commands (Write Zeroes other than the above, Write Uncorrectable, Dataset Management) of one namespace
      - run one at a time, in arrival order
    * - Barrier commands of different namespaces
      - independent, and they may run at the same time
