@@ -133,9 +133,9 @@
         return 1;
       end
 
-      // Verify and Write Zeroes refuse PRACT, and Verify takes the reference tag rules of a Read
-      if (space.pi_type != 0 && cmd.opcode inside {OpVerify, OpWriteZeroes}) begin
-        if (cmd.prinfo[3] || (cmd.opcode == OpVerify && env.pi_fields_invalid(space, cmd))) begin
+      // Verify refuses PRACT and takes the reference tag rules of a Read
+      if (space.pi_type != 0 && cmd.opcode == OpVerify) begin
+        if (cmd.prinfo[3] || env.pi_fields_invalid(space, cmd)) begin
           cmd.allowed.push_back(StInvalidPi);
           return 1;
         end
@@ -220,7 +220,9 @@
       history.push_back(cmd);
       case (cmd.opcode)
         OpVerify: predict_verify(cmd);
-        OpWriteZeroes: predict_space(cmd, MediaWriteZeroes);
+        OpWriteZeroes:
+        if (generates_pi(cmd)) predict_zero_write(cmd);
+        else predict_space(cmd, MediaWriteZeroes);
         OpWriteUncorr: predict_space(cmd, MediaWriteUncorr);
         OpDsm: predict_dsm(cmd);
         OpCopy: predict_copy(cmd);
@@ -281,6 +283,35 @@
         end
       end
       cmd.allow(StSuccess);
+    endfunction
+
+    // A Write Zeroes with PRACT on a PI namespace runs as a Write of zero blocks with generated PI
+    function bit generates_pi(fxn_tb_cmd cmd);
+      return cmd.opcode == OpWriteZeroes && cmd.prinfo[3] && env.namespaces[cmd.ns_index].pi_type != 0;
+    endfunction
+
+    function void predict_zero_write(fxn_tb_cmd cmd);
+      int fault = MediaOk;
+      cmd.detail.total_blocks = cmd.nlb + 1;
+      for (int unsigned b = 0; b <= cmd.nlb; b++) begin
+        bytes_t image = new[cmd.block_bytes + cmd.media_md];
+        bit [14:0] status;
+        foreach (image[i]) image[i] = 0;
+        status = env.pi_block(cmd, b, image, 1);
+        cmd.write_image.push_back(image);
+        if (fault == MediaOk) fault = armed_fault(cmd.ns_index, cmd.slba + b, MediaWrite);
+      end
+      cmd.allow(media_status(fault));
+      snapshot_blocks(cmd, cmd.slba, cmd.nlb + 1);
+    endfunction
+
+    // A write request of such a Write Zeroes covers exactly one of its pieces
+    function bit zero_write_piece(fxn_tb_cmd cmd, longint unsigned slba, int unsigned nlb);
+      longint unsigned first;
+      longint unsigned last;
+      if (slba < cmd.slba || slba + nlb > cmd.slba + cmd.nlb) return 0;
+      piece_of(cmd, slba - cmd.slba, first, last);
+      return first == slba - cmd.slba && last == slba + nlb - cmd.slba;
     endfunction
 
     // Write Zeroes and Write Uncorrectable
@@ -538,9 +569,12 @@
               fua == cmd.fua && limited_retry == cmd.limited_retry)
             return count(op);
           OpWriteZeroes:
-          if (op == MediaWriteZeroes && deac == detail.deac && slba == cmd.slba && nlb == cmd.nlb &&
-              fua == cmd.fua &&
-              limited_retry == cmd.limited_retry)
+          if (generates_pi(cmd)) begin
+            if (op == MediaWrite && deac == detail.deac && zero_write_piece(cmd, slba, nlb) && fua == cmd.fua &&
+                limited_retry == cmd.limited_retry)
+              return count(op);
+          end else if (op == MediaWriteZeroes && deac == detail.deac && slba == cmd.slba && nlb == cmd.nlb &&
+                       fua == cmd.fua && limited_retry == cmd.limited_retry)
             return count(op);
           OpWriteUncorr:
           if (op == MediaWriteUncorr && !deac && !fua && !limited_retry && slba == cmd.slba &&
@@ -693,9 +727,14 @@
         case (cmd.opcode)
           OpWriteZeroes: begin
             bytes_t image = env.media_block(cmd.ns_index, lba);
-            ok = !env.media_uncorr.exists(key) && !env.block_deallocated(cmd.ns_index, lba) &&
-                zero_block(image);
-            seen = "a block that is not zero";
+            ok = !env.media_uncorr.exists(key) && !env.block_deallocated(cmd.ns_index, lba);
+            if (generates_pi(cmd)) begin
+              ok = ok && env.same_bytes(image, cmd.write_image[lba-cmd.slba]);
+              seen = "a block that is not zero with the generated PI";
+            end else begin
+              ok = ok && zero_block(image);
+              seen = "a block that is not zero";
+            end
           end
           OpWriteUncorr: begin
             ok = env.media_uncorr.exists(key);
@@ -726,8 +765,9 @@
     function void check_copy(fxn_tb_cmd cmd, bit [14:0] status);
       fxn_tb_cmd_detail detail = cmd.detail;
       int reported = 0;
-      if (detail.whole_copy_refused) begin
-        if (media_touched(cmd)) env.fail($sformatf("%s was refused but changed its destination", cmd.describe()));
+      if (detail.whole_copy_refused || status == StAbortSqDeletion) begin
+        if (media_touched(cmd))
+          env.fail($sformatf("%s ended with %s but changed its destination", cmd.describe(), status_name(status)));
         return;
       end
       for (longint unsigned d = 0; d < detail.total_blocks; d++) begin

@@ -75,8 +75,11 @@ module fxn_tb_media
   int read_tags[$];
 
   // Shortage window
+  // With shortage_carry set, bytes past the limit are carried into the next window, so one
+  // request larger than the limit can't take a whole window of its own.
   longint unsigned window_start;
   longint unsigned window_bytes;
+  bit shortage_carry;
 
   // Drain of the instance's old requests
   bit drain_seen;
@@ -418,7 +421,9 @@ module fxn_tb_media
       // Limit bytes per 1,000 cycles in shortage mode
       if (env.cycle >= window_start + 1000) begin
         window_start = env.cycle;
-        window_bytes = 0;
+        if (shortage_carry && env.media_shortage_bytes != 0 && window_bytes > env.media_shortage_bytes)
+          window_bytes -= env.media_shortage_bytes;
+        else window_bytes = 0;
       end
       req_ready <= chance(env.media_ready_percent) &&
           (env.media_shortage_bytes == 0 || window_bytes < env.media_shortage_bytes);

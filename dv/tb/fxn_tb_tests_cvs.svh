@@ -17,6 +17,8 @@
       "dsm_large", "space_charges": budget = 300000;
       "random_cvs": budget = 1000000;
       "space_bringup_dsm": budget = 1500000;
+      "copy_many": budget = 1500000;
+      "wz_pract", "caw_write_pract": budget = 300000;
       default: return 0;
     endcase
     return 1;
@@ -52,6 +54,9 @@
       "space_errors": test_space_errors();
       "space_charges": test_space_charges();
       "random_cvs": test_random_cvs(300);
+      "copy_many": test_copy_crowd(300);
+      "wz_pract": test_wz_pract();
+      "caw_write_pract": test_caw_write_pract();
       default: found = 0;
     endcase
   endtask
@@ -749,9 +754,7 @@
     submit_expect(cmd, StSuccess);
     wait_idle();
 
-    env.note("Write Zeroes with PRACT set is refused on a PI namespace, PRCHK is ignored");
-    cmd = make_blocks(1, OpWriteZeroes, 2, 96, 7, 0, 4'b1000);
-    submit_cvs(cmd, StInvalidPi);
+    env.note("Write Zeroes with PRACT clear ignores PRCHK on a PI namespace");
     cmd = make_blocks(1, OpWriteZeroes, 2, 96, 7, 0, 4'b0111);
     cmd.cdw14 = 5;
     submit_cvs(cmd, StSuccess);
@@ -1285,3 +1288,5 @@
   endtask
 
 `include "fxn_tb_space_bringup.svh"
+`include "fxn_tb_copy_many.svh"
+`include "fxn_tb_pract.svh"

@@ -11,6 +11,7 @@
       "ctrl_reset_stages", "shutdown_stages", "sq_delete_stages", "sq_fetch_error_recreate": budget = 400000;
       "reset_instance": budget = 300000;
       "admin_data": budget = 300000;
+      "cvs_ctrl_reset": budget = 600000;
       default: return 0;
     endcase
     return 1;
@@ -33,6 +34,7 @@
       "sq_delete_stages": test_sq_delete_stages();
       "sq_fetch_error_recreate": test_sq_fetch_error_recreate();
       "admin_data": test_admin_data();
+      "cvs_ctrl_reset": test_cvs_ctrl_reset();
       default: found = 0;
     endcase
   endtask
@@ -1317,3 +1319,5 @@
     env.note("run a Write and a Read through PRPs");
     write_read(1, 1, 0, 7);
   endtask
+
+`include "fxn_tb_cvs_reset.svh"

@@ -8,6 +8,9 @@
       "victim_read_flood", "victim_read_flood_caps", "victim_write_flood": budget = 1500000;
       "hard_caw": budget = 1200000;
       "caw_acwu_writer": budget = 1000000;
+      "verify_big_shortage", "copy_big_shortage": budget = 1500000;
+      "copy_hard": budget = 800000;
+      "victim_read_flood_64k", "victim_write_flood_64k": budget = 2000000;
       default: return 0;
     endcase
     return 1;
@@ -34,6 +37,21 @@
       join
       "caw_acwu_writer": fork
         test_caw_acwu_writer();
+      join
+      "verify_big_shortage": fork
+        test_large_shortage(0);
+      join
+      "copy_big_shortage": fork
+        test_large_shortage(1);
+      join
+      "copy_hard": fork
+        test_copy_hard();
+      join
+      "victim_read_flood_64k": fork
+        test_victim_large(OpRead);
+      join
+      "victim_write_flood_64k": fork
+        test_victim_large(OpWrite);
       join
       default: found = 0;
     endcase
@@ -511,3 +529,5 @@
     acwu_pairs(1, 0, 8, 7, 12);
     acwu_pairs(2, 1, 0, 4, 12);
   endtask
+
+`include "fxn_tb_large.svh"
