@@ -92,7 +92,7 @@
     end
 
     env.note("a long Write Zeroes with PRACT in 64 KiB pieces inside granules of 32 blocks of 4 KiB");
-    cmd = make_blocks(1, OpWriteZeroes, 4, 70, 90, 0, 4'b1000);
+    cmd = make_blocks(1, OpWriteZeroes, 5, 70, 90, 0, 4'b1000);
     zero_tags(cmd, 16'h7777, 0);
     submit_cvs(cmd, StSuccess);
     wait_idle();
