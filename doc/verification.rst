@@ -104,13 +104,13 @@ Tests
    * - Compare and protection
      - ``compare``, ``caw`` (matching, miscomparing, past ACWU, and beside overlapping Writes), ``random_compare``, ``pi_type1``, ``pi_pract``, ``pi_types``, ``pi_pieces``, ``pi_edges``, ``random_pi``
    * - Copy, Verify and space management
-     - ``copy_fail_pi``, ``copy_fail_read``, ``copy_fail_nsze``, ``copy_fail_write`` (a Copy of 8 ranges failing at range 3, with the ranges in one destination granule and then spread over four), ``copy_128``, ``copy_128_f1`` (128 ranges in formats 0h and 1h with every read check, read back with every check), ``copy_pi``, ``copy_limits`` (MSRC, MSSRL and MCL each exceeded by one, the destination at NSZE, a bad format and list pointer), ``copy_isolation`` (a Hard-limited 128-range Copy of one tenant beside another tenant's one-range Copy, which must finish within 10,000 cycles, while the Hard-limited one takes the time that its destination bytes are charged), ``copy_sources`` (deallocated, uncorrectable and overlapping sources, range 0 past NSZE, a host error on the list, a list over three pages, and a block failing both its read and its write check), ``copy_small_cap`` (a 128-range Copy of a tenant whose CREDIT_CAP is 12, then 4, then 1 chunk, below its list and one piece together), ``copy_atomic_overlap`` (a Copy whose source overlaps a granule-spanning atomic Write, with the destination checked for tearing), ``verify`` (watches the host data ports), ``write_zeroes``, ``write_uncorr``, ``dsm_dealloc``, ``space_errors`` (Dataset Management ranges at and past NSZE, list pointer and list read errors, a write fault that stops a deallocate at its second range, aborted and internal media responses, and Verify on Type 2 with the 32b Guard), ``space_charges`` (under a Hard byte limit the barrier commands pass freely and a Verify is charged its bytes, and under a command limit each Write Zeroes is charged WRIOPSR), ``dsm_large`` (200,000 blocks in requests of at most 65,536), ``barrier_order`` (Write Uncorrectable, Write Zeroes and deallocate of overlapping blocks behind one doorbell, beside Reads of another namespace), ``barrier_write_dealloc`` (a Write of LBA 4 to 11 and a deallocate of LBA 0 to 15 on granules of 8 blocks, started up to 96 cycles apart either way, and one cycle at a time within 16 cycles of each other)
+     - ``copy_fail_pi``, ``copy_fail_read``, ``copy_fail_nsze``, ``copy_fail_write`` (a Copy of 8 ranges failing at range 3, with the ranges in one destination granule and then spread over four), ``copy_128``, ``copy_128_f1`` (128 ranges in formats 0h and 1h with every read check, read back with every check), ``copy_pi``, ``copy_limits`` (MSRC, MSSRL and MCL each exceeded by one, the destination at NSZE, a bad format and list pointer), ``copy_isolation`` (a Hard-limited 128-range Copy of one tenant beside another tenant's one-range Copy, which must finish within 10,000 cycles, while the Hard-limited one takes the time that its destination bytes are charged), ``copy_sources`` (deallocated, uncorrectable and overlapping sources, range 0 past NSZE, a host error on the list, a list over three pages, and a block failing both its read and its write check), ``copy_small_cap`` (a 128-range Copy of a tenant whose CREDIT_CAP is 12, then 4, then 1 chunk, below its list and one piece together), ``copy_atomic_overlap`` (a Copy whose source overlaps a granule-spanning atomic Write, with the destination checked for tearing), ``verify`` (watches the host data ports), ``write_zeroes``, ``write_uncorr``, ``dsm_dealloc``, ``space_errors`` (Dataset Management ranges at and past NSZE, list pointer and list read errors, a write fault that stops a deallocate at its second range, aborted and internal media responses, and Verify on Type 2 with the 32b Guard), ``space_charges`` (under a Hard byte limit the barrier commands pass freely and a Verify is charged its bytes, and under a command limit each Write Zeroes is charged WRIOPSR), ``dsm_large`` (200,000 blocks in requests of at most 65,536), ``barrier_order`` (Write Uncorrectable, Write Zeroes and deallocate of overlapping blocks behind one doorbell, beside Reads of another namespace), ``barrier_write_dealloc`` (a Write of LBA 4 to 11 and a deallocate of LBA 0 to 15 on granules of 8 blocks, started up to 96 cycles apart either way, and one cycle at a time within 16 cycles of each other), ``copy_many`` (200 Reads, Writes and Copies of 8 to 126 ranges on four tenants with four formats, among them Type 1 with format 0h and Type 2 with the 32b Guard and format 1h, up to 30 Copies alive at once, host backpressure and the media ready at 0 to 5% for stretches of 1,500 to 6,000 cycles, with uncorrectable and spoiled source blocks so that some Copies fail at a range), ``wz_pract`` (Write Zeroes with PRACT on six formats covering Types 1 to 3, both Guards, metadata equal to and larger than the PI, extended and separate, with DEAC, FUA and LR, read back and verified with every check, and a write fault on the second piece), ``caw_write_pract`` (24 fused pairs whose Write has PRACT set on 8 B Type 1 metadata, separate and extended, matching and miscomparing, with the Compare's PRCHK at random)
    * - Random
      - ``random_1`` to ``random_3`` (600 commands each of mixed traffic, errors, backpressure and shortage mode), ``random_init`` (200 commands started from random two-state values), ``random_pi`` (2,000 commands over six PI formats), ``random_atomic`` (1,200 overlapping commands on four namespaces), ``random_compare`` (about 1,100 commands of Compare, Compare-and-Write, Read and Write)
    * - SGL
      - ``sgl_segments`` (SGL1 alone, one last segment, chains of segments, data blocks inside 64-byte beats, zero-length blocks, 4 KiB blocks), ``sgl_bit_bucket``, ``sgl_metadata`` (PSDT 01b and 10b, metadata lists over several segments, extended blocks split across descriptors), ``sgl_errors`` (each descriptor check and its status, segment read errors, faults past the end of the transfer, a last segment and a metadata SGL 8 bytes off a 16-byte boundary), ``sgl_small_blocks`` (64 KiB in 8-byte data blocks both ways), ``sgl_pi``
    * - Admin data, resets and deletion
-     - ``admin_data`` (Identify and a PRP-list log page to the host, an image download, move checks, a held ADM_DATA read, host errors, CQE order), ``ctrl_reset_stages`` and ``shutdown_stages`` (CC.EN cleared or CC.SHN set with commands in every stage), ``reset_instance`` (an instance reset with a read beat and a response on offer, a held drain acknowledge with a Read waiting, and a reset during a drain), ``sq_delete_stages`` (including a doorbell to the SQ being deleted), ``sq_fetch_error_recreate``
+     - ``admin_data`` (Identify and a PRP-list log page to the host, an image download, move checks, a held ADM_DATA read, host errors, CQE order), ``ctrl_reset_stages`` and ``shutdown_stages`` (CC.EN cleared or CC.SHN set with commands in every stage), ``reset_instance`` (an instance reset with a read beat and a response on offer, a held drain acknowledge with a Read waiting, and a reset during a drain), ``sq_delete_stages`` (including a doorbell to the SQ being deleted), ``sq_fetch_error_recreate``, ``cvs_ctrl_reset`` (CC.EN cleared while a Verify, a Copy of 64 ranges, Write Zeroes, a deallocate of 16 ranges and Writes run on namespaces of their own, and while a Hard command limit holds a Verify, a Write Zeroes and a Write with no piece issued. Each command must have changed all of its blocks or none, the held ones none, and the controller is enabled again with the access that follows the CSTS read that shows RDY clear)
    * - Targets
      - ``perf_random_read``, ``perf_seq_4k``, ``perf_seq_512``, ``hard_bytes``, ``hard_commands``
    * - Isolation
@@ -186,6 +186,12 @@ the table says otherwise, so every piece is 4 KiB.
      - The victim (tenant 0) sends one 4 KiB Read at a time, 100 times alone and then 100 times while tenant 1 keeps four one-block commands waiting in each of 64 SQs. Tenant 1 has 192 slots and the reset caps, or in ``victim_read_flood_caps`` 256 chunks of buffer and 20 KiB of host reads (plusarg ``+flood_caps``). RATE_EN is clear on both namespaces. A latency runs from the doorbell write's response to the CQE in host memory. The figures are the 99th percentile alone, under the flood, and their ratio, which must stay under 2.
    * - ``hard_caw``
      - One-block fused pairs on a Hard namespace at RATE_IOPS 4,551 with WRIOPSR 2, then beside 4 KiB Writes at RATE_BW 18,204 with WRBWR 1.5. A pair's media read and write are charged 1 and WRIOPSR commands, or its bytes once and WRBWR times, which adds up to the pair's charge in the specification. The figure is the error of the charge against the ceiling over 200,000 cycles, within 3%, and every pair must complete with success.
+   * - ``victim_read_flood_64k``, ``victim_write_flood_64k``
+     - The victim runs above, with the flood tenant sending 64 KiB Reads or Writes on a namespace whose lock granule is 16 blocks of 4 KiB, so every flood command is one 64 KiB piece. Each flood command reuses one of 320 host buffers of 16 pages behind a PRP list. Same figures and target.
+   * - ``verify_big_shortage``, ``copy_big_shortage``
+     - Tenant 0 sends 40 queue-depth-1 4 KiB Reads alone and then beside tenant 1's Verify of 65,536 blocks of 4 KiB (256 MiB), or beside its Copies of 256 KiB (64 MiB in all, fed eight at a time), on a namespace with lock granules of 64 KiB. The media is in shortage mode at 8,192 bytes per 1,000 cycles with the excess of a large request carried into the next window, ADMIT_WINDOW is 64 KiB, and tenant 1 is Hard at RATE_BW 6,144. Every victim Read must see at most A + 2 pieces of tenant 1 reach the media while it waits, with A = 155 from Sharing in the interface specification, and end within A + 2 times the shortage time of a 64 KiB piece plus 1,400 cycles. Tenant 1's charge over the window must stay within the Hard bound R x T + D + P. The large command is then ended early: the shortage ends, and an uncorrectable block in the Verify's next piece ends it with Unrecovered Read Error, or SQ 2 is deleted so that the Copies not yet admitted end with Command Aborted due to SQ Deletion and the running one finishes.
+   * - ``copy_hard``
+     - Tenant 1 runs 64 KiB Copies of four ranges (64 MiB planned) on a Hard namespace at RATE_BW 2,276 with WRBWR 1.5 and one-block lock granules, so every destination piece is 4 KiB and charges 2.5 times its bytes. The figure is the error of the read bytes plus 1.5 times the written bytes against the ceiling over 200,000 cycles, within 3%. SQ 2 is then deleted to end the Copies that have not started.
    * - ``caw_acwu_writer``
      - Pairs of ACWU + 1 blocks (128 blocks of 512 + 8 bytes, then 16 of 4 KiB) that cross a granule edge near a writer of 8-block (or 2-block) Writes on the same namespace, from a quarter granule behind it, where its Writes are in flight, to 1.25 granules ahead, with one-piece Reads inside each pair's range. A pair may miscompare when the writer reaches its range first. Every pair must complete, and the atomicity scoreboard checks that no pair's range is torn and that a pair that wrote compared against the data it replaced. The test fails its own stimulus unless some pairs wrote and some met an overlapping Write.
 
