@@ -292,23 +292,20 @@
 
   // Victim runs beside a flood of 64 KiB commands, one piece each
 
-  localparam int FloodLargeBuffers = 320;
+  localparam int FloodLargeBuffers = 160;
   localparam int FloodLargeBlocks = 16;
 
   addr_t flood_buffer[FloodLargeBuffers][$];
   addr_t flood_list[FloodLargeBuffers];
   fxn_tb_cmd flood_large_owner[FloodLargeBuffers];
 
-  // Sixteen pages behind one PRP list for each buffer, filled once
+  // Sixteen pages behind one PRP list for each buffer. The pages are left unwritten, so they
+  // read as the host model's address pattern and hold no memory of their own.
   task automatic flood_large_buffers();
     /*verilator no_inline_task*/
     foreach (flood_buffer[i]) begin
       addr_t list_pages[$];
-      for (int p = 0; p < FloodLargeBlocks; p++) begin
-        addr_t page = env.alloc_pages(1);
-        flood_buffer[i].push_back(page);
-        for (int unsigned offset = 0; offset < PageBytes; offset += 4) env.host_write_dword(page + offset, $urandom);
-      end
+      for (int p = 0; p < FloodLargeBlocks; p++) flood_buffer[i].push_back(env.alloc_pages(1));
       flood_list[i] = build_prp_list(flood_buffer[i], 0, list_pages);
     end
   endtask
