@@ -158,7 +158,7 @@
   // The large command runs beside queue-depth-1 Reads of another tenant under a backend shortage.
   // Each Read must see at most A + 2 pieces of the other namespace reach the media while it waits
   // (A admissions, one piece already in the window and, for a Copy, the write of the piece
-  // start_count), and the large command is held to its Hard limit.
+  // before), and the large command is held to its Hard limit.
   task automatic test_large_shortage(bit copy);
     /*verilator no_inline_task*/
     string name = copy ? "copy_big_shortage" : "verify_big_shortage";
