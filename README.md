@@ -135,6 +135,9 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 3,088 against 2,490 cycles, 1.24 times, with the flood at 61.7 bytes a cycle | `make test TEST=victim_read_flood` |
 | The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 3,090 against 2,490 cycles, 1.24 times | `make test TEST=victim_read_flood_caps` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,013 against 2,490 cycles, 1.21 times | `make test TEST=victim_write_flood` |
+| Queue-depth-1 victim latency beside a flood of 64 KiB Reads, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 8,371 against 2,490 cycles, 3.36 times, not met | `make test TEST=victim_read_flood_64k` |
+| The same beside a flood of 64 KiB Writes | under 2 times | 7,202 against 2,490 cycles, 2.89 times, not met | `make test TEST=victim_write_flood_64k` |
+| Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.24% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.6% of branches, from a run with 3 failures, before this release's features (see known issue 9) | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 88,557 cells, 18,536 registers, 2,222 ps met with 12 ps to spare by the synthesis estimate | `make synth TOP=fxn_rate` |
@@ -196,8 +199,11 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    of the 4 KiB read flood, a victim Read waited about 250 cycles more than alone
    for buffer credit, behind the flood's pieces, and about 230 more behind the
    flood blocks that host-out had already started.
-5. The victim runs use 4 KiB pieces, as the specification's isolation runs do, so
-   a flood of larger pieces, which would meet issue 4, is not measured.
+5. With a flood of 64 KiB pieces in place of 4 KiB ones, the victim misses the
+   2 times target: its 99th percentile is 3.36 times its solo value beside 64 KiB
+   Reads (`victim_read_flood_64k`) and 2.89 times beside 64 KiB Writes
+   (`victim_write_flood_64k`), so both tests are listed as known failing. The
+   Read flood meets issue 4.
 6. The tracker requests two pieces of a namespace ahead of their admission, and
    those pieces still run when their command fails. When an SQ is deleted, the
    pieces already requested for its commands that have issued nothing are still
@@ -291,7 +297,9 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     `copy_128_f1` and `copy_isolation`, and m46 (the reset value of a register
     that the list lookup sets again before any read) passes `copy_fail_nsze`,
     `copy_limits` and `copy_fail_pi`. m46 is thought equivalent, with no proof
-    written, and m45 needs a test that fills those output queues. The engine's
+    written, and m45 needs a test that fills those output queues. `copy_many`,
+    which keeps up to 30 Copies of up to 126 ranges alive on four tenants under
+    long media stalls, does not kill m45 either. The engine's
     rows are therefore held out of `make mutants` too.
 19. `fxn_dmov.sv` holds about 1,000 lines and `fxn_track_event.sv` about 730,
     most of them port connections, simulation checks and the Copy phases, past the
