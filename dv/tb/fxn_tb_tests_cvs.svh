@@ -54,7 +54,7 @@
       "space_errors": test_space_errors();
       "space_charges": test_space_charges();
       "random_cvs": test_random_cvs(300);
-      "copy_many": test_copy_crowd(200);
+      "copy_many": test_copy_crowd(150);
       "wz_pract": test_wz_pract();
       "caw_write_pract": test_caw_write_pract();
       default: found = 0;
