@@ -126,7 +126,7 @@
       media_stalls();
     join_none
 
-    $display("[%0d] copy_many: %0d commands, Copies of 8 to 128 ranges on four tenants, with Reads and Writes",
+    $display("[%0d] copy_many: %0d commands, Copies of 8 to 126 ranges on four tenants, with Reads and Writes",
              env.cycle, count);
     for (int i = 0; i < count; i++) begin
       int tenant = $urandom_range(0, ManyTenants - 1);
