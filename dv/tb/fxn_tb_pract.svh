@@ -1,5 +1,36 @@
 // Write Zeroes and fused Writes that generate protection information
 
+  // Watch the zero pieces of each tenant, which reach the write stream one at a time
+  int zero_piece_tag[TenantCount];
+  int zero_pieces_seen;
+  bit watch_zero_pieces;
+
+  function automatic bit zero_piece_request(int unsigned ns, longint unsigned slba, int unsigned nlb);
+    foreach (env.outstanding[key]) begin
+      fxn_tb_cmd cmd = env.outstanding[key];
+      if (cmd.validated && cvs.generates_pi(cmd) && cmd.ns_index == ns && slba >= cmd.slba &&
+          slba + nlb <= cmd.slba + cmd.nlb)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (watch_zero_pieces) begin
+      if (med_wr_tvalid && med_wr_tready && med_wr_tlast)
+        foreach (zero_piece_tag[t]) if (zero_piece_tag[t] == med_wr_tid) zero_piece_tag[t] = -1;
+      if (med_req_valid && med_req_ready && med_req_op == 4'(MediaWrite) &&
+          zero_piece_request(med_req_ns, med_req_slba, med_req_nlb)) begin
+        automatic int tenant = env.namespaces[med_req_ns].tenant;
+        if (zero_piece_tag[tenant] >= 0)
+          env.fail($sformatf("zero piece of tenant %0d sent as tag %0d before the last beat of tag %0d", tenant,
+                             med_req_tag, zero_piece_tag[tenant]));
+        zero_piece_tag[tenant] = med_req_tag;
+        zero_pieces_seen++;
+      end
+    end
+  end
+
   // Give a command the tag fields of a generating Write: LBAT, and ILBRT for Types 2 and 3
   function automatic void zero_tags(fxn_tb_cmd cmd, bit [15:0] app_tag, bit [79:0] initial_ref);
     fxn_tb_namespace space = env.namespaces[cmd.nsid-1];
@@ -44,6 +75,8 @@
     int unsigned guard32[6] = '{0, 0, 1, 1, 1, 0};
     int unsigned granule[6] = '{3, 3, 2, 5, 4, 2};
     fxn_tb_cmd cmd;
+    foreach (zero_piece_tag[t]) zero_piece_tag[t] = -1;
+    watch_zero_pieces = 1;
     basic_setup();
     env.media_write_latency = 120;
     foreach (md[f]) begin
@@ -112,6 +145,8 @@
       if (!env.same_bytes(now, cmd.write_image[b]) && !env.same_bytes(now, cmd.old_image[b]))
         env.fail($sformatf("failed Write Zeroes left block %0d holding neither old nor zero data", cmd.slba + b));
     end
+    env.note($sformatf("%0d zero pieces seen, each tenant's one at a time on the write stream", zero_pieces_seen));
+    if (zero_pieces_seen == 0) env.fail("no zero piece reached the media");
   endtask
 
   // Fused pairs whose Write has PRACT set on a namespace whose metadata is exactly the Type 1 PI
