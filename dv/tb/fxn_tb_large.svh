@@ -31,11 +31,13 @@
   // Time queue-depth-1 4 KiB Reads of namespace 1, and count the requests of another namespace
   // that reach the media while each one waits for its own
   longint unsigned other_pieces[$];
+  longint unsigned to_media[$];
 
   task automatic victim_reads_beside(int samples, int unsigned other_ns, bit count_writes);
     /*verilator no_inline_task*/
     latencies.delete();
     other_pieces.delete();
+    to_media.delete();
     for (int i = 0; i < samples; i++) begin
       fxn_tb_cmd cmd = make_io(1, OpRead, 1, $urandom_range(0, 255), 0);
       longint unsigned rung;
@@ -51,12 +53,15 @@
       while (!cmd.done) begin
         if (!counted && victim_media_cycle != 0) begin
           other_pieces.push_back((count_writes ? ns_write_requests[other_ns] : ns_requests[other_ns]) - start_count);
+          to_media.push_back(victim_media_cycle - rung);
           counted = 1;
         end
         @(posedge clk);
       end
-      if (!counted)
+      if (!counted) begin
         other_pieces.push_back((count_writes ? ns_write_requests[other_ns] : ns_requests[other_ns]) - start_count);
+        to_media.push_back(cmd.done_cycle - rung);
+      end
       latencies.push_back(cmd.done_cycle - rung);
       if (i % 10 == 9)
         $display("[%0d] %0d victim Reads done, the last in %0d cycles after %0d pieces of namespace %0d",
@@ -372,10 +377,11 @@
     flood_large_buffers();
 
     $display("[%0d] victim alone: %0d queue-depth-1 4 KiB Reads", env.cycle, samples);
-    victim_reads(samples);
+    victim_reads_beside(samples, 1, opcode == OpWrite);
     solo = latencies;
     solo_p99 = percentile_99(solo);
-    $display("[%0d] victim alone: mean %0.0f, 99th percentile %0d cycles", env.cycle, mean_of(solo), solo_p99);
+    $display("[%0d] victim alone: mean %0.0f, 99th percentile %0d cycles, mean %0.0f of them before its media request",
+             env.cycle, mean_of(solo), solo_p99, mean_of(to_media));
 
     $display("[%0d] flood of 64 KiB %ss over %0d SQs, lock granules of 16 blocks", env.cycle, kind, FloodQueues);
     flood_on = 1;
@@ -385,12 +391,14 @@
     repeat (FloodWarmup) @(posedge clk);
     flood_start = env.cycle;
     flood_done = env.completions;
-    victim_reads(samples);
+    victim_reads_beside(samples, 1, opcode == OpWrite);
     loaded = latencies;
     loaded_p99 = percentile_99(loaded);
     $display("[%0d] victim under the flood: mean %0.0f, 99th percentile %0d cycles, flood at %0.1f bytes a cycle",
              env.cycle, mean_of(loaded), loaded_p99,
              65536.0 * real'(env.completions - flood_done - samples) / real'(env.cycle - flood_start));
+    $display("[%0d] victim under the flood: mean %0.0f cycles before its media request and %0.0f after it, %0.1f flood pieces at the media meanwhile",
+             env.cycle, mean_of(to_media), mean_of(loaded) - mean_of(to_media), mean_of(other_pieces));
     flood_on = 0;
 
     ratio = real'(loaded_p99) / real'(solo_p99);
