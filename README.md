@@ -136,7 +136,7 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 3,090 against 2,490 cycles, 1.24 times | `make test TEST=victim_read_flood_caps` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,013 against 2,490 cycles, 1.21 times | `make test TEST=victim_write_flood` |
 | Queue-depth-1 victim latency beside a flood of 64 KiB Reads, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 8,359 against 2,490 cycles, 3.36 times, not met | `make test TEST=victim_read_flood_64k` |
-| The same beside a flood of 64 KiB Writes | under 2 times | 7,202 against 2,490 cycles, 2.89 times, not met | `make test TEST=victim_write_flood_64k` |
+| The same beside a flood of 64 KiB Writes | under 2 times | 7,173 against 2,490 cycles, 2.88 times, not met | `make test TEST=victim_write_flood_64k` |
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.24% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.6% of branches, from a run with 3 failures, before this release's features (see known issue 9) | `make coverage` |
@@ -201,12 +201,13 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    flood blocks that host-out had already started.
 5. With a flood of 64 KiB pieces in place of 4 KiB ones, the victim misses the
    2 times target: its 99th percentile is 3.36 times its solo value beside 64 KiB
-   Reads (`victim_read_flood_64k`) and 2.89 times beside 64 KiB Writes
+   Reads (`victim_read_flood_64k`) and 2.88 times beside 64 KiB Writes
    (`victim_write_flood_64k`), so both tests are listed as known failing. The
    Read flood meets issue 4. Beside the Read flood the victim spends 4,231 cycles
    on average from its doorbell to its own media request, against 511 alone,
    while 4.6 of the flood's pieces reach the media, and 4,034 cycles from that
-   request to its CQE, against about 1,980 alone.
+   request to its CQE, against about 1,980 alone. Beside the Write flood it spends
+   4,540 cycles before its media request and the same 1,980 as alone after it.
 6. The tracker requests two pieces of a namespace ahead of their admission, and
    those pieces still run when their command fails. When an SQ is deleted, the
    pieces already requested for its commands that have issued nothing are still
