@@ -301,9 +301,10 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     `copy_128_f1` and `copy_isolation`, and m46 (the reset value of a register
     that the list lookup sets again before any read) passes `copy_fail_nsze`,
     `copy_limits` and `copy_fail_pi`. m46 is thought equivalent, with no proof
-    written, and m45 needs a test that fills those output queues. `copy_many`,
-    which keeps up to 30 Copies of up to 126 ranges alive on four tenants under
-    long media stalls, does not kill m45 either. The engine's
+    written, and m45 needs a test that fills those output queues. m45 also
+    survived a run of `copy_many` on 200 commands, which kept up to 30 Copies of up
+    to 126 ranges alive on four tenants under long media stalls, and a run with
+    64 KiB pieces, one-block ranges and the media fully stopped in its stalls. The engine's
     rows are therefore held out of `make mutants` too.
 19. `fxn_dmov.sv` holds about 1,000 lines and `fxn_track_event.sv` about 730,
     most of them port connections, simulation checks and the Copy phases, past the
