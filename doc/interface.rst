@@ -1471,8 +1471,10 @@ tag fields are ignored and the zeroed blocks get zero metadata, PI included.
 Dataset Management reads its range list only when AD is set. IDR, IDW and the
 context attributes of the ranges are hints, and the block ignores them, so with AD
 clear the command completes with success at once. The list is read from PRP1 and,
-when it crosses into the next page, PRP2 (a page pointer, never a list). Each range
-is 16 bytes, fields least significant byte first:
+when it crosses into the next page, PRP2 (a page pointer, never a list). As for a
+Copy, the list is read when the command starts, ahead of its admission, and it
+stays in the buffer under the tenant's CREDIT_CAP until the command completes.
+Each range is 16 bytes, fields least significant byte first:
 
 .. list-table::
    :header-rows: 1
@@ -1495,10 +1497,21 @@ sends deallocate requests that start at its SLBA and each cover the next 65,536
 blocks (``nlb`` = 65535) or what is left of the range, so a range of L blocks takes
 ceil(L / 65536) requests, and an empty range takes none.
 
-A command's requests are sent one at a time, each after the response to the one
-before, all with the command's media tag. After the first response other than OK
-no further request is sent, and the command completes with that response's status
-(media response table). Requests that were answered OK keep their effect.
+Write Zeroes and Write Uncorrectable send their one request with the command's
+media tag. The deallocate requests of a Dataset Management command are sent in
+range order, and up to 16 of them can be outstanding at once. Each has a tag of
+its own: one is the command's media tag, and the others are free media tags that
+the block takes for one request and returns after its response. The backend may
+answer them in any order, and the deallocate requests of one command may take
+effect in any order, because no other piece of the namespace reaches the media
+while they run.
+
+Once a response other than OK has been taken, no further request of the command
+is sent. The command waits for the responses of the requests already sent and
+completes with the status of the first response other than OK, in the order in
+which the responses were taken (media response table). Requests that were
+answered OK keep their effect, so after a failure a range later in the list can
+already be deallocated while an earlier one is not.
 
 The backend must give a later read of the blocks the result below. A Write makes
 a block written again and clears every flag.
@@ -2414,11 +2427,11 @@ Behind admission each tenant is bounded by CREDIT_CAP chunks of buffer and
 READ_CAP bytes of host data reads in flight, and all tenants together by READ_CAP
 of the firmware window. So that a cap smaller than one piece or one read can't
 stop a tenant for good, a piece is granted buffer credit when its tenant holds no
-chunks other than the kept lists of its Copies, and a data read is issued when no
-data read of that tenant (or, for the global cap, of any tenant) is in flight. A
-Copy's list piece itself is granted over the cap only when its tenant holds no
-chunks at all, so a tenant keeps at most CREDIT_CAP chunks of lists, or one list
-when its cap is smaller.
+chunks other than the kept lists of its Copies and Dataset Management commands,
+and a data read is issued when no data read of that tenant (or, for the global
+cap, of any tenant) is in flight. A list piece itself is granted over the cap only
+when its tenant holds no chunks at all, so a tenant keeps at most CREDIT_CAP chunks
+of lists, or one list when its cap is smaller.
 
 Host writes of Read data
 ~~~~~~~~~~~~~~~~~~~~~~~~
