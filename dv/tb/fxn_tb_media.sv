@@ -42,6 +42,8 @@ module fxn_tb_media
 );
 
   localparam int TagCount = 512;
+  // Deallocate requests of one command that may be outstanding together
+  localparam int MediaDeallocateLimit = 16;
 
   // Outstanding requests by tag
   bit busy[TagCount];
@@ -92,6 +94,7 @@ module fxn_tb_media
   longint unsigned read_beats;
   longint unsigned write_beats;
   int outstanding_count;
+  int most_deallocates;
 
   function automatic bit chance(int percent);
     return $urandom_range(0, 99) < percent;
@@ -154,15 +157,25 @@ module fxn_tb_media
   endfunction
 
   // A barrier request of a namespace is alone at the media: no read, write or other barrier
-  // request of that namespace is outstanding beside it
+  // request of that namespace is outstanding beside it. The exception is the deallocate requests
+  // of one Dataset Management command, of which up to MediaDeallocateLimit may be outstanding.
   function automatic void check_barrier(int tag, int kind, int ns_index);
     bit barrier = kind inside {MediaWriteZeroes, MediaWriteUncorr, MediaDeallocate};
+    int deallocates = 0;
     foreach (busy[t]) begin
       if (!busy[t] || ns[t] != ns_index || op[t] == MediaFlush || kind == MediaFlush) continue;
+      if (kind == MediaDeallocate && op[t] == MediaDeallocate) begin
+        deallocates++;
+        continue;
+      end
       if (barrier || op[t] inside {MediaWriteZeroes, MediaWriteUncorr, MediaDeallocate})
         env.fail($sformatf("media request tag %0d (operation %0d) on namespace %0d while tag %0d (operation %0d) is outstanding there",
                            tag, kind, ns_index + 1, t, op[t]));
     end
+    if (deallocates >= MediaDeallocateLimit)
+      env.fail($sformatf("media deallocate tag %0d on namespace %0d beside %0d outstanding ones",
+                         tag, ns_index + 1, deallocates));
+    if (deallocates + 1 > most_deallocates) most_deallocates = deallocates + 1;
   endfunction
 
   function automatic void respond(int tag, int status, longint unsigned when);

@@ -25,6 +25,8 @@
     cmd = make_dsm(1, 2, ranges, 1, 4);
     submit_cvs(cmd, StSuccess);
     wait_idle(400000);
+    env.note($sformatf("256 ranges completed %0d cycles after the doorbell, with up to %0d deallocate requests outstanding",
+                       cmd.done_cycle - cmd.submit_cycle, media.most_deallocates));
 
     env.note("range 5 of 8 past NSZE: nothing deallocated");
     env.preload_blocks(1, 0, 2048);

@@ -878,6 +878,8 @@
     /*verilator no_inline_task*/
     fxn_tb_source_range ranges[$];
     fxn_tb_cmd cmd;
+    int sent_before;
+    int sent;
     basic_setup();
     set_namespace(1, 0, 0, 0, 0, 4096, 1);
     set_namespace(2, 1, 16, 0, 0, 1024);
@@ -916,21 +918,26 @@
     wait_idle();
     if (env.block_deallocated(1, 300)) env.fail("a deallocate with a failed list changed blocks");
 
+    // Range 2 may go to the media before the fault of range 1 is answered, and then it is kept
     env.note("a write fault on the second of three ranges stops the deallocate there");
     ranges.delete();
     ranges.push_back(cvs.source_range(400, 4));
     ranges.push_back(cvs.source_range(500, 4));
     ranges.push_back(cvs.source_range(600, 4));
     env.arm_media_fault(1, 502, MediaWriteFault, MediaDeallocate);
+    sent_before = cvs.media_requests.exists(MediaDeallocate) ? cvs.media_requests[MediaDeallocate] : 0;
     cmd = make_dsm(1, 2, ranges);
     submit_cvs(cmd, StWriteFault);
     wait_idle();
-    if (!env.block_deallocated(1, 400) || env.block_deallocated(1, 600))
-      env.fail("a deallocate stopped at range 1 did not keep range 0 and leave range 2 alone");
+    sent = cvs.media_requests[MediaDeallocate] - sent_before;
+    env.note($sformatf("%0d of 3 deallocate requests sent", sent));
+    if (!env.block_deallocated(1, 400) || env.block_deallocated(1, 500) ||
+        (env.block_deallocated(1, 600) != (sent == 3)))
+      env.fail("a deallocate stopped at range 1 did not keep what was answered OK and only that");
     cmd = make_io(1, OpRead, 2, 400, 3);
     submit_expect(cmd, StDeallocated);
     cmd = make_io(1, OpRead, 2, 600, 3);
-    submit_expect(cmd, StSuccess);
+    submit_expect(cmd, (sent == 3) ? StDeallocated : StSuccess);
     wait_idle();
 
     env.note("aborted and internal responses to Write Zeroes and Write Uncorrectable");

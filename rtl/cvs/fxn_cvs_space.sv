@@ -53,6 +53,13 @@ module fxn_cvs_space
     // Barrier commands finished
     output logic      release_valid,
     output ns_t       release_ns,
+    // Spare media tags lent by the tracker
+    output logic      spare_want,
+    input  logic      spare_valid,
+    input  tag_t      spare_tag,
+    output logic      spare_return_valid,
+    input  logic      spare_return_ready,
+    output tag_t      spare_return_tag,
     // Host lists of the data mover, shared with the Copy engine
     input  logic                list_landed_valid,
     output logic                list_landed_ready,
@@ -78,6 +85,8 @@ module fxn_cvs_space
   localparam int unsigned SLOT_AW = $clog2(CFG.num_slot);
   localparam int unsigned POS_W = 13;
   localparam int unsigned OWNER_DEPTH = 8;
+  // Deallocate requests of one command on spare tags, beside the one on its own tag
+  localparam int unsigned SPARE_LIMIT = 15;
 
   typedef enum logic {
     OWNER_COPY  = 1'b0,
@@ -101,11 +110,17 @@ module fxn_cvs_space
   logic fetch_valid;
   logic fetch_ready;
   ns_t fetch_ns;
-  tag_t fetch_tag;
+  slot_t fetch_slot;
   logic [POS_W-1:0] fetch_pos;
   logic end_valid;
   logic end_ready;
-  tag_t end_tag;
+  list_req_t end_req;
+  logic spare_need;
+  logic spare_free_valid;
+  logic spare_take;
+  tag_t spare_free_tag;
+  logic back_valid;
+  tag_t back_tag;
   logic range_valid;
   ns_t range_ns;
   lba_t range_slba;
@@ -190,11 +205,11 @@ module fxn_cvs_space
       .fetch_valid(fetch_valid),
       .fetch_ready(fetch_ready),
       .fetch_ns(fetch_ns),
-      .fetch_tag(fetch_tag),
+      .fetch_slot(fetch_slot),
       .fetch_pos(fetch_pos),
       .end_valid(end_valid),
       .end_ready(end_ready),
-      .end_tag(end_tag),
+      .end_req(end_req),
       .range_valid(range_valid),
       .range_ns(range_ns),
       .range_slba(range_slba),
@@ -209,6 +224,12 @@ module fxn_cvs_space
       .cmd_valid(cmd_valid),
       .cmd_ready(cmd_ready),
       .cmd(cmd),
+      .spare_need(spare_need),
+      .spare_valid(spare_free_valid),
+      .spare_take(spare_take),
+      .spare_tag(spare_free_tag),
+      .back_valid(back_valid),
+      .back_tag(back_tag),
       .rsp_valid(rsp_valid),
       .rsp_tag(media_evt.tag),
       .rsp_status(media_evt.status),
@@ -219,6 +240,25 @@ module fxn_cvs_space
       .release_ns(release_ns)
   );
 
+  fxn_cvs_space_spare #(
+      .LIMIT(SPARE_LIMIT)
+  ) u_spare (
+      .clk(clk),
+      .rst_n(rst_n),
+      .want(spare_need),
+      .spare_want(spare_want),
+      .spare_valid(spare_valid),
+      .spare_tag(spare_tag),
+      .spare_return_valid(spare_return_valid),
+      .spare_return_ready(spare_return_ready),
+      .spare_return_tag(spare_return_tag),
+      .take_valid(spare_free_valid),
+      .take(spare_take),
+      .take_tag(spare_free_tag),
+      .back_valid(back_valid),
+      .back_tag(back_tag)
+  );
+
   fxn_cvs_space_range #(
       .POS_W(POS_W)
   ) u_range (
@@ -227,11 +267,11 @@ module fxn_cvs_space
       .fetch_valid(fetch_valid),
       .fetch_ready(fetch_ready),
       .fetch_ns(fetch_ns),
-      .fetch_tag(fetch_tag),
+      .fetch_slot(fetch_slot),
       .fetch_pos(fetch_pos),
       .end_valid(end_valid),
       .end_ready(end_ready),
-      .end_tag(end_tag),
+      .end_req(end_req),
       .range_valid(range_valid),
       .range_ns(range_ns),
       .range_slba(range_slba),
@@ -315,7 +355,7 @@ module fxn_cvs_space
   assign list_data_ready = owner_valid &&
       ((owner_head == OWNER_SPACE) ? space_data_ready : copy_data_ready);
 
-  // Mark the tags of barrier pieces until they report
+  // Mark the tags of barrier pieces until they report, and spare tags while they are lent
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owned <= '0;
@@ -325,6 +365,12 @@ module fxn_cvs_space
       end
       if (done_valid && done_ready) begin
         owned[done.tag[TAG_AW-1:0]] <= 1'b0;
+      end
+      if (spare_valid) begin
+        owned[spare_tag[TAG_AW-1:0]] <= 1'b1;
+      end
+      if (spare_return_valid && spare_return_ready) begin
+        owned[spare_return_tag[TAG_AW-1:0]] <= 1'b0;
       end
     end
   end
@@ -361,6 +407,9 @@ module fxn_cvs_space
       list_req
   ))
   else $error("fxn_cvs_space: list request changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spare_valid |-> !owned[spare_tag[TAG_AW-1:0]])
+  else $error("fxn_cvs_space: spare tag lent that is already held");
   assert property (@(posedge clk) disable iff (!rst_n)
       barrier_valid |-> barrier_ready && !owned[piece.tag[TAG_AW-1:0]])
   else $error("fxn_cvs_space: barrier piece on a tag already held");

@@ -28,11 +28,11 @@ module fxn_cvs_space_barrier
     output logic                 fetch_valid,
     input  logic                 fetch_ready,
     output ns_t                  fetch_ns,
-    output tag_t                 fetch_tag,
+    output slot_t                fetch_slot,
     output logic     [POS_W-1:0] fetch_pos,
     output logic                 end_valid,
     input  logic                 end_ready,
-    output tag_t                 end_tag,
+    output list_req_t            end_req,
     input  logic                 range_valid,
     input  ns_t                  range_ns,
     input  lba_t                 range_slba,
@@ -49,7 +49,14 @@ module fxn_cvs_space_barrier
     output logic                 cmd_valid,
     input  logic                 cmd_ready,
     output MED_CMD_T             cmd,
-    // Responses to the tags of barrier pieces
+    // Spare tags for deallocate requests past the first
+    output logic                 spare_need,
+    input  logic                 spare_valid,
+    output logic                 spare_take,
+    input  tag_t                 spare_tag,
+    output logic                 back_valid,
+    output tag_t                 back_tag,
+    // Responses to the tags of barrier pieces and spares
     input  logic                 rsp_valid,
     input  tag_t                 rsp_tag,
     input  status_t              rsp_status,
@@ -70,6 +77,7 @@ module fxn_cvs_space_barrier
   localparam int unsigned LEFT_W = 33;
   localparam int unsigned END_W = LBA_W + 1;
   localparam int unsigned RANGE_SHIFT = 4;
+  localparam int unsigned INFLIGHT_W = 6;
   // A media request covers at most 65,536 blocks
   localparam logic [LEFT_W-1:0] REQUEST_BLOCKS = LEFT_W'(33'h1_0000);
   localparam status_t STATUS_LBA_RANGE = make_status(SCT_GENERIC, SC_LBA_RANGE, 1'b1);
@@ -86,7 +94,7 @@ module fxn_cvs_space_barrier
     STEP_FETCH,
     STEP_FETCH_WAIT,
     STEP_SEND,
-    STEP_WAIT_RSP,
+    STEP_DRAIN,
     STEP_END_LIST,
     STEP_FINISH
   } step_e;
@@ -100,9 +108,16 @@ module fxn_cvs_space_barrier
     logic [7:0] ranges_less;
   } slot_fields_t;
 
+  // Owner of each tag sent to the media
+  typedef struct packed {
+    ns_t  ns;
+    logic spare;
+  } tag_note_t;
+
   // One command per namespace
   step_e step[NUM_NS];
   tag_t ctx_tag[NUM_NS];
+  slot_t ctx_slot[NUM_NS];
   piece_op_e ctx_op[NUM_NS];
   lba_t ctx_slba[NUM_NS];
   logic [LEFT_W-1:0] ctx_left[NUM_NS];
@@ -110,12 +125,19 @@ module fxn_cvs_space_barrier
   status_t ctx_status[NUM_NS];
   logic [NUM_NS-1:0] ctx_raised;
   logic [7:0] ctx_range[NUM_NS];
+  logic [NUM_NS-1:0] ctx_own_busy;
+  logic [NUM_NS-1:0] ctx_stop;
+  logic [INFLIGHT_W-1:0] ctx_inflight[NUM_NS];
 
-  // Range list of each namespace's command, which may land before its piece
-  logic [NUM_NS-1:0] list_here;
+  // Range list of each namespace's command, which lands ahead of its piece and is kept at once
+  logic [NUM_NS-1:0] list_kept;
   logic [NUM_NS-1:0] list_failed;
+  logic [NUM_NS-1:0] keep_due;
+  logic [NUM_NS-1:0] free_due;
   tag_t list_tag[NUM_NS];
+  slot_t list_slot[NUM_NS];
   logic [5:0] list_offset[NUM_NS];
+  logic [NUM_NS-1:0] list_match;
 
   slot_fields_t slot_in;
   slot_fields_t slot_out;
@@ -128,12 +150,14 @@ module fxn_cvs_space_barrier
   list_landed_t landed_stage;
   ns_t landed_ns;
   ns_index_t landed_index;
+  logic landed_ok;
 
   logic [NUM_NS-1:0] want_raise;
   logic [NUM_NS-1:0] want_fetch;
   logic [NUM_NS-1:0] want_send;
   logic [NUM_NS-1:0] want_end;
   logic [NUM_NS-1:0] want_finish;
+  logic [NUM_NS-1:0] want_spare;
   logic [NUM_NS-1:0] raise_grant;
   logic [NUM_NS-1:0] fetch_grant;
   logic [NUM_NS-1:0] send_grant;
@@ -156,6 +180,10 @@ module fxn_cvs_space_barrier
   logic finish_take;
   ns_index_t clear_index;
   logic [LEFT_W-1:0] send_blocks;
+  logic send_spare;
+  tag_t send_tag;
+  tag_note_t send_note;
+  list_req_t end_next;
 
   ns_index_t range_index;
   logic [END_W-1:0] range_end;
@@ -164,9 +192,9 @@ module fxn_cvs_space_barrier
 
   logic rsp_stage_valid;
   status_t rsp_stage_status;
-  ns_t rsp_ns;
+  tag_t rsp_stage_tag;
+  tag_note_t rsp_note;
   ns_index_t rsp_index;
-  logic [LEFT_W-1:0] rsp_blocks;
   logic rsp_fail;
   logic done_in_ready;
   PEVT_T done_in;
@@ -231,17 +259,24 @@ module fxn_cvs_space_barrier
   assign load_index = ns_index_t'(load_piece.ns);
   assign load_list = (load_piece.op == POP_DEALLOCATE) && slot_out.ad;
   assign landed_index = ns_index_t'(landed_ns);
+  assign landed_ok = (landed_stage.status == STATUS_SUCCESS);
 
   // Ask for each step in round robin over the namespaces
   always_comb begin
     for (int n = 0; n < NUM_NS; n++) begin
-      want_raise[n]  = (step[n] == STEP_RAISE);
-      want_fetch[n]  = (step[n] == STEP_CHECK) || (step[n] == STEP_FETCH);
-      want_send[n]   = (step[n] == STEP_SEND);
-      want_end[n]    = (step[n] == STEP_END_LIST);
+      list_match[n] = (list_slot[n] == ctx_slot[n]);
+      want_raise[n] = (step[n] == STEP_RAISE);
+      want_fetch[n] = ((step[n] == STEP_CHECK) || ((step[n] == STEP_FETCH) && !ctx_stop[n]))
+          && !keep_due[n];
+      want_send[n] = (step[n] == STEP_SEND) && !ctx_stop[n] && (!ctx_own_busy[n] || spare_valid);
+      want_end[n] = keep_due[n] || free_due[n] || (step[n] == STEP_END_LIST);
       want_finish[n] = (step[n] == STEP_FINISH);
+      want_spare[n] = (ctx_op[n] == POP_DEALLOCATE) && !ctx_stop[n] &&
+          ((step[n] == STEP_FETCH) || (step[n] == STEP_FETCH_WAIT) || (step[n] == STEP_SEND));
     end
   end
+
+  assign spare_need = (want_spare != '0);
 
   fxn_lib_rr_arb #(
       .N(NUM_NS)
@@ -321,7 +356,7 @@ module fxn_cvs_space_barrier
     end
   end
 
-  // Read the next range of a list
+  // Read the next range of a kept list
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_valid <= 1'b0;
@@ -332,13 +367,26 @@ module fxn_cvs_space_barrier
 
   always_ff @(posedge clk) begin
     if (fetch_load) begin
-      fetch_ns  <= ns_t'(fetch_pick);
-      fetch_tag <= list_tag[fetch_pick];
-      fetch_pos <= POS_W'(list_offset[fetch_pick]) + (POS_W'(ctx_range[fetch_pick]) << RANGE_SHIFT);
+      fetch_ns   <= ns_t'(fetch_pick);
+      fetch_slot <= list_slot[fetch_pick];
+      fetch_pos  <= POS_W'(list_offset[fetch_pick]) + (POS_W'(ctx_range[fetch_pick]) << RANGE_SHIFT);
     end
   end
 
-  // End the list, which frees its buffer and finishes its piece
+  // End a list: keep a landed one, free a failed one, and give a kept one back when done
+  always_comb begin
+    end_next = '0;
+    end_next.is_end = 1'b1;
+    end_next.status = STATUS_SUCCESS;
+    end_next.tag = list_tag[end_pick];
+    end_next.slot = list_slot[end_pick];
+    if (keep_due[end_pick]) begin
+      end_next.keep = 1'b1;
+    end else if (!free_due[end_pick]) begin
+      end_next.detached = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_valid <= 1'b0;
@@ -349,12 +397,18 @@ module fxn_cvs_space_barrier
 
   always_ff @(posedge clk) begin
     if (end_load) begin
-      end_tag <= list_tag[end_pick];
+      end_req <= end_next;
     end
   end
 
-  // Send the media request, at most 65,536 blocks of the range left
+  // Send the media request, at most 65,536 blocks of the range left, on a spare tag while the
+  // command's own tag is out
   assign send_blocks = (ctx_left[send_pick] > REQUEST_BLOCKS) ? REQUEST_BLOCKS : ctx_left[send_pick];
+  assign send_spare = ctx_own_busy[send_pick];
+  assign send_tag = send_spare ? spare_tag : ctx_tag[send_pick];
+  assign spare_take = send_load && send_spare;
+  assign send_note.ns = ns_t'(send_pick);
+  assign send_note.spare = send_spare;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,7 +420,7 @@ module fxn_cvs_space_barrier
 
   always_ff @(posedge clk) begin
     if (send_load) begin
-      cmd.tag  <= ctx_tag[send_pick];
+      cmd.tag  <= send_tag;
       cmd.op   <= ctx_op[send_pick];
       cmd.ns   <= ns_t'(send_pick);
       cmd.slba <= ctx_slba[send_pick];
@@ -383,7 +437,20 @@ module fxn_cvs_space_barrier
   assign range_past = (range_end > END_W'(ns_cfg[range_index].nsze));
   assign range_last = (ctx_range[range_index] == ctx_fields[range_index].ranges_less);
 
-  // Find the namespace of a response by the tag that the namespace holds
+  // Find the namespace of a response by the tag it was sent on
+  fxn_lib_ram_1r1w #(
+      .DEPTH(CFG.num_tag),
+      .WIDTH($bits(tag_note_t))
+  ) u_tag_note (
+      .clk(clk),
+      .write_en(send_load),
+      .write_addr(send_tag[TAG_AW-1:0]),
+      .write_data(send_note),
+      .read_en(rsp_valid),
+      .read_addr(rsp_tag[TAG_AW-1:0]),
+      .read_data(rsp_note)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_stage_valid <= 1'b0;
@@ -395,55 +462,68 @@ module fxn_cvs_space_barrier
   always_ff @(posedge clk) begin
     if (rsp_valid) begin
       rsp_stage_status <= rsp_status;
+      rsp_stage_tag <= rsp_tag;
     end
   end
 
-  fxn_lib_ram_1r1w #(
-      .DEPTH(CFG.num_tag),
-      .WIDTH($bits(ns_t))
-  ) u_tag_ns (
-      .clk(clk),
-      .write_en(load_valid),
-      .write_addr(load_piece.tag[TAG_AW-1:0]),
-      .write_data(load_piece.ns),
-      .read_en(rsp_valid),
-      .read_addr(rsp_tag[TAG_AW-1:0]),
-      .read_data(rsp_ns)
-  );
-
-  assign rsp_index = ns_index_t'(rsp_ns);
-  assign rsp_blocks = (ctx_left[rsp_index] > REQUEST_BLOCKS) ? REQUEST_BLOCKS : ctx_left[rsp_index];
+  assign rsp_index = ns_index_t'(rsp_note.ns);
   assign rsp_fail = (rsp_stage_status != STATUS_SUCCESS);
+
+  // Give a spare back once its response is in
+  assign back_valid = rsp_stage_valid && rsp_note.spare;
+  assign back_tag = rsp_stage_tag;
 
   // Step each namespace's command
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_raised <= '0;
-      list_here <= '0;
+      ctx_own_busy <= '0;
+      ctx_stop <= '0;
+      list_kept <= '0;
       list_failed <= '0;
+      keep_due <= '0;
+      free_due <= '0;
       for (int n = 0; n < NUM_NS; n++) begin
         step[n] <= STEP_IDLE;
         ctx_tag[n] <= '0;
+        ctx_slot[n] <= '0;
         ctx_op[n] <= POP_WRITE_ZEROES;
         ctx_slba[n] <= '0;
         ctx_left[n] <= '0;
         ctx_fields[n] <= '0;
         ctx_status[n] <= STATUS_SUCCESS;
         ctx_range[n] <= '0;
+        ctx_inflight[n] <= '0;
         list_tag[n] <= '0;
+        list_slot[n] <= '0;
         list_offset[n] <= '0;
       end
     end else begin
       for (int n = 0; n < NUM_NS; n++) begin
+        logic send_n;
+        logic rsp_n;
+        send_n = send_load && send_grant[n];
+        rsp_n  = rsp_stage_valid && (rsp_index == ns_index_t'(n));
+
+        // Forget a failed list whose command never sent its piece, once its slot is reused
+        if (ctx_valid && (list_slot[n] == ctx.slot)) begin
+          list_failed[n] <= 1'b0;
+        end
+
+        // Keep a landed list at once, so its region leaves the allocator's ring
         if (landed_stage_valid && (landed_index == ns_index_t'(n))) begin
-          list_here[n] <= 1'b1;
-          list_failed[n] <= (landed_stage.status != STATUS_SUCCESS);
+          list_slot[n] <= landed_stage.slot;
           list_tag[n] <= landed_stage.tag;
           list_offset[n] <= landed_stage.offset;
+          list_kept[n] <= landed_ok;
+          list_failed[n] <= !landed_ok;
+          keep_due[n] <= landed_ok;
+          free_due[n] <= !landed_ok;
         end
 
         if (load_valid && (load_index == ns_index_t'(n))) begin
           ctx_tag[n] <= load_piece.tag;
+          ctx_slot[n] <= load_piece.slot;
           ctx_op[n] <= load_piece.op;
           ctx_slba[n] <= load_piece.slba;
           ctx_left[n] <= LEFT_W'(load_piece.nblk);
@@ -451,6 +531,7 @@ module fxn_cvs_space_barrier
           ctx_status[n] <= STATUS_SUCCESS;
           ctx_raised[n] <= 1'b0;
           ctx_range[n] <= '0;
+          ctx_stop[n] <= 1'b0;
           if (load_piece.op != POP_DEALLOCATE) begin
             step[n] <= STEP_RAISE;
           end else if (load_list) begin
@@ -460,10 +541,17 @@ module fxn_cvs_space_barrier
           end
         end
 
-        // Check every range first, then deallocate them in order
-        if ((step[n] == STEP_WAIT_LIST) && list_here[n]) begin
-          step[n] <= list_failed[n] ? STEP_END_LIST : STEP_CHECK;
+        // A list that failed to land was freed already and the tracker holds its status
+        if ((step[n] == STEP_WAIT_LIST) && list_match[n]) begin
+          if (list_kept[n]) begin
+            step[n] <= STEP_CHECK;
+          end else if (list_failed[n]) begin
+            step[n] <= STEP_FINISH;
+            list_failed[n] <= 1'b0;
+          end
         end
+
+        // Check every range first, then deallocate them in order
         if (fetch_load && fetch_grant[n]) begin
           step[n] <= (step[n] == STEP_CHECK) ? STEP_CHECK_WAIT : STEP_FETCH_WAIT;
         end
@@ -482,10 +570,10 @@ module fxn_cvs_space_barrier
           end else begin
             ctx_slba[n] <= range_slba;
             ctx_left[n] <= LEFT_W'(range_length);
-            if (range_length != '0) begin
+            if (ctx_stop[n] || ((range_length == '0) && range_last)) begin
+              step[n] <= STEP_DRAIN;
+            end else if (range_length != '0) begin
               step[n] <= STEP_SEND;
-            end else if (range_last) begin
-              step[n] <= STEP_END_LIST;
             end else begin
               ctx_range[n] <= ctx_range[n] + 1'b1;
               step[n] <= STEP_FETCH;
@@ -500,32 +588,52 @@ module fxn_cvs_space_barrier
         if (barrier_clear_valid && (clear_index == ns_index_t'(n))) begin
           step[n] <= (ctx_op[n] == POP_DEALLOCATE) ? STEP_FETCH : STEP_SEND;
         end
-        if (send_load && send_grant[n]) begin
-          step[n] <= STEP_WAIT_RSP;
-        end
 
-        // Stop at the first failing response, else go on through the range and the list
-        if (rsp_stage_valid && (rsp_index == ns_index_t'(n))) begin
-          ctx_slba[n] <= ctx_slba[n] + LBA_W'(rsp_blocks);
-          ctx_left[n] <= ctx_left[n] - rsp_blocks;
-          if (rsp_fail) begin
-            ctx_status[n] <= rsp_stage_status;
-            step[n] <= (ctx_op[n] == POP_DEALLOCATE) ? STEP_END_LIST : STEP_FINISH;
-          end else if (ctx_op[n] != POP_DEALLOCATE) begin
-            step[n] <= STEP_FINISH;
-          end else if (ctx_left[n] != rsp_blocks) begin
+        // Send the next part of the range, then fetch the next range while the requests run
+        if (send_n) begin
+          ctx_slba[n] <= ctx_slba[n] + LBA_W'(send_blocks);
+          ctx_left[n] <= ctx_left[n] - send_blocks;
+          if (ctx_left[n] != send_blocks) begin
             step[n] <= STEP_SEND;
-          end else if (ctx_range[n] == ctx_fields[n].ranges_less) begin
-            step[n] <= STEP_END_LIST;
+          end else if ((ctx_op[n] != POP_DEALLOCATE) ||
+                       (ctx_range[n] == ctx_fields[n].ranges_less)) begin
+            step[n] <= STEP_DRAIN;
           end else begin
             ctx_range[n] <= ctx_range[n] + 1'b1;
             step[n] <= STEP_FETCH;
           end
         end
+        if (send_n && !send_spare) begin
+          ctx_own_busy[n] <= 1'b1;
+        end
+        if (rsp_n && !rsp_note.spare) begin
+          ctx_own_busy[n] <= 1'b0;
+        end
+        if (send_n != rsp_n) begin
+          ctx_inflight[n] <= send_n ? ctx_inflight[n] + 1'b1 : ctx_inflight[n] - 1'b1;
+        end
+
+        // Keep the first failing response, send nothing more and wait for the rest
+        if (rsp_n && rsp_fail && !ctx_stop[n]) begin
+          ctx_status[n] <= rsp_stage_status;
+          ctx_stop[n] <= 1'b1;
+        end
+        if (ctx_stop[n] && ((step[n] == STEP_FETCH) || (step[n] == STEP_SEND))) begin
+          step[n] <= STEP_DRAIN;
+        end
+        if ((step[n] == STEP_DRAIN) && (ctx_inflight[n] == '0)) begin
+          step[n] <= list_kept[n] ? STEP_END_LIST : STEP_FINISH;
+        end
 
         if (end_load && end_grant[n]) begin
-          step[n] <= STEP_FINISH;
-          list_here[n] <= 1'b0;
+          if (keep_due[n]) begin
+            keep_due[n] <= 1'b0;
+          end else if (free_due[n]) begin
+            free_due[n] <= 1'b0;
+          end else begin
+            step[n] <= STEP_FINISH;
+            list_kept[n] <= 1'b0;
+          end
         end
         if (finish_take && finish_grant[n]) begin
           step[n] <= STEP_IDLE;
@@ -586,7 +694,8 @@ module fxn_cvs_space_barrier
       load_valid |-> load_piece.nblk != '0 && load_piece.nblk <= 17'h10000)
   else $error("fxn_cvs_space_barrier: range past one media request");
   assert property (@(posedge clk) disable iff (!rst_n)
-      landed_stage_valid |-> !list_here[landed_index])
+      landed_stage_valid |-> !list_kept[landed_index] && !keep_due[landed_index]
+      && !free_due[landed_index])
   else $error("fxn_cvs_space_barrier: second list in namespace %0d", landed_ns);
   assert property (@(posedge clk) disable iff (!rst_n)
       range_valid |-> step[range_index] inside {STEP_CHECK_WAIT, STEP_FETCH_WAIT})
@@ -595,11 +704,15 @@ module fxn_cvs_space_barrier
       barrier_clear_valid |-> step[clear_index] == STEP_WAIT_CLEAR)
   else $error("fxn_cvs_space_barrier: clear of namespace %0d that waits for none", barrier_clear_ns);
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_stage_valid |-> step[rsp_index] == STEP_WAIT_RSP)
-  else $error("fxn_cvs_space_barrier: response for namespace %0d with no request out", rsp_ns);
+      rsp_stage_valid |-> ctx_inflight[rsp_index] != '0)
+  else $error("fxn_cvs_space_barrier: response for namespace %0d with no request out", rsp_note.ns);
   assert property (@(posedge clk) disable iff (!rst_n)
-      finish_take |-> !list_here[finish_pick])
-  else $error("fxn_cvs_space_barrier: command finished with its list still held");
+      rsp_stage_valid && !rsp_note.spare |-> ctx_own_busy[rsp_index])
+  else $error("fxn_cvs_space_barrier: response on the own tag of namespace %0d, which is not out",
+              rsp_note.ns);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finish_take |-> !list_kept[finish_pick] && (ctx_inflight[finish_pick] == '0))
+  else $error("fxn_cvs_space_barrier: command finished with its list or a request still out");
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid |-> ctx_raised[ns_index_t'(cmd.ns)])
   else $error("fxn_cvs_space_barrier: media request without a raised barrier");
@@ -612,9 +725,14 @@ module fxn_cvs_space_barrier
       fetch_valid && !fetch_ready |=> fetch_valid && $stable(
       fetch_pos
   ) && $stable(
-      fetch_tag
+      fetch_slot
   ))
   else $error("fxn_cvs_space_barrier: range read changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid && !end_ready |=> end_valid && $stable(
+      end_req
+  ))
+  else $error("fxn_cvs_space_barrier: list end changed while waiting");
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd

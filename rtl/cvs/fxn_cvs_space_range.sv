@@ -7,16 +7,16 @@ module fxn_cvs_space_range
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
-    // One range of a landed list, by byte position in its region
+    // One range of a kept list, by byte position in its region
     input  logic                     fetch_valid,
     output logic                     fetch_ready,
     input  ns_t                      fetch_ns,
-    input  tag_t                     fetch_tag,
+    input  slot_t                    fetch_slot,
     input  logic     [    POS_W-1:0] fetch_pos,
-    // End of a list, which frees it
+    // End of a list, which keeps, frees or gives back its region
     input  logic                     end_valid,
     output logic                     end_ready,
-    input  tag_t                     end_tag,
+    input  list_req_t                end_req,
     // Fields of the range read
     output logic                     range_valid,
     output ns_t                      range_ns,
@@ -47,7 +47,8 @@ module fxn_cvs_space_range
 
   read_state_e state;
   ns_t work_ns;
-  tag_t work_tag;
+  slot_t work_slot;
+  list_req_t work_end;
   logic [POS_W-1:0] work_pos;
   logic work_two;
   logic [LIST_LINE_W-1:0] work_line;
@@ -70,7 +71,8 @@ module fxn_cvs_space_range
 
   always_comb begin
     list_req = '0;
-    list_req.tag = work_tag;
+    list_req.slot = work_slot;
+    list_req.detached = 1'b1;
     list_req.line = work_line;
     list_req.is_end = 1'b0;
     list_req.status = STATUS_SUCCESS;
@@ -83,7 +85,7 @@ module fxn_cvs_space_range
       end
       READ_END: begin
         list_req_valid = 1'b1;
-        list_req.is_end = 1'b1;
+        list_req = work_end;
       end
       default: list_req_valid = 1'b0;
     endcase
@@ -136,11 +138,11 @@ module fxn_cvs_space_range
 
   always_ff @(posedge clk) begin
     if (take_end) begin
-      work_tag <= end_tag;
+      work_end <= end_req;
     end else if (take_fetch) begin
-      work_ns  <= fetch_ns;
-      work_tag <= fetch_tag;
-      work_pos <= fetch_pos;
+      work_ns   <= fetch_ns;
+      work_slot <= fetch_slot;
+      work_pos  <= fetch_pos;
       work_two <= (fetch_pos[LINE_BYTES_LOG-1:0] > LINE_BYTES_LOG'(LAST_ONE_LINE));
     end
     if (data_take && (state == READ_GET_FIRST)) begin
@@ -178,6 +180,8 @@ module fxn_cvs_space_range
       list_req
   ))
   else $error("fxn_cvs_space_range: list request changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n) take_end |-> end_req.is_end)
+  else $error("fxn_cvs_space_range: end request that ends nothing");
   assert property (@(posedge clk) disable iff (!rst_n)
       take_fetch |-> fetch_pos[1:0] == '0)
   else $error("fxn_cvs_space_range: range position off a dword");

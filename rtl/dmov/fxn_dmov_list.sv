@@ -240,7 +240,8 @@ module fxn_dmov_list
 
   // Hold each request while its record is read. Reads of kept lists skip the chunk map, so a read
   // of one kind waits until the reads of the other kind have reached the buffer port, which keeps
-  // the lines in request order.
+  // the lines in request order. A kept read or release also waits while a detached list is being
+  // numbered, because its chunk word may not be written yet.
   assign request_kept_line = request_valid && !request.is_end && request.detached;
   assign request_line = request_valid && !request.is_end && !request.detached;
   assign request_release = request_valid && request.is_end && request.detached;
@@ -249,7 +250,7 @@ module fxn_dmov_list
   assign end_room = free_in_ready && evt_in_ready && detach_in_ready && keep_room;
   assign virtual_free = (virtual_inflight == '0) && !virtual_in;
   assign kept_issue = request_kept_line && (credits_used != CREDIT_W'(DATA_DEPTH)) && virtual_free &&
-      (!kept_valid || (rd_ready && kept_free));
+      !keep_valid && (!kept_valid || (rd_ready && kept_free));
   assign request_take = (request_line && xlate_ready && !kept_valid &&
                          (credits_used != CREDIT_W'(DATA_DEPTH))) ||
       kept_issue || (request_end && end_room) || release_done;
@@ -482,7 +483,8 @@ module fxn_dmov_list
   assign chunk_read_addr = SLOT_AW'(request.slot);
 
   // Give a kept list's chunks back one a cycle
-  assign release_start = request_release && !release_active && !release_pending && !kept_valid;
+  assign release_start = request_release && !release_active && !release_pending && !kept_valid &&
+      !keep_valid;
   assign loose_free_valid = release_active && (release_left != '0);
   assign release_give = loose_free_valid && loose_free_ready;
   assign release_done = request_release && release_active && (release_left == '0);

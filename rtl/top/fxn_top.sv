@@ -279,6 +279,12 @@ module fxn_top
   med_cmd_t space_cmd;
   logic space_release_valid;
   ns_t space_release_ns;
+  logic spare_want;
+  logic spare_valid;
+  tag_t spare_tag;
+  logic spare_return_valid;
+  logic spare_return_ready;
+  tag_t spare_return_tag;
   logic wr_go_valid;
   logic wr_go_ready;
   tag_t wr_go_tag;
@@ -692,6 +698,12 @@ module fxn_top
       .space_cmd(space_cmd),
       .space_release_valid(space_release_valid),
       .space_release_ns(space_release_ns),
+      .spare_want(spare_want),
+      .spare_valid(spare_valid),
+      .spare_tag(spare_tag),
+      .spare_return_valid(spare_return_valid),
+      .spare_return_ready(spare_return_ready),
+      .spare_return_tag(spare_return_tag),
       .med_cmd_valid(med_cmd_valid),
       .med_cmd_ready(med_cmd_ready),
       .med_cmd(med_cmd),
@@ -794,6 +806,12 @@ module fxn_top
       .evt(trk_media_evt),
       .release_valid(space_release_valid),
       .release_ns(space_release_ns),
+      .spare_want(spare_want),
+      .spare_valid(spare_valid),
+      .spare_tag(spare_tag),
+      .spare_return_valid(spare_return_valid),
+      .spare_return_ready(spare_return_ready),
+      .spare_return_tag(spare_return_tag),
       .list_landed_valid(list_landed_valid),
       .list_landed_ready(list_landed_ready),
       .list_landed(list_landed),

@@ -50,6 +50,13 @@ module fxn_track
     input  MED_CMD_T   space_cmd,
     input  logic       space_release_valid,
     input  ns_t        space_release_ns,
+    // Spare media tags of the space engine, taken and returned one at a time
+    input  logic       spare_want,
+    output logic       spare_valid,
+    output tag_t       spare_tag,
+    input  logic       spare_return_valid,
+    output logic       spare_return_ready,
+    input  tag_t       spare_return_tag,
     // Media commands
     output logic                        med_cmd_valid,
     input  logic                        med_cmd_ready,
@@ -123,6 +130,10 @@ module fxn_track
 
   logic tag_valid;
   logic tag_take;
+  logic split_tag_take;
+  logic spare_take;
+  logic pool_free_valid;
+  tag_t pool_free_tag;
   tag_t tag;
   logic free_valid;
   tag_t free_tag;
@@ -295,6 +306,28 @@ module fxn_track
       .load_flush_mask(load_flush_mask)
   );
 
+  // Lend the space engine a tag in a cycle when the splitter takes none, and take its returns in
+  // cycles when no piece frees one
+  assign spare_take = spare_want && tag_valid && !split_tag_take;
+  assign tag_take = split_tag_take || spare_take;
+  assign spare_return_ready = !free_valid;
+  assign pool_free_valid = free_valid || spare_return_valid;
+  assign pool_free_tag = free_valid ? free_tag : spare_return_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_valid <= 1'b0;
+    end else begin
+      spare_valid <= spare_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (spare_take) begin
+      spare_tag <= tag;
+    end
+  end
+
   fxn_track_tagpool #(
       .NUM_TAG(CFG.num_tag)
   ) u_tagpool (
@@ -303,8 +336,8 @@ module fxn_track
       .take_valid(tag_valid),
       .take(tag_take),
       .take_tag(tag),
-      .free_valid(free_valid),
-      .free_tag(free_tag)
+      .free_valid(pool_free_valid),
+      .free_tag(pool_free_tag)
   );
 
   fxn_track_split #(
@@ -341,7 +374,7 @@ module fxn_track
       .issue_tag(issue_tag),
       .issue_bytes(issue_bytes),
       .tag_valid(tag_valid),
-      .tag_take(tag_take),
+      .tag_take(split_tag_take),
       .tag(tag),
       .piece_valid(split_valid),
       .piece_ready(split_ready),

@@ -112,14 +112,14 @@ module fxn_track_split
   logic [NUM_NS-1:0] req_tail;
   logic [PIECE_BYTES_W-1:0] request_bytes;
 
-  // Copy phases: the list piece, the wait for the engine, then destination pieces one walk at a time
+  // Copy phases after the list piece: the wait for the engine, then destination pieces one walk at
+  // a time
   logic [NUM_NS-1:0] copy_wait;
   logic [NUM_NS-1:0] copy_run;
   logic [NUM_NS-1:0] copy_empty;
   logic [NUM_NS-1:0] copy_hold;
   logic [NS_IDX_W-1:0] go_index;
   logic go_match;
-  logic list_step;
   logic copy_hold_step;
 
   // Pieces in flight per namespace and class
@@ -138,9 +138,8 @@ module fxn_track_split
   logic [NUM_NS-1:0] space_owner;
   logic [NUM_NS-1:0] space_blocked;
   logic [NUM_NS-1:0] list_due;
-  logic [NUM_NS-1:0] list_after;
+  logic [NUM_NS-1:0] list_blocked;
   logic step_list;
-  logic step_hold;
   logic [NS_IDX_W-1:0] release_index;
   logic [NUM_NS-1:0] request_ok;
   logic [NUM_NS-1:0] request_grant;
@@ -205,9 +204,12 @@ module fxn_track_split
           || (state_kind[n] == KIND_VERIFY) || space_kind[n]
           || ((state_kind[n] == KIND_COPY) && copy_run[n]);
       space_blocked[n] = space_open[n] && !space_owner[n];
+      // A Dataset Management list lands in the space engine's context of its namespace, so it waits
+      // until the barrier command before it has left that context
+      list_blocked[n] = space_kind[n] && space_blocked[n];
       // A list stepped in this cycle must not be picked again, or its command would end there
       local_ok[n] = active[n] && (!data_kind[n] || (cancel[n] && ((ahead[n] == '0) || deleted[n]))
-          || (list_due[n] && list_after[n] && !cancel[n]
+          || (list_due[n] && !list_blocked[n] && !cancel[n]
           && !(step_fire && step_list && (select_ns == NS_IDX_W'(n)))))
           && !(copy_wait[n] && !copy_empty[n]);
     end
@@ -280,7 +282,7 @@ module fxn_track_split
     for (int n = 0; n < NUM_NS; n++) begin
       request_ok[n] = active[n] && data_kind[n] && !cancel[n] && (request_left[n] != '0)
           && ((3'(ahead[n]) + 3'(stale[n])) < 3'(PIECE_AHEAD)) && !(space_kind[n] && space_blocked[n])
-          && !copy_hold[n]
+          && !copy_hold[n] && !list_due[n]
           && !((state_atomic[n] && (multi_count[n] != '0))
           || (state_multi[n] && (atomic_count[n] != '0)));
     end
@@ -427,7 +429,7 @@ module fxn_track_split
           copy_hold[n] <= 1'b0;
         end
       end
-      if (step_fire && list_step) begin
+      if (step_fire && step_list && (step_kind == KIND_COPY)) begin
         copy_wait[select_ns] <= 1'b1;
       end
       if (go_match && !copy_go.resume) begin
@@ -475,23 +477,18 @@ module fxn_track_split
     step_last = 1'b0;
     step_op = POP_READ;
     step_list = 1'b0;
-    step_hold = 1'b0;
     step_target = ns_t'(select_ns);
-    if (step_live && !select_granted && !step_cancel && list_due[select_ns]
-        && list_after[select_ns]) begin
-      // Fetch the range list of a Dataset Management command only once its own piece has gone
-      // to the space engine, so the list never holds buffer credit while that piece waits
+    if (step_live && !select_granted && !step_cancel && list_due[select_ns]) begin
+      // Fetch a host list ahead of every other piece of its command
       step_piece = 1'b1;
       step_list = 1'b1;
-      step_last = 1'b1;
       step_op = POP_LIST;
     end else if (step_live && (select_granted || !step_cancel)) begin
       case (step_kind)
         KIND_READ, KIND_WRITE, KIND_COMPARE, KIND_CAW, KIND_VERIFY, KIND_ZEROES, KIND_UNCORR,
             KIND_DSM: begin
           step_piece = select_granted;
-          step_hold  = select_granted && list_due[select_ns];
-          step_last  = (step_blocks == step_left) && !step_hold;
+          step_last  = (step_blocks == step_left);
           case (step_kind)
             KIND_WRITE: step_op = POP_WRITE;
             KIND_COMPARE: step_op = POP_COMPARE;
@@ -514,9 +511,7 @@ module fxn_track_split
             step_last = (step_blocks == step_left);
             step_op = POP_COPY_WRITE;
           end else begin
-            step_piece = !copy_empty[select_ns] && !copy_wait[select_ns];
-            step_last = 1'b0;
-            step_op = POP_LIST;
+            step_piece = 1'b0;
           end
         end
         KIND_FLUSH_ALL: begin
@@ -544,7 +539,6 @@ module fxn_track_split
       && (!step_piece || (piece_free && tag_valid))
       && (!step_end || end_space);
   assign tag_take = step_fire && step_piece;
-  assign list_step = step_live && (step_kind == KIND_COPY) && !copy_run[select_ns] && step_piece;
 
   // Update the command state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -553,7 +547,6 @@ module fxn_track_split
       cancel <= '0;
       deleted <= '0;
       list_due <= '0;
-      list_after <= '0;
       state_4k <= '0;
       state_fua <= '0;
       state_lr <= '0;
@@ -593,12 +586,8 @@ module fxn_track_split
         end
         if (step_list) begin
           list_due[select_ns] <= 1'b0;
-          list_after[select_ns] <= 1'b0;
         end
-        if (step_hold) begin
-          list_after[select_ns] <= 1'b1;
-        end
-        if (step_piece && !step_list && !step_hold && !list_step) begin
+        if (step_piece && !step_list) begin
           if (step_edge == step_blocks) begin
             state_granule[select_ns] <= state_granule[select_ns] + 1'b1;
           end
@@ -621,8 +610,8 @@ module fxn_track_split
         deleted[load_index] <= load_deleting;
         state_sqid[load_index] <= load.sqid;
         // A Dataset Management list is at least 16 bytes, and without one the command is a block
-        list_due[load_index] <= (load.kind == KIND_DSM) && (load.blocks != BLKCNT_W'(1));
-        list_after[load_index] <= 1'b0;
+        list_due[load_index] <= (load.kind == KIND_COPY) ||
+            ((load.kind == KIND_DSM) && (load.blocks != BLKCNT_W'(1)));
         state_slot[load_index] <= load.slot;
         state_kind[load_index] <= load.kind;
         state_slba[load_index] <= load.slba;
@@ -772,7 +761,7 @@ module fxn_track_split
   else $error("fxn_track_split: load over a live command");
   assert property (@(posedge clk) disable iff (!rst_n)
       step_fire && step_piece && (step_kind != KIND_FLUSH) && (step_kind != KIND_FLUSH_ALL)
-      && !list_step |-> step_blocks != '0 && step_blocks <= step_left)
+      && !step_list |-> step_blocks != '0 && step_blocks <= step_left)
   else $error("fxn_track_split: empty or oversized piece");
   assert property (@(posedge clk) disable iff (!rst_n)
       piece_valid && !piece_ready |=> piece_valid && $stable(
