@@ -475,7 +475,11 @@ Host lists
 Some commands carry a list in host memory rather than data: the source ranges of a
 Copy, and the ranges of Dataset Management. Such a list is fetched by a list piece
 (``POP_LIST``), which the splitter steps like a Flush, without a rate limiter
-request, when the command starts. Its ``nblk`` field holds the list length in
+request, when the command starts and ahead of every other piece of the command.
+Both kinds go through the same step, and a command's other pieces are requested
+only once its list piece has been stepped. A Dataset Management list is stepped only
+after the barrier command before it in its namespace has left the space engine,
+because both would use the engine's one context of that namespace. Its ``nblk`` field holds the list length in
 bytes. The data mover sizes it as a host region of a Write without metadata, and
 host landing fills it through the walker's normal segment request, so PRP and SGL
 lists land alike. The tracker records the landing event (``PEV_WR_LANDED``) of a
@@ -515,7 +519,7 @@ needs host write builders that keep the state of more than one piece, so until
 then such a piece can hold the host write port for about 1,000 cycles.
 
 An end with ``keep`` set also sends ``PEV_LIST_DONE``, but detaches the region
-instead of freeing it. The allocator walks the region's ring positions as it walks
+instead of freeing it. Copy and Dataset Management lists are both detached. The allocator walks the region's ring positions as it walks
 a freed range, marks them released so the ring's tail can pass them, and hands
 each physical chunk back to the list reader instead of to the free list, without
 returning its credit. The list reader gathers the chunks and writes them as one
@@ -523,7 +527,10 @@ word of a table by slot (16 chunk numbers a word, of which a list uses at most 1
 and later reads the kept list's
 lines at those chunks, without the chunk map. Reads of a kept list and reads
 through the map wait for each other at the buffer port, so lines come back in
-request order, and a kept read waits while a detach is still being numbered. A
+request order. A kept read, and the give-back of a kept list, wait while any detach
+is still being numbered, because the chunk word of that list may not be written
+yet. The Dataset Management engine detaches a list in the cycle after its landing
+notice and reads it at once, so it meets this wait on every list. A
 detached end with ``is_end`` set gives the chunks back one a cycle through the
 allocator's loose free port, which puts them on the free list and returns their
 credit to the tenant. The allocator counts each tenant's kept chunks, so that a
@@ -661,17 +668,34 @@ first one finished, which is why one context per namespace is enough and why the
 issue stage never waits for the engine.
 
 A Dataset Management command with the deallocate attribute has a second piece,
-the list piece of Host lists. The splitter steps it only after the command's own
-piece has gone to the engine, so the list never holds buffer credit while that
-piece is queued behind pieces that wait for credit. The engine sits in front of
-the Copy engine on the data mover's list port. It takes the landing notices of
-Dataset Management slots and passes the others on, and it shares the line reads
-with a record of which engine asked for each line. Its range reader fetches one
-16-byte range at a time, from one line or two when the range crosses a line,
-for any namespace in turn. The engine reads every range once to check it against
-NSZE, raises the barrier, then reads each range again and deallocates it in
-requests of at most 65,536 blocks, one request at a time on the piece's tag. It
-ends the list once the last response is in or a check has failed.
+the list piece of Host lists, which the splitter steps ahead of the command's own
+piece. The engine sits in front of the Copy engine on the data mover's list port.
+It takes the landing notices of Dataset Management slots and passes the others on,
+and it shares the line reads with a record of which engine asked for each line.
+A list that lands is detached at once, so it never holds the allocator's ring, and
+its list piece ends there. A list that failed to land is freed at once, and the
+command's own piece, if it still comes, finishes without a barrier, because the
+tracker already holds the landing status. The engine pairs a list with its piece
+by command slot, because either can arrive first.
+
+The range reader fetches one 16-byte range at a time, from one line or two when
+the range crosses a line, for any namespace in turn. The engine reads every range
+once to check it against NSZE, raises the barrier, then reads each range again and
+deallocates it in requests of at most 65,536 blocks. It fetches the next range
+while earlier requests are out, and keeps up to 16 requests of a command at the
+media. The first goes on the piece's own tag and the others on spare tags that the
+tracker lends from its tag pool, in cycles when the splitter takes no tag, and that
+the engine gives back after their responses. The engine asks for spares only
+while a command is deallocating, and it holds at most 15, so the pool loses
+little. No command waits for a spare, because its own tag always lets it go on, so
+spares add no wait to the resource order. The first failing response stops the sending, the engine waits for the
+requests still out, and then it gives the kept list back and reports the command
+with that status.
+
+A 256-range list with one-block ranges (``space_bringup_dsm``) completes 9,175
+cycles after its doorbell, against 100,218 with one request at a time. At the
+media model's 450 cycles a request, 256 requests 16 at a time take about 7,200 of
+those cycles.
 
 Synthesized alone at the slow corner, ``fxn_cvs_space`` is 66,766 cells with
 14,034 registers and meets 2,222 ps with 28 ps to spare by the synthesis estimate.

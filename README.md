@@ -86,8 +86,9 @@ through `sw/fxn_regs.h`.
 - Write Zeroes (with DEAC and FUA), Write Uncorrectable and Dataset Management
   deallocate, each run under its namespace barrier once no piece of the
   namespace holds a lock. Dataset Management lists of up to 256 ranges are read
-  from the host, checked whole against NSZE, and long ranges are sent in media
-  requests of at most 65,536 blocks.
+  from the host, kept off the buffer allocator's ring, checked whole against
+  NSZE, and sent in media requests of at most 65,536 blocks, up to 16 of them at
+  the media at once.
 - End-to-end protection information of Types 1 to 3 with the 16b Guard (CRC-16
   T10) and the 32b Guard (CRC-32C), inserted, replaced or checked at 64 bytes a
   cycle on the media streams, application tag masks and the disable values, and
@@ -176,12 +177,13 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 1. Write Zeroes with PRACT set on a namespace with PI completes with Invalid
    Protection Information, while NVM Command Set 1.3 (section 3.3.8) asks for
    generated PI on the zeroed blocks, because a media write zeroes request carries
-   no PI. Dataset Management sends its deallocate requests one at a time on one
-   media tag, so 256 ranges take about 100,000 cycles (`space_bringup_dsm`), and
-   its range list keeps its buffer region through the barrier and every request.
-   That region holds the tail of the allocator's ring, because only a Copy's list
-   is detached from the ring, so a long deallocate can stop buffer grants for
-   every tenant until it ends.
+   no PI. Dataset Management keeps up to 16 deallocate requests of a command at the
+   media, and 256 one-block ranges complete 9,175 cycles after the doorbell
+   (`space_bringup_dsm`, 100,218 with one request at a time). Its range reader
+   still reads one range at a time, and reads every range twice, once for the
+   check against NSZE and once to send it. The list leaves the allocator's ring as
+   it lands, but it stays counted against its tenant's cap until the command
+   completes, as a Copy's list does (issue 21).
 2. SGL Writes whose Data Blocks share 64-byte lines keep at most 15 such host
    reads in flight (see Host transfers in `doc/interface.rst`), so a list of many
    small Data Blocks moves far below the host port's rate.
@@ -301,9 +303,9 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     last read of the piece before it, so a Copy of 128 one-block ranges makes 128
     media reads in a row. The engine checks one list at a time (at most about 90
     cycles each). Copy throughput has not been measured.
-21. Kept lists stay counted against their tenants' caps for their Copies' whole
-    lives. If the caps of the tenants add up to more than the buffer, the lists of
-    many long Copies can fill it, and then no piece gets credit, so firmware must
+21. Kept lists stay counted against their tenants' caps for the whole lives of
+    their Copies and Dataset Management commands. If the caps of the tenants add
+    up to more than the buffer, the lists of many long commands can fill it, and then no piece gets credit, so firmware must
     keep that sum below the buffer's 512 chunks less the chunks of its largest
     piece. No test fills the buffer with lists.
 22. A Copy whose destination run is longer than 131,071 blocks overflows the
