@@ -1,1 +1,4 @@
+rtl/media/fxn_media_pkg.sv
+rtl/media/fxn_media_land.sv
+rtl/media/fxn_media_record.sv
 rtl/media/fxn_media.sv
