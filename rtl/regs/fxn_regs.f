@@ -8,4 +8,6 @@ rtl/regs/fxn_regs_move_out.sv
 rtl/regs/fxn_regs_move.sv
 rtl/regs/fxn_regs_msix.sv
 rtl/regs/fxn_regs_ctrl.sv
+rtl/regs/fxn_regs_write.sv
+rtl/regs/fxn_regs_read.sv
 rtl/regs/fxn_regs.sv

@@ -101,30 +101,9 @@ module fxn_regs
 
   localparam int unsigned NUM_QP = CFG.num_qp;
   localparam int unsigned VSEL_W = (NUM_QP > 1) ? $clog2(NUM_QP) : 1;
-  localparam int unsigned VSEL_SPAN = 2 ** VSEL_W;
-  localparam int unsigned PBA_WORDS = (NUM_QP + 31) / 32;
   localparam int unsigned EVENT_DEPTH = 16;
   localparam int unsigned MAILBOX_DEPTH = 16;
   localparam int unsigned EVENT_SOURCES = 6;
-
-  // Fixed values and writable bits
-  localparam logic [31:0] CAP_LOW_VALUE = 32'h2803_FFFF;
-  localparam logic [31:0] CAP_HIGH_VALUE = 32'h0000_0020;
-  localparam logic [31:0] VS_VALUE = 32'h0001_0400;
-  localparam logic [31:0] FW_VERSION_VALUE = 32'h0001_0000;
-  localparam logic [31:0] CC_BITS = 32'h00FF_FFF1;
-  localparam logic [31:0] AQA_BITS = 32'h0FFF_0FFF;
-  localparam logic [31:0] QUEUE_BASE_LOW_BITS = 32'hFFFF_F000;
-  localparam logic [31:0] ARB_BITS = 32'hFFFF_FF07;
-  localparam logic [31:0] QCMD_ATTR_BITS = 32'hFF07_1FFF;
-  localparam logic [31:0] IO_CFG_RESET = 32'd6;
-  localparam logic [31:0] ADMIT_WINDOW_RESET = 32'h0010_0000;
-  localparam logic [31:0] READ_CAP_RESET = 32'd40960;
-  localparam logic [31:0] COAL_TICK_RESET = 32'd45000;
-  localparam logic [31:0] ARB_RESET = 32'd3;
-  localparam logic [31:0] IRQ_MASK_BITS = 32'h7;
-  localparam logic [31:0] MOVE_RAM_BITS = 32'h1FFF;
-  localparam logic [31:0] MOVE_LEN_BITS = 32'h3FFF;
 
   logic alive;
 
@@ -140,15 +119,10 @@ module fxn_regs
   logic ar_privileged;
   target_t write_target;
   target_t read_target;
-  slot_t post_slot;
-  status_t post_status;
-  logic write_stall;
   logic write_fire;
   logic read_fire;
   logic read_stage;
   target_t read_stage_target;
-  logic [31:0] read_stage_event;
-  logic read_stage_oldest_valid;
   logic [31:0] read_value;
 
   // Host registers
@@ -179,13 +153,9 @@ module fxn_regs
   logic [31:0] vec_read_data;
 
   // Write actions
-  logic doorbell_write;
-  logic doorbell_forward;
-  logic doorbell_reject;
   logic qcmd_op_write;
   logic [2:0] qcmd_op_value;
   logic qcmd_op_valid;
-  logic adm_post_write;
   logic adm_pop_write;
   logic msix_write;
   logic evt_status_write;
@@ -225,7 +195,6 @@ module fxn_regs
   logic [$clog2(MAILBOX_DEPTH+1)-1:0] mailbox_count;
   slot_t mailbox_slot;
   logic mailbox_valid;
-  logic post_held;
   logic move_busy;
   logic move_done;
   logic [MOVE_RESULT_W-1:0] move_result;
@@ -235,8 +204,6 @@ module fxn_regs
   logic msix_read;
   logic msix_busy;
   logic [LITE_DATA_W-1:0] msix_words[3];
-  logic [PBA_WORDS*32-1:0] pending_words;
-  logic [VSEL_SPAN-1:0] msix_mask_span;
 
   // Bus interface
   fxn_regs_lite u_lite (
@@ -279,117 +246,66 @@ module fxn_regs
       .read_value(read_value)
   );
 
-  // Decode the write and find whether its side effect can be taken now
-  fxn_regs_decode #(
-      .CFG(CFG)
-  ) u_write_decode (
-      .addr(aw_addr),
-      .privileged(aw_privileged),
-      .target(write_target)
+  // Decode writes and hold the host and firmware registers
+  fxn_regs_write #(
+      .CFG(CFG),
+      .DOORBELL_T(DOORBELL_T),
+      .CPL_T(CPL_T),
+      .EVENT_T(EVENT_T)
+  ) u_write (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aw_held(aw_held),
+      .aw_addr(aw_addr),
+      .aw_privileged(aw_privileged),
+      .w_held(w_held),
+      .w_data(w_data),
+      .w_strb(w_strb),
+      .s_bvalid(s_bvalid),
+      .write_fire(write_fire),
+      .write_target(write_target),
+      .csts_rdy(csts_rdy),
+      .qcmd_event_valid(qcmd_event_valid),
+      .move_busy(move_busy),
+      .qcmd_op_write(qcmd_op_write),
+      .qcmd_op_value(qcmd_op_value),
+      .qcmd_op_valid(qcmd_op_valid),
+      .adm_pop_write(adm_pop_write),
+      .evt_status_write(evt_status_write),
+      .msix_write(msix_write),
+      .move_ctrl_write(move_ctrl_write),
+      .move_status_write(move_status_write),
+      .data_write(data_write),
+      .cc(cc),
+      .aqa(aqa),
+      .asq(asq),
+      .acq(acq),
+      .irq_mask(irq_mask),
+      .io_mdts(io_mdts),
+      .admit_window(admit_window),
+      .read_cap(read_cap),
+      .coal_tick(coal_tick),
+      .arb_word(arb_word),
+      .qcmd_qid(qcmd_qid),
+      .qcmd_size(qcmd_size),
+      .qcmd_base(qcmd_base),
+      .qcmd_attr(qcmd_attr),
+      .adm_cpl_dw0(adm_cpl_dw0),
+      .move_host(move_host),
+      .move_ram(move_ram),
+      .move_len(move_len),
+      .arb_cfg(arb_cfg),
+      .io_cfg(io_cfg),
+      .db_valid(db_valid),
+      .db_ready(db_ready),
+      .db(db),
+      .doorbell_event_valid(doorbell_event_valid),
+      .doorbell_event_ready(source_ready[3]),
+      .doorbell_event(doorbell_event),
+      .admin_cpl_valid(admin_cpl_valid),
+      .admin_cpl_ready(admin_cpl_ready),
+      .admin_cpl(admin_cpl)
   );
-
-  assign post_slot = {w_strb[3] ? w_data[24] : 1'b0, w_strb[2] ? w_data[23:16] : 8'h00};
-  assign post_status = {w_strb[1] ? w_data[14:8] : 7'h00, w_strb[0] ? w_data[7:0] : 8'h00};
-  assign doorbell_write = (write_target.region == REGION_DOORBELL);
-  assign doorbell_reject = !csts_rdy || (write_target.index >= INDEX_W'(2 * NUM_QP)) ||
-      (w_strb[1:0] != 2'b11);
-  assign doorbell_forward = doorbell_write && !doorbell_reject;
-  assign qcmd_op_write = (write_target.region == REGION_FW) && (write_target.offset == OFS_QCMD_OP);
-  assign qcmd_op_value = w_strb[0] ? w_data[2:0] : 3'd0;
-  assign qcmd_op_valid = (qcmd_op_value >= 3'(QCMD_CREATE_SQ)) && (qcmd_op_value <= 3'(QCMD_DELETE_CQ));
-  assign adm_post_write = (write_target.region == REGION_FW) &&
-      (write_target.offset == OFS_ADM_CPL_POST);
-  assign adm_pop_write = (write_target.region == REGION_FW) && (write_target.offset == OFS_ADM_POP);
-  assign evt_status_write = (write_target.region == REGION_FW) &&
-      (write_target.offset == OFS_EVT_STATUS);
-  assign msix_write = write_fire && (write_target.region == REGION_MSIX);
-  assign move_ctrl_write = (write_target.region == REGION_FW) &&
-      (write_target.offset == OFS_MOVE_CTRL);
-  assign move_status_write = (write_target.region == REGION_FW) &&
-      (write_target.offset == OFS_MOVE_STATUS);
-  assign data_write = (write_target.region == REGION_DATA);
-
-  always_comb begin
-    write_stall = 1'b0;
-    if (doorbell_write && (db_valid || doorbell_event_valid)) begin
-      write_stall = 1'b1;
-    end
-    if (qcmd_op_write && qcmd_event_valid) begin
-      write_stall = 1'b1;
-    end
-    if (adm_post_write && post_held) begin
-      write_stall = 1'b1;
-    end
-    if (data_write && move_busy) begin
-      write_stall = 1'b1;
-    end
-  end
-
-  assign write_fire = aw_held && w_held && !s_bvalid && !write_stall;
-
-  // Write the host registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cc  <= '0;
-      aqa <= '0;
-      asq <= '0;
-      acq <= '0;
-    end else if (write_fire && (write_target.region == REGION_HOST)) begin
-      case (write_target.offset)
-        OFS_CC: cc <= merge(cc, w_data, w_strb, CC_BITS);
-        OFS_AQA: aqa <= merge(aqa, w_data, w_strb, AQA_BITS);
-        OFS_ASQ_LOW: asq[31:0] <= merge(asq[31:0], w_data, w_strb, QUEUE_BASE_LOW_BITS);
-        OFS_ASQ_HIGH: asq[63:32] <= merge(asq[63:32], w_data, w_strb, '1);
-        OFS_ACQ_LOW: acq[31:0] <= merge(acq[31:0], w_data, w_strb, QUEUE_BASE_LOW_BITS);
-        OFS_ACQ_HIGH: acq[63:32] <= merge(acq[63:32], w_data, w_strb, '1);
-        default: ;
-      endcase
-    end
-  end
-
-  // Write the firmware registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_mask <= '0;
-      io_mdts <= IO_CFG_RESET[3:0];
-      admit_window <= ADMIT_WINDOW_RESET;
-      read_cap <= READ_CAP_RESET[19:0];
-      coal_tick <= COAL_TICK_RESET[19:0];
-      arb_word <= ARB_RESET;
-      qcmd_qid <= '0;
-      qcmd_size <= '0;
-      qcmd_base <= '0;
-      qcmd_attr <= '0;
-      adm_cpl_dw0 <= '0;
-      move_host <= '0;
-      move_ram <= '0;
-      move_len <= '0;
-    end else if (write_fire && (write_target.region == REGION_FW)) begin
-      case (write_target.offset)
-        OFS_IRQ_MASK: irq_mask <= 3'(merge(32'(irq_mask), w_data, w_strb, IRQ_MASK_BITS));
-        OFS_IO_CFG: io_mdts <= 4'(merge(32'(io_mdts), w_data, w_strb, 32'hF));
-        OFS_ADMIT_WINDOW: admit_window <= merge(admit_window, w_data, w_strb, '1);
-        OFS_READ_CAP: read_cap <= 20'(merge(32'(read_cap), w_data, w_strb, 32'hF_FFFF));
-        OFS_COAL_TICK: coal_tick <= 20'(merge(32'(coal_tick), w_data, w_strb, 32'hF_FFFF));
-        OFS_ARB: arb_word <= merge(arb_word, w_data, w_strb, ARB_BITS);
-        OFS_QCMD_QID: qcmd_qid <= QID_W'(merge(32'(qcmd_qid), w_data, w_strb, 32'hFF));
-        OFS_QCMD_SIZE: qcmd_size <= QIDX_W'(merge(32'(qcmd_size), w_data, w_strb, 32'hFFFF));
-        OFS_QCMD_BASE_LOW: qcmd_base[31:0] <= merge(qcmd_base[31:0], w_data, w_strb, '1);
-        OFS_QCMD_BASE_HIGH: qcmd_base[63:32] <= merge(qcmd_base[63:32], w_data, w_strb, '1);
-        OFS_QCMD_ATTR: qcmd_attr <= merge(qcmd_attr, w_data, w_strb, QCMD_ATTR_BITS);
-        OFS_ADM_CPL_DW0: adm_cpl_dw0 <= merge(adm_cpl_dw0, w_data, w_strb, '1);
-        OFS_MOVE_HOST_LOW: move_host[31:0] <= merge(move_host[31:0], w_data, w_strb, '1);
-        OFS_MOVE_HOST_HIGH: move_host[63:32] <= merge(move_host[63:32], w_data, w_strb, '1);
-        OFS_MOVE_RAM: begin
-          move_ram <= MOVE_OFFSET_W'(merge(32'(move_ram), w_data, w_strb, MOVE_RAM_BITS));
-        end
-        OFS_MOVE_LEN: begin
-          move_len <= MOVE_LEN_W'(merge(32'(move_len), w_data, w_strb, MOVE_LEN_BITS));
-        end
-        default: ;
-      endcase
-    end
-  end
 
   // Namespace, tenant and vector tables
   fxn_regs_tables #(
@@ -413,75 +329,6 @@ module fxn_regs
       .tenant_cfg(tenant_cfg),
       .vec_cfg(vec_cfg)
   );
-
-  assign io_cfg.mdts = io_mdts;
-  assign io_cfg.admit_window = admit_window;
-  assign io_cfg.read_cap = read_cap;
-  assign io_cfg.coal_tick = coal_tick;
-  assign arb_cfg.wrr_en = (cc[13:11] == 3'b001);
-  assign arb_cfg.high_weight = arb_word[31:24];
-  assign arb_cfg.medium_weight = arb_word[23:16];
-  assign arb_cfg.low_weight = arb_word[15:8];
-  assign arb_cfg.burst = arb_word[2:0];
-
-  // Forward doorbells and raise the ones this block rejects
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      db_valid <= 1'b0;
-      doorbell_event_valid <= 1'b0;
-    end else begin
-      if (write_fire && doorbell_forward) begin
-        db_valid <= 1'b1;
-      end else if (db_ready) begin
-        db_valid <= 1'b0;
-      end
-      if (write_fire && doorbell_write && doorbell_reject) begin
-        doorbell_event_valid <= 1'b1;
-      end else if (source_ready[3]) begin
-        doorbell_event_valid <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (write_fire && doorbell_write) begin
-      db.is_cq <= write_target.index[0];
-      db.qid <= QID_W'(write_target.index[INDEX_W-1:1]);
-      db.value <= w_data[QIDX_W-1:0];
-      doorbell_event.code <= (!csts_rdy || (write_target.index >= INDEX_W'(2 * NUM_QP))) ?
-          EVT_DB_INVALID_REG : EVT_DB_INVALID_VALUE;
-      doorbell_event.arg <= EVT_ARG_W'(write_target.index);
-    end
-  end
-
-  // Post admin completions once no move is busy
-  // A completion waits for the moves started before it, so its CQE follows their write responses.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      post_held <= 1'b0;
-      admin_cpl_valid <= 1'b0;
-    end else begin
-      if (write_fire && adm_post_write) begin
-        post_held <= 1'b1;
-      end else if (admin_cpl_valid && admin_cpl_ready) begin
-        post_held <= 1'b0;
-      end
-      if (admin_cpl_valid && admin_cpl_ready) begin
-        admin_cpl_valid <= 1'b0;
-      end else if (post_held && !move_busy) begin
-        admin_cpl_valid <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (write_fire && adm_post_write) begin
-      admin_cpl.slot <= post_slot;
-      admin_cpl.status <= post_status;
-      admin_cpl.dw0 <= adm_cpl_dw0;
-    end
-  end
-
 
   // Sequence the controller and queue commands
   assign fw_op_command.op = qcmd_op_e'(qcmd_op_value);
@@ -661,124 +508,74 @@ module fxn_regs
       .mask(msix_mask)
   );
 
-  assign pending_words  = (PBA_WORDS * 32)'(msix_pending);
-  assign msix_mask_span = VSEL_SPAN'(msix_mask);
-
-  // Start a read once no write is waiting
-  fxn_regs_decode #(
-      .CFG(CFG)
-  ) u_read_decode (
-      .addr(ar_addr),
-      .privileged(ar_privileged),
-      .target(read_target)
+  // Start a read once no write is waiting, and select its data
+  fxn_regs_read #(
+      .CFG(CFG),
+      .EVENT_T(EVENT_T)
+  ) u_read (
+      .clk(clk),
+      .ar_held(ar_held),
+      .ar_addr(ar_addr),
+      .ar_privileged(ar_privileged),
+      .read_stage(read_stage),
+      .s_rvalid(s_rvalid),
+      .aw_held(aw_held),
+      .s_awvalid(s_awvalid),
+      .msix_busy(msix_busy),
+      .move_busy(move_busy),
+      .data_write_pending(data_write_pending),
+      .read_fire(read_fire),
+      .read_target(read_target),
+      .read_stage_target(read_stage_target),
+      .data_read(data_read),
+      .msix_read(msix_read),
+      .mailbox_read(mailbox_read),
+      .event_pop(event_pop),
+      .cc(cc),
+      .aqa(aqa),
+      .asq(asq),
+      .acq(acq),
+      .csts_rdy(csts_rdy),
+      .csts_shst(csts_shst),
+      .irq_mask(irq_mask),
+      .io_mdts(io_mdts),
+      .admit_window(admit_window),
+      .read_cap(read_cap),
+      .coal_tick(coal_tick),
+      .arb_word(arb_word),
+      .qcmd_qid(qcmd_qid),
+      .qcmd_size(qcmd_size),
+      .qcmd_base(qcmd_base),
+      .qcmd_attr(qcmd_attr),
+      .adm_cpl_dw0(adm_cpl_dw0),
+      .move_host(move_host),
+      .move_ram(move_ram),
+      .move_len(move_len),
+      .move_done(move_done),
+      .move_result(move_result),
+      .ctrl_phase(ctrl_phase),
+      .fw_busy(fw_busy),
+      .last_op(last_op),
+      .last_status(last_status),
+      .event_head_valid(event_head_valid),
+      .event_head(event_head),
+      .event_count(event_count),
+      .event_overflow(event_overflow),
+      .mailbox_valid(mailbox_valid),
+      .mailbox_slot(mailbox_slot),
+      .mailbox_count(mailbox_count),
+      .mailbox_sqe(mailbox_sqe),
+      .msix_words(msix_words),
+      .msix_mask(msix_mask),
+      .msix_pending(msix_pending),
+      .data_read_value(data_read_value),
+      .ns_read_data(ns_read_data),
+      .tenant_read_data(tenant_read_data),
+      .vec_read_data(vec_read_data),
+      .read_value(read_value)
   );
 
-  assign read_fire = ar_held && !read_stage && !s_rvalid && !aw_held && !s_awvalid &&
-      !((read_target.region == REGION_MSIX) && msix_busy) &&
-      !((read_target.region == REGION_DATA) && (move_busy || data_write_pending));
-  assign data_read = read_fire && (read_target.region == REGION_DATA);
-  assign msix_read = read_fire && (read_target.region == REGION_MSIX);
-  assign mailbox_read = read_fire && (read_target.region == REGION_SQE);
-  assign event_pop = read_fire && (read_target.region == REGION_FW) &&
-      (read_target.offset == OFS_EVT_POP);
-
-  always_ff @(posedge clk) begin
-    if (read_fire) begin
-      read_stage_target <= read_target;
-      read_stage_event <= event_head_valid ? {1'b1, 7'b0, event_head.code, event_head.arg} : '0;
-      read_stage_oldest_valid <= mailbox_valid;
-    end
-  end
-
-  // Select the read data
-  always_comb begin
-    read_value = '0;
-    case (read_stage_target.region)
-      REGION_HOST: begin
-        case (read_stage_target.offset)
-          OFS_CAP_LOW: read_value = CAP_LOW_VALUE;
-          OFS_CAP_HIGH: read_value = CAP_HIGH_VALUE;
-          OFS_VS: read_value = VS_VALUE;
-          OFS_CC: read_value = cc;
-          OFS_CSTS: read_value = {28'b0, csts_shst, 1'b0, csts_rdy};
-          OFS_AQA: read_value = aqa;
-          OFS_ASQ_LOW: read_value = asq[31:0];
-          OFS_ASQ_HIGH: read_value = asq[63:32];
-          OFS_ACQ_LOW: read_value = acq[31:0];
-          OFS_ACQ_HIGH: read_value = acq[63:32];
-          default: read_value = '0;
-        endcase
-      end
-      REGION_MSIX: begin
-        case (read_stage_target.word[1:0])
-          2'd0: read_value = msix_words[0];
-          2'd1: read_value = msix_words[1];
-          2'd2: read_value = msix_words[2];
-          default: read_value = {31'b0, msix_mask_span[read_stage_target.index[VSEL_W-1:0]]};
-        endcase
-      end
-      REGION_PBA: begin
-        for (int p = 0; p < PBA_WORDS; p++) begin
-          if (read_stage_target.index == INDEX_W'(p)) begin
-            read_value = pending_words[p*32+:32];
-          end
-        end
-      end
-      REGION_FW: begin
-        case (read_stage_target.offset)
-          OFS_FW_VERSION: read_value = FW_VERSION_VALUE;
-          OFS_CTRL_STATE: read_value = 32'(ctrl_phase);
-          OFS_EVT_STATUS: begin
-            read_value = {15'b0, mailbox_valid, 7'b0, event_overflow, 3'b0, 5'(event_count)};
-          end
-          OFS_IRQ_MASK: read_value = 32'(irq_mask);
-          OFS_MOVE_HOST_LOW: read_value = move_host[31:0];
-          OFS_MOVE_HOST_HIGH: read_value = move_host[63:32];
-          OFS_MOVE_RAM: read_value = 32'(move_ram);
-          OFS_MOVE_LEN: read_value = 32'(move_len);
-          OFS_MOVE_STATUS: read_value = {move_busy, 14'b0, move_done, 13'b0, move_result};
-          OFS_EVT_POP: read_value = read_stage_event;
-          OFS_IO_CFG: read_value = 32'(io_mdts);
-          OFS_ADMIT_WINDOW: read_value = admit_window;
-          OFS_READ_CAP: read_value = 32'(read_cap);
-          OFS_COAL_TICK: read_value = 32'(coal_tick);
-          OFS_ARB: read_value = arb_word;
-          OFS_QCMD_QID: read_value = 32'(qcmd_qid);
-          OFS_QCMD_SIZE: read_value = 32'(qcmd_size);
-          OFS_QCMD_BASE_LOW: read_value = qcmd_base[31:0];
-          OFS_QCMD_BASE_HIGH: read_value = qcmd_base[63:32];
-          OFS_QCMD_ATTR: read_value = qcmd_attr;
-          OFS_QCMD_STATUS: read_value = {fw_busy, 20'b0, last_op, 4'b0, last_status};
-          OFS_ADM_STATUS: begin
-            read_value = {mailbox_valid, 6'b0, mailbox_slot, 11'b0, 5'(mailbox_count)};
-          end
-          OFS_ADM_CPL_DW0: read_value = adm_cpl_dw0;
-          default: read_value = '0;
-        endcase
-      end
-      REGION_SQE: begin
-        if (read_stage_oldest_valid) begin
-          read_value = mailbox_sqe[read_stage_target.index[3:0]*32+:32];
-        end
-      end
-      REGION_DATA: read_value = data_read_value;
-      REGION_NS: read_value = ns_read_data;
-      REGION_TENANT: read_value = tenant_read_data;
-      REGION_VEC: read_value = vec_read_data;
-      default: read_value = '0;
-    endcase
-  end
-
-`ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) db_valid && !db_ready |=> db_valid && $stable(
-      db
-  ))
-  else $error("fxn_regs: doorbell changed while waiting");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      admin_cpl_valid && !admin_cpl_ready |=> admin_cpl_valid && $stable(
-      admin_cpl
-  ))
-  else $error("fxn_regs: admin completion changed while waiting");
-`endif
+  logic unused_targets;
+  assign unused_targets = ^{read_target, read_stage_target};
 
 endmodule
