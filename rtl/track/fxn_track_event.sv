@@ -54,13 +54,6 @@ module fxn_track_event
 );
 
   localparam int unsigned TAG_IDX_W = $clog2(NUM_TAG);
-  localparam int unsigned OUT_DEPTH = 8;
-  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned GO_DEPTH = 16;
-  localparam int unsigned GO_COUNT_W = $clog2(GO_DEPTH + 1);
-  // A grant in flight adds at most two go entries, its own and the write of a fused pair
-  localparam int unsigned GO_SLACK = 6;
-  localparam int unsigned GRANT_COUNT_W = $clog2(NUM_TAG + 1);
   localparam status_t STATUS_FAILED_FUSED = '{
       dnr: 1'b0,
       more: 1'b0,
@@ -83,50 +76,16 @@ module fxn_track_event
     logic [RANGE_IDX_W-1:0] low_range;
   } record_t;
 
-  typedef struct packed {
-    logic grant;
-    logic staged;
-    logic [RANGE_IDX_W-1:0] fail_range;
-    logic [RANGE_IDX_W-1:0] low_range;
-    piece_evt_t evt;
-  } work_evt_t;
-
-  typedef struct packed {
-    logic release_lock;
-    lock_rel_t lock;
-    logic free;
-    tag_t tag;
-  } retire_t;
-
-  logic [3:0] source_request;
-  logic [3:0] source_grant;
-  logic [1:0] unused_source_index;
-  logic unused_source_valid;
   logic room;
   logic grant_room;
-  logic [GO_COUNT_W-1:0] caw_open;
-  logic [GO_COUNT_W:0] go_claimed;
+  logic [TRK_GO_COUNT_W-1:0] caw_open;
   logic caw_open_up;
   logic caw_open_down;
-  logic [OUT_COUNT_W-1:0] done_count;
-  logic [GO_COUNT_W-1:0] go_count;
-  logic [OUT_COUNT_W-1:0] acq_count;
-  logic [OUT_COUNT_W-1:0] retire_count;
-  logic unused_done_ready;
-  logic unused_go_ready;
-  logic unused_acq_ready;
-  logic unused_retire_ready;
-  logic unused_grant_ready;
-  logic [GRANT_COUNT_W-1:0] unused_grant_count;
-  logic grant_valid;
-  tag_t grant_tag;
-  logic grant_pop;
 
   logic fetch_valid;
-  work_evt_t fetch_evt;
-  work_evt_t next_evt;
+  trk_work_evt_t fetch_evt;
   logic work_valid;
-  work_evt_t work_evt;
+  trk_work_evt_t work_evt;
   piece_evt_t evt;
   trk_tag_info_t info;
   record_t stored;
@@ -141,9 +100,7 @@ module fxn_track_event
   logic copy_op;
   logic note_push;
   copy_note_t note_entry;
-  logic [OUT_COUNT_W-1:0] note_count;
   logic note_room;
-  logic unused_note_ready;
   logic [NLB_W-1:0] write_nlb;
   logic work_seen;
   logic work_caw_write;
@@ -167,10 +124,7 @@ module fxn_track_event
   med_cmd_t go_cmd;
   lock_acq_t acq_entry;
   trk_done_t done_entry;
-  retire_t retire_entry;
-  logic retire_out_valid;
-  retire_t retire_head;
-  logic retire_pop;
+  lock_rel_t retire_lock;
 
   // Keep the lower failing block, letting a sent-write error win over the media status it caused
   function automatic record_t merge(input record_t old, input record_t incoming);
@@ -190,95 +144,38 @@ module fxn_track_event
     return old;
   endfunction
 
-  // Queue grants, which have no ready
-  fxn_lib_fifo #(
-      .T(tag_t),
-      .DEPTH(NUM_TAG)
-  ) u_grant (
+  // Take grants, staged Copy pieces and events, one a cycle
+  fxn_track_event_take #(
+      .NUM_TAG(NUM_TAG)
+  ) u_take (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(gnt_valid),
-      .in_ready(unused_grant_ready),
-      .in_data(gnt_tag),
-      .out_valid(grant_valid),
-      .out_ready(grant_pop),
-      .out_data(grant_tag),
-      .count(unused_grant_count)
+      .dmov_evt_valid(dmov_evt_valid),
+      .dmov_evt_ready(dmov_evt_ready),
+      .dmov_evt(dmov_evt),
+      .media_evt_valid(media_evt_valid),
+      .media_evt_ready(media_evt_ready),
+      .media_evt(media_evt),
+      .copy_step_valid(copy_step_valid),
+      .copy_step_ready(copy_step_ready),
+      .copy_step(copy_step),
+      .gnt_valid(gnt_valid),
+      .gnt_tag(gnt_tag),
+      .room(room),
+      .grant_room(grant_room),
+      .note_room(note_room),
+      .fetch_valid(fetch_valid),
+      .fetch_evt(fetch_evt),
+      .work_valid(work_valid),
+      .work_evt(work_evt)
   );
-
-  // Take one event a cycle while the outputs have room for every event in flight. Only grants wait
-  // for room in the media command queue. Data mover and media events must never wait on it,
-  // because a media write at the head of that queue can wait for the data mover's write stream,
-  // which waits for its own events to be taken.
-  assign room = (done_count <= OUT_COUNT_W'(OUT_DEPTH - 3))
-      && (acq_count <= OUT_COUNT_W'(OUT_DEPTH - 3))
-      && (retire_count <= OUT_COUNT_W'(OUT_DEPTH - 3));
-
-  // Only grants and media events become Copy notes. A staged piece never waits for note room,
-  // because the engine stops taking notes while its staged pieces wait here.
-  assign note_room = (note_count <= OUT_COUNT_W'(OUT_DEPTH - 3));
-
-  // Keep a go entry claimed for each fused pair between its grant and the end of its compare, so
-  // the write that a passing compare sends always fits
-  assign go_claimed = (GO_COUNT_W + 1)'(go_count) + (GO_COUNT_W + 1)'(caw_open);
-  assign grant_room = (go_claimed <= (GO_COUNT_W + 1)'(GO_DEPTH - GO_SLACK));
-  assign source_request = {copy_step_valid, grant_valid && grant_room && note_room, dmov_evt_valid,
-                           media_evt_valid && note_room} & {4{room}};
-
-  fxn_lib_rr_arb #(
-      .N(4)
-  ) u_source (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(source_request),
-      .advance(1'b1),
-      .grant(source_grant),
-      .grant_index(unused_source_index),
-      .grant_valid(unused_source_valid)
-  );
-
-  assign media_evt_ready = source_grant[0];
-  assign dmov_evt_ready = source_grant[1];
-  assign grant_pop = source_grant[2];
-  assign copy_step_ready = source_grant[3];
-
-  // A staged Copy piece arrives as a landing event with its cut
-  always_comb begin
-    next_evt.grant = source_grant[2];
-    next_evt.staged = source_grant[3];
-    next_evt.fail_range = copy_step.fail_range;
-    next_evt.low_range = copy_step.low_range;
-    if (source_grant[3]) begin
-      next_evt.evt.tag = copy_step.tag;
-      next_evt.evt.kind = PEV_WR_LANDED;
-      next_evt.evt.status = copy_step.status;
-      next_evt.evt.blk = copy_step.cut;
-    end else if (source_grant[2]) begin
-      next_evt.evt = '0;
-      next_evt.evt.tag = grant_tag;
-    end else if (source_grant[1]) begin
-      next_evt.evt = dmov_evt;
-    end else begin
-      next_evt.evt = media_evt;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_valid <= 1'b0;
-      work_valid  <= 1'b0;
-    end else begin
-      fetch_valid <= source_grant != '0;
-      work_valid  <= fetch_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    fetch_evt <= next_evt;
-    work_evt  <= fetch_evt;
-  end
 
   assign evt = work_evt.evt;
+
+  logic unused_fetch_evt;
+  assign unused_fetch_evt = ^{fetch_evt.grant, fetch_evt.staged, fetch_evt.fail_range,
+                              fetch_evt.low_range, fetch_evt.evt.kind, fetch_evt.evt.status,
+                              fetch_evt.evt.blk};
 
   // Read the tag record and the status kept between events
   fxn_lib_ram_1r1w #(
@@ -502,41 +399,11 @@ module fxn_track_event
     go_cmd.deac = 1'b0;
   end
 
-  fxn_lib_fifo #(
-      .T(med_cmd_t),
-      .DEPTH(GO_DEPTH)
-  ) u_go (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(work_valid && go_push),
-      .in_ready(unused_go_ready),
-      .in_data(go_cmd),
-      .out_valid(write_go_valid),
-      .out_ready(write_go_ready),
-      .out_data(write_go),
-      .count(go_count)
-  );
-
   // Pass source read grants and responses to the Copy engine
   assign note_entry.tag = evt.tag;
   assign note_entry.grant = work_evt.grant;
   assign note_entry.status = evt.status;
   assign note_entry.blk = evt.blk;
-
-  fxn_lib_fifo #(
-      .T(copy_note_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_note (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(work_valid && note_push),
-      .in_ready(unused_note_ready),
-      .in_data(note_entry),
-      .out_valid(copy_note_valid),
-      .out_ready(copy_note_ready),
-      .out_data(copy_note),
-      .count(note_count)
-  );
 
   // Ask for the lock of a piece whose data has landed
   always_comb begin
@@ -548,53 +415,14 @@ module fxn_track_event
     acq_entry.bucket1 = info.lock.bucket1;
   end
 
-  fxn_lib_fifo #(
-      .T(lock_acq_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_acq (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(work_valid && acq_push),
-      .in_ready(unused_acq_ready),
-      .in_data(acq_entry),
-      .out_valid(acq_valid),
-      .out_ready(acq_ready),
-      .out_data(acq),
-      .count(acq_count)
-  );
-
-  // Release the lock, then return the tag, in that order so a reused tag never meets its old lock
+  // Release the lock of a finished piece
   always_comb begin
-    retire_entry.release_lock = rel_push;
-    retire_entry.lock.tag = evt.tag;
-    retire_entry.lock.ns = info.ns;
-    retire_entry.lock.two = info.lock.two;
-    retire_entry.lock.bucket0 = info.lock.bucket0;
-    retire_entry.lock.bucket1 = info.lock.bucket1;
-    retire_entry.free = piece_done;
-    retire_entry.tag = evt.tag;
+    retire_lock.tag = evt.tag;
+    retire_lock.ns = info.ns;
+    retire_lock.two = info.lock.two;
+    retire_lock.bucket0 = info.lock.bucket0;
+    retire_lock.bucket1 = info.lock.bucket1;
   end
-
-  fxn_lib_fifo #(
-      .T(retire_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_retire (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(work_valid && (rel_push || piece_done)),
-      .in_ready(unused_retire_ready),
-      .in_data(retire_entry),
-      .out_valid(retire_out_valid),
-      .out_ready(retire_pop),
-      .out_data(retire_head),
-      .count(retire_count)
-  );
-
-  assign rel_valid = retire_out_valid && retire_head.release_lock;
-  assign rel = retire_head.lock;
-  assign retire_pop = retire_out_valid && (!retire_head.release_lock || rel_ready);
-  assign free_valid = retire_pop && retire_head.free;
-  assign free_tag = retire_head.tag;
 
   // Report the finished piece
   assign done_entry.slot = info.slot;
@@ -603,19 +431,42 @@ module fxn_track_event
   assign done_entry.second_status = second_status;
   assign done_entry.range = work_evt.staged ? work_evt.fail_range : merged.range;
 
-  fxn_lib_fifo #(
-      .T(trk_done_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_done (
+  // Queue what the event starts or finishes
+  fxn_track_event_out u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(work_valid && piece_done),
-      .in_ready(unused_done_ready),
-      .in_data(done_entry),
-      .out_valid(done_valid),
-      .out_ready(done_ready),
-      .out_data(done),
-      .count(done_count)
+      .work_valid(work_valid),
+      .go_push(go_push),
+      .go_cmd(go_cmd),
+      .note_push(note_push),
+      .note_entry(note_entry),
+      .acq_push(acq_push),
+      .acq_entry(acq_entry),
+      .rel_push(rel_push),
+      .piece_done(piece_done),
+      .retire_lock(retire_lock),
+      .done_entry(done_entry),
+      .caw_open(caw_open),
+      .room(room),
+      .grant_room(grant_room),
+      .note_room(note_room),
+      .write_go_valid(write_go_valid),
+      .write_go_ready(write_go_ready),
+      .write_go(write_go),
+      .copy_note_valid(copy_note_valid),
+      .copy_note_ready(copy_note_ready),
+      .copy_note(copy_note),
+      .acq_valid(acq_valid),
+      .acq_ready(acq_ready),
+      .acq(acq),
+      .rel_valid(rel_valid),
+      .rel_ready(rel_ready),
+      .rel(rel),
+      .free_valid(free_valid),
+      .free_tag(free_tag),
+      .done_valid(done_valid),
+      .done_ready(done_ready),
+      .done(done)
   );
 
   assign cancel_valid = work_valid && piece_done && status_is_error(final_status);
@@ -659,12 +510,6 @@ module fxn_track_event
   assert property (@(posedge clk) disable iff (!rst_n)
       work_valid |-> !done_flag[TAG_IDX_W'(evt.tag)])
   else $error("fxn_track_event: event for tag %0d after its piece finished", evt.tag);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dmov_evt_valid |-> dmov_evt.kind != PEV_MEDIA_DONE)
-  else $error("fxn_track_event: media event from the data mover");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      media_evt_valid |-> media_evt.kind == PEV_MEDIA_DONE)
-  else $error("fxn_track_event: data mover event from the media port");
   assert property (@(posedge clk) disable iff (!rst_n)
       work_valid && !work_evt.grant && (info.op == POP_READ)
       |-> (evt.kind == PEV_HOST_DONE) || (evt.kind == PEV_MEDIA_DONE))
@@ -711,16 +556,8 @@ module fxn_track_event
   else $error("fxn_track_event: event of kind %0d for a Verify or barrier piece", evt.kind);
   assert property (@(posedge clk) disable iff (!rst_n) work_valid && work_evt.grant |-> !space_op)
   else $error("fxn_track_event: lock grant for a barrier piece");
-  assert property (@(posedge clk) disable iff (!rst_n) gnt_valid |-> unused_grant_ready)
-  else $error("fxn_track_event: grant queue overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) work_valid && go_push |-> unused_go_ready)
-  else $error("fxn_track_event: media command queue overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) go_claimed <= (GO_COUNT_W + 1)'(GO_DEPTH))
-  else $error("fxn_track_event: more go entries claimed than the queue holds");
   assert property (@(posedge clk) disable iff (!rst_n) caw_open_down |-> caw_open != '0)
   else $error("fxn_track_event: fused pair compare ended without a grant");
-  assert property (@(posedge clk) disable iff (!rst_n) work_valid && note_push |-> unused_note_ready)
-  else $error("fxn_track_event: Copy note queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n)
       work_valid && work_evt.staged |-> copy_op && !work_copy_write && !work_seen)
   else $error("fxn_track_event: staged event for a piece that is not a Copy source phase");
@@ -728,24 +565,6 @@ module fxn_track_event
       work_valid && copy_op && !work_evt.grant && !work_evt.staged && work_copy_write
       |-> (evt.kind == PEV_WR_SENT) || (evt.kind == PEV_MEDIA_DONE))
   else $error("fxn_track_event: event of kind %0d for a Copy piece in its write", evt.kind);
-  assert property (@(posedge clk) disable iff (!rst_n) work_valid && acq_push |-> unused_acq_ready)
-  else $error("fxn_track_event: acquire queue overflow");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      work_valid && (rel_push || piece_done) |-> unused_retire_ready)
-  else $error("fxn_track_event: retire queue overflow");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      work_valid && piece_done |-> unused_done_ready)
-  else $error("fxn_track_event: done queue overflow");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acq_valid && !acq_ready |=> acq_valid && $stable(
-      acq
-  ))
-  else $error("fxn_track_event: acquire changed while waiting");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rel_valid && !rel_ready |=> rel_valid && $stable(
-      rel
-  ))
-  else $error("fxn_track_event: release changed while waiting");
 `endif
 
 endmodule

@@ -141,4 +141,18 @@ package fxn_track_pkg;
     return status != STATUS_SUCCESS;
   endfunction
 
+  // Media commands queued by the event unit
+  localparam int unsigned TRK_GO_DEPTH = 16;
+  localparam int unsigned TRK_GO_COUNT_W = $clog2(TRK_GO_DEPTH + 1);
+
+  // Piece event as the event unit takes it: a lock grant, a staged Copy piece with its ranges, or a
+  // data mover or media event
+  typedef struct packed {
+    logic grant;
+    logic staged;
+    logic [RANGE_IDX_W-1:0] fail_range;
+    logic [RANGE_IDX_W-1:0] low_range;
+    piece_evt_t evt;
+  } trk_work_evt_t;
+
 endpackage
