@@ -295,9 +295,14 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     `copy_limits` and `copy_fail_pi`. m46 is thought equivalent, with no proof
     written, and m45 needs a test that fills those output queues. The engine's
     rows are therefore held out of `make mutants` too.
-19. `fxn_dmov.sv` holds about 1,000 lines and `fxn_track_event.sv` about 730,
-    most of them port connections, simulation checks and the Copy phases, past the
-    600 lines of logic after which a module is split.
+19. `fxn_dmov.sv` holds about 1,050 lines of logic and `fxn_track_split.sv`
+    about 640, most of them port connections and per-namespace state, past the 600
+    lines of logic after which a module is split. Lines of logic here leave out
+    blank lines, comments and simulation checks. `fxn_media`, `fxn_regs` and
+    `fxn_track_event` have been split along their stages, into `fxn_media_land`
+    and `fxn_media_record`, `fxn_regs_write` and `fxn_regs_read`, and
+    `fxn_track_event_take` and `fxn_track_event_out`, and now hold 310, 531 and
+    416 lines of logic.
 20. Copy reads the sources of one destination piece one read at a time, each after
     the response of the one before, and a Copy's next piece reads only after the
     last read of the piece before it, so a Copy of 128 one-block ranges makes 128
