@@ -129,15 +129,16 @@ module fxn_cvs_space_barrier
   logic [NUM_NS-1:0] ctx_stop;
   logic [INFLIGHT_W-1:0] ctx_inflight[NUM_NS];
 
-  // Range list of each namespace's command, which lands ahead of its piece and is kept at once
+  // Range list of each namespace's command, which lands ahead of its piece
   logic [NUM_NS-1:0] list_kept;
   logic [NUM_NS-1:0] list_failed;
   logic [NUM_NS-1:0] keep_due;
-  logic [NUM_NS-1:0] free_due;
-  tag_t list_tag[NUM_NS];
   slot_t list_slot[NUM_NS];
   logic [5:0] list_offset[NUM_NS];
   logic [NUM_NS-1:0] list_match;
+  logic [NUM_NS-1:0] give_back;
+  logic [NUM_NS-1:0] consume;
+  logic [NUM_NS-1:0] given_back;
 
   slot_fields_t slot_in;
   slot_fields_t slot_out;
@@ -146,44 +147,32 @@ module fxn_cvs_space_barrier
   ns_index_t load_index;
   logic load_list;
 
-  logic landed_stage_valid;
-  list_landed_t landed_stage;
-  ns_t landed_ns;
-  ns_index_t landed_index;
-  logic landed_ok;
-
   logic [NUM_NS-1:0] want_raise;
   logic [NUM_NS-1:0] want_fetch;
   logic [NUM_NS-1:0] want_send;
-  logic [NUM_NS-1:0] want_end;
   logic [NUM_NS-1:0] want_finish;
   logic [NUM_NS-1:0] want_spare;
   logic [NUM_NS-1:0] raise_grant;
   logic [NUM_NS-1:0] fetch_grant;
   logic [NUM_NS-1:0] send_grant;
-  logic [NUM_NS-1:0] end_grant;
   logic [NUM_NS-1:0] finish_grant;
   ns_index_t raise_pick;
   ns_index_t fetch_pick;
   ns_index_t send_pick;
-  ns_index_t end_pick;
   ns_index_t finish_pick;
   logic raise_any;
   logic fetch_any;
   logic send_any;
-  logic end_any;
   logic finish_any;
   logic raise_load;
   logic fetch_load;
   logic send_load;
-  logic end_load;
   logic finish_take;
   ns_index_t clear_index;
   logic [LEFT_W-1:0] send_blocks;
   logic send_spare;
   tag_t send_tag;
   tag_note_t send_note;
-  list_req_t end_next;
 
   ns_index_t range_index;
   logic [END_W-1:0] range_end;
@@ -200,7 +189,7 @@ module fxn_cvs_space_barrier
   PEVT_T done_in;
   logic [2:0] unused_done_count;
 
-  // Keep the fields of every command by slot, and its namespace for its list
+  // Keep the fields of every command by slot
   assign slot_in.fua = ctx.fua;
   assign slot_in.lr = ctx.lr;
   assign slot_in.deac = ctx.cdw12[DEAC_BIT];
@@ -220,30 +209,14 @@ module fxn_cvs_space_barrier
       .read_data(slot_out)
   );
 
-  fxn_lib_ram_1r1w #(
-      .DEPTH(CFG.num_slot),
-      .WIDTH($bits(ns_t))
-  ) u_slot_ns (
-      .clk(clk),
-      .write_en(ctx_valid),
-      .write_addr(ctx.slot[SLOT_AW-1:0]),
-      .write_data(ctx.ns),
-      .read_en(landed_valid),
-      .read_addr(landed.slot[SLOT_AW-1:0]),
-      .read_data(landed_ns)
-  );
-
-  // Accept every piece and list, because the splitter sends one of each per namespace at a time
-  assign piece_ready  = 1'b1;
-  assign landed_ready = 1'b1;
+  // Accept every piece, because the splitter sends one per namespace at a time
+  assign piece_ready = 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_valid <= 1'b0;
-      landed_stage_valid <= 1'b0;
     end else begin
       load_valid <= piece_valid;
-      landed_stage_valid <= landed_valid;
     end
   end
 
@@ -251,15 +224,35 @@ module fxn_cvs_space_barrier
     if (piece_valid) begin
       load_piece <= piece;
     end
-    if (landed_valid) begin
-      landed_stage <= landed;
-    end
   end
+
+  // Keep, free and give back the range lists
+  fxn_cvs_space_list #(
+      .CFG(CFG),
+      .CTX_T(CTX_T)
+  ) u_list (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx_valid(ctx_valid),
+      .ctx(ctx),
+      .landed_valid(landed_valid),
+      .landed_ready(landed_ready),
+      .landed(landed),
+      .give_back(give_back),
+      .consume(consume),
+      .given_back(given_back),
+      .list_kept(list_kept),
+      .list_failed(list_failed),
+      .keep_due(keep_due),
+      .list_slot(list_slot),
+      .list_offset(list_offset),
+      .end_valid(end_valid),
+      .end_ready(end_ready),
+      .end_req(end_req)
+  );
 
   assign load_index = ns_index_t'(load_piece.ns);
   assign load_list = (load_piece.op == POP_DEALLOCATE) && slot_out.ad;
-  assign landed_index = ns_index_t'(landed_ns);
-  assign landed_ok = (landed_stage.status == STATUS_SUCCESS);
 
   // Ask for each step in round robin over the namespaces
   always_comb begin
@@ -269,7 +262,8 @@ module fxn_cvs_space_barrier
       want_fetch[n] = ((step[n] == STEP_CHECK) || ((step[n] == STEP_FETCH) && !ctx_stop[n]))
           && !keep_due[n];
       want_send[n] = (step[n] == STEP_SEND) && !ctx_stop[n] && (!ctx_own_busy[n] || spare_valid);
-      want_end[n] = keep_due[n] || free_due[n] || (step[n] == STEP_END_LIST);
+      give_back[n] = (step[n] == STEP_END_LIST);
+      consume[n] = (step[n] == STEP_WAIT_LIST) && list_match[n] && !list_kept[n] && list_failed[n];
       want_finish[n] = (step[n] == STEP_FINISH);
       want_spare[n] = (ctx_op[n] == POP_DEALLOCATE) && !ctx_stop[n] &&
           ((step[n] == STEP_FETCH) || (step[n] == STEP_FETCH_WAIT) || (step[n] == STEP_SEND));
@@ -316,18 +310,6 @@ module fxn_cvs_space_barrier
 
   fxn_lib_rr_arb #(
       .N(NUM_NS)
-  ) u_end_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(want_end),
-      .advance(end_load),
-      .grant(end_grant),
-      .grant_index(end_pick),
-      .grant_valid(end_any)
-  );
-
-  fxn_lib_rr_arb #(
-      .N(NUM_NS)
   ) u_finish_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -341,7 +323,6 @@ module fxn_cvs_space_barrier
   assign raise_load  = raise_any && (!barrier_raise_valid || barrier_raise_ready);
   assign fetch_load  = fetch_any && (!fetch_valid || fetch_ready);
   assign send_load   = send_any && (!cmd_valid || cmd_ready);
-  assign end_load    = end_any && (!end_valid || end_ready);
   assign finish_take = finish_any && done_in_ready;
   assign clear_index = ns_index_t'(barrier_clear_ns);
 
@@ -370,34 +351,6 @@ module fxn_cvs_space_barrier
       fetch_ns   <= ns_t'(fetch_pick);
       fetch_slot <= list_slot[fetch_pick];
       fetch_pos  <= POS_W'(list_offset[fetch_pick]) + (POS_W'(ctx_range[fetch_pick]) << RANGE_SHIFT);
-    end
-  end
-
-  // End a list: keep a landed one, free a failed one, and give a kept one back when done
-  always_comb begin
-    end_next = '0;
-    end_next.is_end = 1'b1;
-    end_next.status = STATUS_SUCCESS;
-    end_next.tag = list_tag[end_pick];
-    end_next.slot = list_slot[end_pick];
-    if (keep_due[end_pick]) begin
-      end_next.keep = 1'b1;
-    end else if (!free_due[end_pick]) begin
-      end_next.detached = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      end_valid <= 1'b0;
-    end else if (!end_valid || end_ready) begin
-      end_valid <= end_any;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (end_load) begin
-      end_req <= end_next;
     end
   end
 
@@ -479,10 +432,6 @@ module fxn_cvs_space_barrier
       ctx_raised <= '0;
       ctx_own_busy <= '0;
       ctx_stop <= '0;
-      list_kept <= '0;
-      list_failed <= '0;
-      keep_due <= '0;
-      free_due <= '0;
       for (int n = 0; n < NUM_NS; n++) begin
         step[n] <= STEP_IDLE;
         ctx_tag[n] <= '0;
@@ -494,9 +443,6 @@ module fxn_cvs_space_barrier
         ctx_status[n] <= STATUS_SUCCESS;
         ctx_range[n] <= '0;
         ctx_inflight[n] <= '0;
-        list_tag[n] <= '0;
-        list_slot[n] <= '0;
-        list_offset[n] <= '0;
       end
     end else begin
       for (int n = 0; n < NUM_NS; n++) begin
@@ -504,22 +450,6 @@ module fxn_cvs_space_barrier
         logic rsp_n;
         send_n = send_load && send_grant[n];
         rsp_n  = rsp_stage_valid && (rsp_index == ns_index_t'(n));
-
-        // Forget a failed list whose command never sent its piece, once its slot is reused
-        if (ctx_valid && (list_slot[n] == ctx.slot)) begin
-          list_failed[n] <= 1'b0;
-        end
-
-        // Keep a landed list at once, so its region leaves the allocator's ring
-        if (landed_stage_valid && (landed_index == ns_index_t'(n))) begin
-          list_slot[n] <= landed_stage.slot;
-          list_tag[n] <= landed_stage.tag;
-          list_offset[n] <= landed_stage.offset;
-          list_kept[n] <= landed_ok;
-          list_failed[n] <= !landed_ok;
-          keep_due[n] <= landed_ok;
-          free_due[n] <= !landed_ok;
-        end
 
         if (load_valid && (load_index == ns_index_t'(n))) begin
           ctx_tag[n] <= load_piece.tag;
@@ -547,7 +477,6 @@ module fxn_cvs_space_barrier
             step[n] <= STEP_CHECK;
           end else if (list_failed[n]) begin
             step[n] <= STEP_FINISH;
-            list_failed[n] <= 1'b0;
           end
         end
 
@@ -625,15 +554,8 @@ module fxn_cvs_space_barrier
           step[n] <= list_kept[n] ? STEP_END_LIST : STEP_FINISH;
         end
 
-        if (end_load && end_grant[n]) begin
-          if (keep_due[n]) begin
-            keep_due[n] <= 1'b0;
-          end else if (free_due[n]) begin
-            free_due[n] <= 1'b0;
-          end else begin
-            step[n] <= STEP_FINISH;
-            list_kept[n] <= 1'b0;
-          end
+        if (given_back[n]) begin
+          step[n] <= STEP_FINISH;
         end
         if (finish_take && finish_grant[n]) begin
           step[n] <= STEP_IDLE;
@@ -681,7 +603,7 @@ module fxn_cvs_space_barrier
   );
 
   logic unused_fields;
-  assign unused_fields = ^{ctx, load_piece, landed_stage};
+  assign unused_fields = ^{ctx, load_piece};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -693,10 +615,6 @@ module fxn_cvs_space_barrier
   assert property (@(posedge clk) disable iff (!rst_n)
       load_valid |-> load_piece.nblk != '0 && load_piece.nblk <= 17'h10000)
   else $error("fxn_cvs_space_barrier: range past one media request");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      landed_stage_valid |-> !list_kept[landed_index] && !keep_due[landed_index]
-      && !free_due[landed_index])
-  else $error("fxn_cvs_space_barrier: second list in namespace %0d", landed_ns);
   assert property (@(posedge clk) disable iff (!rst_n)
       range_valid |-> step[range_index] inside {STEP_CHECK_WAIT, STEP_FETCH_WAIT})
   else $error("fxn_cvs_space_barrier: range for namespace %0d that asked for none", range_ns);
@@ -728,11 +646,6 @@ module fxn_cvs_space_barrier
       fetch_slot
   ))
   else $error("fxn_cvs_space_barrier: range read changed while waiting");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      end_valid && !end_ready |=> end_valid && $stable(
-      end_req
-  ))
-  else $error("fxn_cvs_space_barrier: list end changed while waiting");
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd
