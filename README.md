@@ -297,9 +297,12 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     that the list lookup sets again before any read) passes `copy_fail_nsze`,
     `copy_limits` and `copy_fail_pi`. m46 is thought equivalent, with no proof
     written, and m45 needs a test that fills those output queues. The engine's
-    rows are therefore held out of `make mutants` too.
-19. `fxn_dmov.sv` holds about 1,050 lines of logic and `fxn_track_split.sv`
-    about 640, most of them port connections and per-namespace state, past the 600
+    rows are therefore held out of `make mutants` too. Its three later rows, in the
+    spare tags of deallocate requests (m57), the mark of a command's own tag (m56)
+    and the list records (m58), were killed by `space_bringup_dsm` and
+    `space_errors` when run alone with `dv/mutants/run.sh`.
+19. `fxn_dmov.sv` holds about 1,100 lines of logic and `fxn_track_split.sv`
+    about 650, most of them port connections and per-namespace state, past the 600
     lines of logic after which a module is split. Lines of logic here leave out
     blank lines, comments and simulation checks. `fxn_media`, `fxn_regs` and
     `fxn_track_event` have been split along their stages, into `fxn_media_land`
