@@ -85,8 +85,9 @@ module fxn_cvs_space
   localparam int unsigned SLOT_AW = $clog2(CFG.num_slot);
   localparam int unsigned POS_W = 13;
   localparam int unsigned OWNER_DEPTH = 8;
-  // Deallocate requests of one command on spare tags, beside the one on its own tag
-  localparam int unsigned SPARE_LIMIT = 15;
+  // Deallocate requests of one command on spare tags, beside the one on its own tag. The reduced
+  // build has only 8 tags, so it lends a quarter of them at most.
+  localparam int unsigned SPARE_LIMIT = (CFG.num_tag >= 64) ? 15 : CFG.num_tag / 4;
 
   typedef enum logic {
     OWNER_COPY  = 1'b0,

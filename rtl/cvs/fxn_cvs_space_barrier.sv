@@ -121,6 +121,7 @@ module fxn_cvs_space_barrier
   piece_op_e ctx_op[NUM_NS];
   lba_t ctx_slba[NUM_NS];
   logic [LEFT_W-1:0] ctx_left[NUM_NS];
+  logic [LEFT_W-1:0] ctx_blocks[NUM_NS];
   slot_fields_t ctx_fields[NUM_NS];
   status_t ctx_status[NUM_NS];
   logic [NUM_NS-1:0] ctx_raised;
@@ -258,6 +259,7 @@ module fxn_cvs_space_barrier
   always_comb begin
     for (int n = 0; n < NUM_NS; n++) begin
       list_match[n] = (list_slot[n] == ctx_slot[n]);
+      ctx_blocks[n] = (ctx_left[n] > REQUEST_BLOCKS) ? REQUEST_BLOCKS : ctx_left[n];
       want_raise[n] = (step[n] == STEP_RAISE);
       want_fetch[n] = ((step[n] == STEP_CHECK) || ((step[n] == STEP_FETCH) && !ctx_stop[n]))
           && !keep_due[n];
@@ -355,8 +357,9 @@ module fxn_cvs_space_barrier
   end
 
   // Send the media request, at most 65,536 blocks of the range left, on a spare tag while the
-  // command's own tag is out
-  assign send_blocks = (ctx_left[send_pick] > REQUEST_BLOCKS) ? REQUEST_BLOCKS : ctx_left[send_pick];
+  // command's own tag is out. Each namespace sizes its own next request, so the choice only
+  // enables its update.
+  assign send_blocks = ctx_blocks[send_pick];
   assign send_spare = ctx_own_busy[send_pick];
   assign send_tag = send_spare ? spare_tag : ctx_tag[send_pick];
   assign spare_take = send_load && send_spare;
@@ -520,9 +523,9 @@ module fxn_cvs_space_barrier
 
         // Send the next part of the range, then fetch the next range while the requests run
         if (send_n) begin
-          ctx_slba[n] <= ctx_slba[n] + LBA_W'(send_blocks);
-          ctx_left[n] <= ctx_left[n] - send_blocks;
-          if (ctx_left[n] != send_blocks) begin
+          ctx_slba[n] <= ctx_slba[n] + LBA_W'(ctx_blocks[n]);
+          ctx_left[n] <= ctx_left[n] - ctx_blocks[n];
+          if (ctx_left[n] != ctx_blocks[n]) begin
             step[n] <= STEP_SEND;
           end else if ((ctx_op[n] != POP_DEALLOCATE) ||
                        (ctx_range[n] == ctx_fields[n].ranges_less)) begin
