@@ -717,11 +717,13 @@ cycles after its doorbell, against 100,218 with one request at a time. At the
 media model's 450 cycles a request, 256 requests 16 at a time take about 7,200 of
 those cycles.
 
-Synthesized alone at the slow corner, ``fxn_cvs_space`` is 66,766 cells with
-14,034 registers and meets 2,222 ps with 28 ps to spare by the synthesis estimate.
-Its longest path runs from a namespace's step through the request choice into the
-media request register. Most of its registers are the 32 namespace contexts and
-the per-tag and per-slot marks.
+Synthesized alone at the slow corner, ``fxn_cvs_space`` is 80,092 cells with
+15,819 registers and meets 2,222 ps with 74 ps to spare by the synthesis estimate.
+Its longest path runs inside one namespace's context, from the blocks left of its
+range through the size of its next request into its next first block. Each
+namespace sizes its own next request, so the request choice only enables that
+update. Most of the registers are the 32 namespace contexts and the per-tag and
+per-slot marks.
 
 Reset and controller stop
 -------------------------
