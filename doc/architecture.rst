@@ -484,10 +484,10 @@ Copy, and the ranges of Dataset Management. Such a list is fetched by a list pie
 (``POP_LIST``), which the splitter steps like a Flush, without a rate limiter
 request, when the command starts and ahead of every other piece of the command.
 Both kinds go through the same step, and a command's other pieces are requested
-only once its list piece has been stepped. A Dataset Management list is stepped only
-after the barrier command before it in its namespace has left the space engine,
-because both would use the engine's one context of that namespace. Its ``nblk`` field holds the list length in
-bytes. The data mover sizes it as a host region of a Write without metadata, and
+only once its list piece has been stepped. A Dataset Management list is stepped
+only after the barrier command before it in its namespace has left the space
+engine, because both would use the engine's one context of that namespace. The
+list piece's ``nblk`` field holds the list length in bytes. The data mover sizes it as a host region of a Write without metadata, and
 host landing fills it through the walker's normal segment request, so PRP and SGL
 lists land alike. The tracker records the landing event (``PEV_WR_LANDED``) of a
 list piece and starts nothing. The data mover's list reader (``fxn_dmov_list``)
@@ -708,14 +708,14 @@ tracker lends from its tag pool, in cycles when the splitter takes no tag, and t
 the engine gives back after their responses. The engine asks for spares only
 while a command is deallocating, and it holds at most 15, so the pool loses
 little. No command waits for a spare, because its own tag always lets it go on, so
-spares add no wait to the resource order. The first failing response stops the sending, the engine waits for the
-requests still out, and then it gives the kept list back and reports the command
-with that status.
+spares add no wait to the resource order. The first failing response stops the
+sending, the engine waits for the requests still out, and then it gives the kept
+list back and reports the command with that status.
 
-A 256-range list with one-block ranges (``space_bringup_dsm``) completes 9,175
-cycles after its doorbell, against 100,218 with one request at a time. At the
-media model's 450 cycles a request, 256 requests 16 at a time take about 7,200 of
-those cycles.
+A list of 256 ranges of 3 blocks, every fifth of them empty
+(``space_bringup_dsm``), completes 9,175 cycles after its doorbell, against 100,218
+with one request at a time. At the media model's 450 cycles a request, its 205
+requests 16 at a time take about 5,800 of those cycles.
 
 Synthesized alone at the slow corner, ``fxn_cvs_space`` is 80,092 cells with
 15,819 registers and meets 2,222 ps with 74 ps to spare by the synthesis estimate.

@@ -179,8 +179,9 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 `dv/known_failing.list`, so `make test` reports them apart.
 
 1. Dataset Management keeps up to 16 deallocate requests of a command at the
-   media, and 256 one-block ranges complete 9,175 cycles after the doorbell
-   (`space_bringup_dsm`, 100,218 with one request at a time). Its range reader
+   media, and a list of 256 ranges of 3 blocks, every fifth of them empty,
+   completes 9,175 cycles after the doorbell (`space_bringup_dsm`, 100,218 with
+   one request at a time). Its range reader
    still reads one range at a time, and reads every range twice, once for the
    check against NSZE and once to send it. The list leaves the allocator's ring as
    it lands, but it stays counted against its tenant's cap until the command
