@@ -70,3 +70,42 @@
     submit_cvs(other, StSuccess);
     wait_idle(400000);
   endtask
+
+  // A long deallocate of one tenant while Reads of another tenant pass the whole buffer twice.
+  // The deallocate's list must not hold the allocator's ring, so the Reads end well before it.
+  task automatic test_dsm_ring();
+    /*verilator no_inline_task*/
+    fxn_tb_source_range ranges[$];
+    fxn_tb_cmd dsm;
+    fxn_tb_cmd reads[$];
+    longint unsigned start;
+    basic_setup();
+    set_tenant(1, 16);
+    set_namespace(1, 0, 0, 0, 1, 4096);
+    create_sq(2, 64, 1, 1);
+    env.preload_blocks(0, 0, 1024);
+    env.preload_blocks(1, 0, 1024);
+    env.media_ns_latency[0] = 40000;
+
+    env.note("tenant 0 deallocates 32 ranges on a namespace whose media answers after 40,000 cycles");
+    space_bringup_ranges(ranges, 32, 16, 4);
+    dsm = make_dsm(1, 1, ranges);
+    submit_cvs(dsm, StSuccess);
+    repeat (3000) @(posedge clk);
+
+    env.note("tenant 1 reads 128 times 4 KiB, twice the buffer");
+    start = env.cycle;
+    for (int i = 0; i < 128; i++) begin
+      fxn_tb_cmd cmd = make_io(2, OpRead, 2, 8 * i, 7);
+      submit_expect(cmd, StSuccess);
+      reads.push_back(cmd);
+    end
+    foreach (reads[i]) wait (reads[i].done);
+    env.note($sformatf("the Reads took %0d cycles", env.cycle - start));
+    if (dsm.done) env.fail("the deallocate finished before the Reads, so the test shows nothing");
+    if (env.cycle - start > 40000)
+      env.fail($sformatf("the Reads took %0d cycles beside the deallocate", env.cycle - start));
+    wait_idle(200000);
+    env.note($sformatf("the deallocate completed %0d cycles after its doorbell",
+                       dsm.done_cycle - dsm.submit_cycle));
+  endtask

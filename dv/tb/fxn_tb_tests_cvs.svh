@@ -17,6 +17,7 @@
       "dsm_large", "space_charges": budget = 300000;
       "random_cvs": budget = 1000000;
       "space_bringup_dsm": budget = 1500000;
+      "dsm_ring": budget = 400000;
       default: return 0;
     endcase
     return 1;
@@ -28,6 +29,7 @@
     case (name)
       "copy_bringup_checks": test_copy_bringup_checks();
       "space_bringup_dsm": test_space_bringup_dsm();
+      "dsm_ring": test_dsm_ring();
       "copy_bringup_cuts": test_copy_bringup_cuts();
       "copy_bringup_mix": test_copy_bringup_mix(500);
       "copy_fail_pi": test_copy_fail(0);
