@@ -466,6 +466,11 @@ other kind's pieces to finish, about one media access (900 cycles for a read and
 behind it. Other namespaces, and namespaces whose commands are all of one kind, are
 not slowed.
 
+A Write Zeroes with PRACT set on a namespace with PI is classed like a Write. The
+queue stage marks one of a single piece that spans two granules as atomic and one
+of several pieces as multi-piece, so the rule keeps it apart from atomic Writes in
+both cases.
+
 Resource order
 --------------
 
@@ -679,6 +684,18 @@ any Write. At write go the stream emits zero beats without a buffer read, and th
 protection engine inserts the PI. The intake delays each piece by the three
 cycles of the settings lookup before it reports it, so the settings are always in
 the table before the write go that reads them.
+
+Zero pieces are limited per tenant in the splitter, because nothing behind
+admission holds them back. The splitter keeps one bit per tenant, set when it
+requests a zero piece and cleared when the tracker sees the piece's
+``PEV_WR_SENT``, or when the piece's grant is dropped for SQ deletion. A
+namespace whose command is a Write Zeroes with PRACT takes no part in the request
+round robin while its tenant's bit is set, so the wait costs other namespaces
+nothing. The tenant is kept per namespace at the request, and a per-request flag
+beside the requested bytes marks which grant of a namespace belongs to a zero
+piece. Clearing the bit at the end of the data rather than at the media response
+keeps the gap between one tenant's zero pieces to the time of the request,
+admission, issue and lock path.
 
 A Dataset Management command with the deallocate attribute has a second piece,
 the list piece of Host lists. The splitter steps it only after the command's own

@@ -1579,6 +1579,19 @@ completes after every piece's media response, with the status of its lowest
 failing piece as for a Write, so a WRITE_FAULT response gives Write Fault and
 leaves the blocks of that piece as the backend left them.
 
+A zero piece needs neither host data nor buffer credit, so only the admission
+window would limit how many of them wait on the media write stream, where data
+goes in request order. To keep such a flood from delaying the writes of other
+tenants, a tenant has at most one zero piece between its request to the rate
+limiter and the last beat of its data on the write stream. The next zero piece of
+that tenant, in any of its namespaces, is requested after that beat, or after the
+grant of the earlier piece has been dropped for SQ deletion. A write piece of
+another tenant therefore waits on the write stream behind at most one zero piece of
+each tenant, which is 1,024 beats for a 64 KiB piece. The rule also runs the zero
+pieces of one tenant one at a time, so a Write Zeroes with PRACT moves somewhat
+slower than the write stream, and a zero piece that waits for tokens in a Hard
+namespace holds back the tenant's zero pieces in its other namespaces.
+
 DEAC keeps its meaning as a hint. A backend that sees ``med_req_deac`` set on a
 write request may store the blocks in any form, but a later read must return the
 data and metadata written. A later Read of the blocks returns zero data, zero
@@ -2588,6 +2601,11 @@ Atomicity follows NVM Command Set 1.3 (section 2.1.4, normal, power-fail and mul
      - The namespace's own lock buckets, BUCKET_BASE to BUCKET_BASE + 2^BUCKET_SHIFT - 1
 
 A piece holds its lock for its whole media access, so every piece is atomic with respect to the other commands. A command is split at granule edges, so only a command that is one piece is atomic as a whole. In a namespace without boundaries, a Write that is one piece and spans two granules also waits in arrival order, before it takes buffer credit, until no piece of a multi-piece command of its namespace is in flight, and multi-piece commands wait the same way for such Writes. A large Read therefore can't return half of such a Write.
+
+A Write Zeroes with PRACT set on a namespace with PI_TYPE 1 to 3 is a Write for this
+rule. When it is one piece that spans two granules it waits like such a Write, and
+when it has several pieces it counts as a multi-piece command, so its pieces never
+overwrite half of a granule-spanning atomic Write.
 
 Fused pairs use single atomicity mode, also in Multiple Atomicity Mode, so a pair that crosses a boundary is still one piece under the locks of both granules.
 
