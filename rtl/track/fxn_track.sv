@@ -155,6 +155,8 @@ module fxn_track
   trk_done_t done;
   logic retire_valid;
   trk_class_t retire_class;
+  logic zero_sent_valid;
+  ns_t zero_sent_ns;
 
   logic read_acq_valid;
   logic read_acq_ready;
@@ -315,9 +317,10 @@ module fxn_track
   );
 
   fxn_track_split #(
-      .NUM_NS (NUM_NS),
+      .NUM_NS(NUM_NS),
       .NUM_TAG(CFG.num_tag),
-      .NUM_QP (CFG.num_qp)
+      .NUM_QP(CFG.num_qp),
+      .NUM_TENANT(CFG.num_tenant)
   ) u_split (
       .clk(clk),
       .rst_n(rst_n),
@@ -328,6 +331,8 @@ module fxn_track
       .active(active),
       .retire_valid(retire_valid),
       .retire_class(retire_class),
+      .zero_sent_valid(zero_sent_valid),
+      .zero_sent_ns(zero_sent_ns),
       .cancel_valid(cancel_valid),
       .cancel_ns(cancel_ns),
       .cancel_slot(cancel_slot),
@@ -469,6 +474,8 @@ module fxn_track
       .cancel_slot(cancel_slot),
       .retire_valid(retire_valid),
       .retire_class(retire_class),
+      .zero_sent_valid(zero_sent_valid),
+      .zero_sent_ns(zero_sent_ns),
       .acq_valid(land_acq_valid),
       .acq_ready(land_acq_ready),
       .acq(land_acq),

@@ -40,6 +40,8 @@ module fxn_track_event
     output slot_t         cancel_slot,
     output logic          retire_valid,
     output trk_class_t    retire_class,
+    output logic          zero_sent_valid,
+    output ns_t           zero_sent_ns,
     // Locks
     output logic          acq_valid,
     input  logic          acq_ready,
@@ -626,6 +628,11 @@ module fxn_track_event
   assign retire_class.ns = info.home_ns;
   assign retire_class.atomic = info.atomic;
   assign retire_class.multi = info.multi;
+
+  // Report the end of a zero piece's data, which lets its tenant request the next one
+  assign zero_sent_valid = work_valid && !work_evt.grant && (info.op == POP_ZEROES_PI)
+      && (evt.kind == PEV_WR_SENT);
+  assign zero_sent_ns = info.home_ns;
 
 `ifndef SYNTHESIS
   logic [NUM_TAG-1:0] busy;

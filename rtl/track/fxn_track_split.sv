@@ -6,7 +6,8 @@ module fxn_track_split
 #(
     parameter int unsigned NUM_NS  = 32,
     parameter int unsigned NUM_TAG = 512,
-    parameter int unsigned NUM_QP  = 129
+    parameter int unsigned NUM_QP  = 129,
+    parameter int unsigned NUM_TENANT = 32
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -19,6 +20,9 @@ module fxn_track_split
     // Finished pieces of the two kept-apart classes
     input  logic                        retire_valid,
     input  trk_class_t                  retire_class,
+    // Zero pieces whose data has left on the media write stream
+    input  logic                        zero_sent_valid,
+    input  ns_t                         zero_sent_ns,
     // Failed pieces
     input  logic                        cancel_valid,
     input  ns_t                         cancel_ns,
@@ -67,6 +71,7 @@ module fxn_track_split
   localparam logic [AHEAD_W-1:0] PIECE_AHEAD = AHEAD_W'(2);
   localparam int unsigned QP_SPAN = 2 ** QID_W;
   localparam int unsigned PIECE_BYTES_W = 17;
+  localparam int unsigned TENANT_IDX_W = (NUM_TENANT > 1) ? $clog2(NUM_TENANT) : 1;
 
   typedef logic [CLASS_COUNT_W-1:0] class_count_t;
 
@@ -112,6 +117,15 @@ module fxn_track_split
   logic [NUM_NS-1:0] req_head;
   logic [NUM_NS-1:0] req_tail;
   logic [PIECE_BYTES_W-1:0] request_bytes;
+
+  // One zero piece per tenant from its request to the end of its data
+  logic [NUM_TENANT-1:0] zero_busy;
+  tenant_t zero_tenant[NUM_NS];
+  logic [NUM_NS-1:0] zero_wait;
+  logic [NUM_NS-1:0] req_zero[2];
+  logic request_zero;
+  logic gnt_zero;
+  logic [NS_IDX_W-1:0] zero_sent_index;
 
   // Copy phases: the list piece, the wait for the engine, then destination pieces one walk at a time
   logic [NUM_NS-1:0] copy_wait;
@@ -284,7 +298,7 @@ module fxn_track_split
           && ((3'(ahead[n]) + 3'(stale[n])) < 3'(PIECE_AHEAD)) && !(space_kind[n] && space_blocked[n])
           && !copy_hold[n]
           && !((state_atomic[n] && (multi_count[n] != '0))
-          || (state_multi[n] && (atomic_count[n] != '0)));
+          || (state_multi[n] && (atomic_count[n] != '0))) && !zero_wait[n];
     end
   end
 
@@ -335,6 +349,45 @@ module fxn_track_split
   always_ff @(posedge clk) begin
     if (request_valid) begin
       req_bytes[request_ns][req_tail[request_ns]] <= request_bytes;
+    end
+  end
+
+  // Hold a Write Zeroes with PRACT while its tenant has a zero piece on the way to the write stream
+  always_comb begin
+    for (int n = 0; n < NUM_NS; n++) begin
+      zero_wait[n] = (state_kind[n] == KIND_ZEROES_PI)
+          && zero_busy[TENANT_IDX_W'(state_tenant[n])];
+    end
+  end
+
+  assign request_zero = (state_kind[request_ns] == KIND_ZEROES_PI);
+  assign gnt_zero = req_zero[req_head[gnt_index]][gnt_index];
+  assign zero_sent_index = NS_IDX_W'(zero_sent_ns);
+
+  // Mark each request of a zero piece, and free its tenant when its data has gone or its grant
+  // is dropped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_busy <= '0;
+      req_zero[0] <= '0;
+      req_zero[1] <= '0;
+      for (int n = 0; n < NUM_NS; n++) begin
+        zero_tenant[n] <= '0;
+      end
+    end else begin
+      if (request_valid) begin
+        req_zero[req_tail[request_ns]][request_ns] <= request_zero;
+      end
+      if (request_valid && request_zero) begin
+        zero_busy[TENANT_IDX_W'(state_tenant[request_ns])] <= 1'b1;
+        zero_tenant[request_ns] <= state_tenant[request_ns];
+      end
+      if (zero_sent_valid) begin
+        zero_busy[TENANT_IDX_W'(zero_tenant[zero_sent_index])] <= 1'b0;
+      end
+      if (gnt_drop && gnt_zero) begin
+        zero_busy[TENANT_IDX_W'(zero_tenant[gnt_index])] <= 1'b0;
+      end
     end
   end
 
@@ -809,6 +862,19 @@ module fxn_track_split
   assert property (@(posedge clk) disable iff (!rst_n)
       copy_go_valid && !copy_go.resume |-> go_match && copy_wait[go_index])
   else $error("fxn_track_split: Copy run for a namespace not waiting for one");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zero_sent_valid |-> zero_busy[TENANT_IDX_W'(zero_tenant[zero_sent_index])])
+  else $error("fxn_track_split: zero piece sent for a tenant with none requested");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gnt_drop && gnt_zero |-> zero_busy[TENANT_IDX_W'(zero_tenant[gnt_index])])
+  else $error("fxn_track_split: zero piece dropped for a tenant with none requested");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zero_sent_valid && gnt_drop && gnt_zero |-> zero_tenant[zero_sent_index] != zero_tenant[gnt_index])
+  else $error("fxn_track_split: zero pieces of one tenant sent and dropped in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_valid && request_zero |-> !zero_busy[TENANT_IDX_W'(state_tenant[request_ns])])
+  else $error("fxn_track_split: second zero piece requested for tenant %0d",
+              state_tenant[request_ns]);
   assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> load.kind != KIND_NONE)
   else $error("fxn_track_split: command with an unsupported opcode");
   assert property (@(posedge clk) disable iff (!rst_n)
