@@ -6,6 +6,8 @@
     case (name)
       "soft_share_bytes", "soft_share_commands": budget = 600000;
       "victim_read_flood", "victim_read_flood_caps", "victim_write_flood": budget = 1500000;
+      "victim_zeroes_flood": budget = 1500000;
+      "zeroes_pract_turns": budget = 400000;
       "hard_caw": budget = 1200000;
       "caw_acwu_writer": budget = 1000000;
       default: return 0;
@@ -28,6 +30,12 @@
       join
       "victim_write_flood": fork
         test_victim(OpWrite);
+      join
+      "victim_zeroes_flood": fork
+        test_victim_zeroes();
+      join
+      "zeroes_pract_turns": fork
+        test_zeroes_pract_turns();
       join
       "hard_caw": fork
         test_hard_caw();
@@ -325,6 +333,8 @@
     figure({test_name, "_p99_ratio"}, ratio, "times", "<2", ratio < 2.0);
     wait_idle(400000);
   endtask
+
+`include "fxn_tb_zero_flood.svh"
 
   // Fused Compare-and-Write under a Hard limit
 

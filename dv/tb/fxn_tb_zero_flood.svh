@@ -1,0 +1,316 @@
+// Write Zeroes with PRACT flood
+
+  // Model of a Write Zeroes with PRACT on a PI namespace, which writes zero blocks with generated PI
+  class fxn_tb_zero_model extends fxn_tb_extension;
+    fxn_tb_cmd live[int];
+    fxn_tb_cmd history[$];
+    bit keep_history;
+    longint unsigned blocks_done;
+    longint unsigned requests;
+
+    static function fxn_tb_zero_model attach();
+      fxn_tb_zero_model model = new();
+      env.extensions.push_front(model);
+      return model;
+    endfunction
+
+    function bit generates_pi(fxn_tb_cmd cmd);
+      fxn_tb_namespace space;
+      if (cmd.opcode != OpWriteZeroes || !cmd.prinfo[3]) return 0;
+      if (cmd.nsid < 1 || cmd.nsid > NamespaceCount) return 0;
+      space = env.namespaces[cmd.nsid-1];
+      return space.valid && space.usable() && space.pi_type != 0 &&
+          space.tenant == env.sqs[cmd.sqid].tenant && cmd.dw[0][15:14] == 2'b00 &&
+          cmd.slba + cmd.nlb + 1 <= space.nsze;
+    endfunction
+
+    // Take only commands that pass every check, and leave refusals to the other models
+    virtual function bit predict_checks(fxn_tb_cmd cmd);
+      fxn_tb_namespace space;
+      if (!generates_pi(cmd)) return 0;
+      space = env.namespaces[cmd.nsid-1];
+      cmd.ns_index = cmd.nsid - 1;
+      cmd.block_bytes = space.block_bytes();
+      cmd.md_bytes = 0;
+      cmd.media_md = space.md_bytes;
+      cmd.extended = space.extended;
+      cmd.validated = 1;
+      return 1;
+    endfunction
+
+    // Nothing is read from or written to host memory
+    virtual function bit open_ranges(fxn_tb_cmd cmd);
+      return cmd.validated && generates_pi(cmd);
+    endfunction
+
+    virtual function bit snapshot(fxn_tb_cmd cmd);
+      if (!cmd.validated || !generates_pi(cmd)) return 0;
+      cmd.allow(StSuccess);
+      live[cmd.id] = cmd;
+      if (keep_history) history.push_back(cmd);
+      return 1;
+    endfunction
+
+    // Whether a command was alive at some time after another was submitted
+    function bit alive_after(fxn_tb_cmd cmd, longint unsigned cycle);
+      return !cmd.done || cmd.done_cycle >= cycle;
+    endfunction
+
+    // A Write may find its blocks zeroed by a Write Zeroes that ran beside it
+    virtual function bit block_excused(fxn_tb_cmd cmd, longint unsigned lba);
+      foreach (history[i])
+      if (history[i].ns_index == cmd.ns_index && lba >= history[i].slba &&
+          lba <= history[i].slba + history[i].nlb && alive_after(history[i], cmd.submit_cycle))
+        return 1;
+      return 0;
+    endfunction
+
+    // A block of a Write Zeroes may hold the data of a Write that ran beside it
+    function bit written_beside(fxn_tb_cmd cmd, longint unsigned lba, bytes_t now);
+      foreach (env.commands[id]) begin
+        fxn_tb_cmd other = env.commands[id];
+        if (other.opcode != OpWrite || !other.validated || other.ns_index != cmd.ns_index) continue;
+        if (lba < other.slba || lba > other.slba + other.nlb || !alive_after(other, cmd.submit_cycle)) continue;
+        if (env.same_bytes(now, other.write_image[lba-other.slba])) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Media image of block b of a command: zero data, zero metadata ahead of the PI, generated PI
+    function bytes_t zero_image(fxn_tb_cmd cmd, int unsigned block);
+      bytes_t image = new[cmd.block_bytes + cmd.media_md];
+      bit [14:0] unused_status;
+      foreach (image[i]) image[i] = 8'h00;
+      unused_status = env.pi_block(cmd, block, image, 1);
+      return image;
+    endfunction
+
+    // A write request lies in one command's blocks, inside one lock granule and one 64 KiB piece
+    virtual function bit media_request(int unsigned op, int unsigned ns, longint unsigned slba,
+                                       int unsigned nlb, bit fua, bit limited_retry, bit deac);
+      fxn_tb_namespace space = env.namespaces[ns];
+      longint unsigned piece_cap = space.lba4k ? 16 : 128;
+      if (op != MediaWrite) return 0;
+      if (nlb + 1 > piece_cap || space.unit_of(slba) != space.unit_of(slba + nlb)) return 0;
+      foreach (live[id]) begin
+        fxn_tb_cmd cmd = live[id];
+        if (cmd.ns_index != ns || slba < cmd.slba || slba + nlb > cmd.slba + cmd.nlb) continue;
+        if (fua != cmd.fua || limited_retry != cmd.limited_retry || deac != cmd.detail.deac) continue;
+        requests++;
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // Every block holds the zero image, which depends only on the LBA and LBAT, so overlapping
+    // commands of the same LBAT can't disturb the check
+    virtual function bit check_effects(fxn_tb_cmd cmd, bit [14:0] status);
+      if (!live.exists(cmd.id)) return 0;
+      live.delete(cmd.id);
+      if (status != StSuccess) return 1;
+      for (int unsigned b = 0; b <= cmd.nlb; b++) begin
+        bytes_t now = env.media_block(cmd.ns_index, cmd.slba + b);
+        bit zeroed = !env.block_deallocated(cmd.ns_index, cmd.slba + b) && env.same_bytes(now, zero_image(cmd, b));
+        if (!zeroed && !(keep_history && written_beside(cmd, cmd.slba + b, now))) begin
+          env.fail($sformatf("%s: media block %0d does not hold zero data with the generated PI",
+                             cmd.describe(), cmd.slba + b));
+          break;
+        end
+        env.bytes_checked += now.size();
+      end
+      blocks_done += cmd.nlb + 1;
+      return 1;
+    endfunction
+  endclass
+
+  // Count each tenant's zero pieces between their write request and their last data beat
+  bit zero_watch[NamespaceCount];
+  int zero_open[int];
+  int zero_tag_tenant[int];
+  int zero_open_most;
+
+  always @(posedge clk) begin
+    if (med_req_valid && med_req_ready && med_req_op == 4'(MediaWrite) && zero_watch[med_req_ns]) begin
+      automatic int tenant = env.namespaces[med_req_ns].tenant;
+      zero_tag_tenant[med_req_tag] = tenant;
+      zero_open[tenant] = zero_open.exists(tenant) ? zero_open[tenant] + 1 : 1;
+      if (zero_open[tenant] > zero_open_most) zero_open_most = zero_open[tenant];
+    end
+    if (med_wr_tvalid && med_wr_tready && med_wr_tlast && zero_tag_tenant.exists(med_wr_tid)) begin
+      zero_open[zero_tag_tenant[med_wr_tid]]--;
+      zero_tag_tenant.delete(med_wr_tid);
+    end
+  end
+
+  localparam int ZeroFloodBlocks = 16;
+  localparam bit [15:0] ZeroFloodAppTag = 16'h7E11;
+
+  // Keep four 64 KiB Write Zeroes with PRACT waiting in each flood SQ until flood_on clears. Half
+  // of them start inside a granule, so they are two pieces.
+  task automatic zero_flood();
+    /*verilator no_inline_task*/
+    fxn_tb_namespace space = env.namespaces[1];
+    while (flood_on) begin
+      for (int q = 0; q < FloodQueues && flood_on; q++) begin
+        fxn_tb_sq sq = env.sqs[2+q];
+        int in_queue = (sq.tail + sq.entries - sq.head) % sq.entries;
+        if (in_queue >= 4) continue;
+        for (int k = 0; k < 4; k++) begin
+          longint unsigned slba = 8 * $urandom_range(0, space.nsze / 8 - 2);
+          fxn_tb_cmd cmd = make_blocks(2 + q, OpWriteZeroes, 2, slba, ZeroFloodBlocks - 1,
+                                       1'($urandom_range(0, 1)), 4'b1000);
+          cmd.cdw15 = {16'h0, ZeroFloodAppTag};
+          submit(cmd, k == 3);
+          flood_submitted++;
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Time one 4 KiB Write at a time from its doorbell write to its CQE in host memory
+  task automatic victim_writes(int samples);
+    /*verilator no_inline_task*/
+    latencies.delete();
+    for (int i = 0; i < samples; i++) begin
+      fxn_tb_cmd cmd = make_io(1, OpWrite, 1, $urandom_range(0, 255), 0);
+      longint unsigned rung;
+      submit(cmd, 0);
+      ring_sq(1);
+      rung = env.cycle;
+      while (!cmd.done) @(posedge clk);
+      latencies.push_back(cmd.done_cycle - rung);
+      if (i % 50 == 49) $display("[%0d] %0d victim Writes done, the last in %0d cycles", env.cycle, i + 1,
+                                 latencies[i]);
+      repeat ($urandom_range(20, 200)) @(posedge clk);
+    end
+  endtask
+
+  // Victim Writes of tenant 0 beside tenant 1's Write Zeroes with PRACT on a Type 1 namespace of
+  // 4 KiB + 8 B blocks in 64 KiB granules
+  task automatic test_victim_zeroes();
+    /*verilator no_inline_task*/
+    fxn_tb_zero_model model = fxn_tb_zero_model::attach();
+    longint unsigned solo[$];
+    longint unsigned loaded[$];
+    longint unsigned solo_p99;
+    longint unsigned loaded_p99;
+    longint unsigned flood_start;
+    longint unsigned zeroed_start;
+    real ratio;
+    real rate;
+    int samples = VictimSamples;
+    void'($value$plusargs("samples=%d", samples));
+    victim_setup();
+    set_namespace(1, 1, 8, 0, 1, 1 << 16, 0, 32'hDEAD_BEEF, 1, 1);
+    set_atomicity(1, 4, 0);
+    set_buckets(1, 512, 9);
+    zero_watch[1] = 1;
+
+    $display("[%0d] victim alone: %0d queue-depth-1 4 KiB Writes", env.cycle, samples);
+    victim_writes(samples);
+    solo = latencies;
+    solo_p99 = percentile_99(solo);
+    $display("[%0d] victim alone: mean %0.0f, 99th percentile %0d cycles", env.cycle, mean_of(solo),
+             solo_p99);
+
+    $display("[%0d] flood of 64 KiB Write Zeroes with PRACT over %0d SQs", env.cycle, FloodQueues);
+    flood_on = 1;
+    fork
+      zero_flood();
+    join_none
+    repeat (FloodWarmup) @(posedge clk);
+    flood_start = env.cycle;
+    zeroed_start = model.blocks_done;
+    victim_writes(samples);
+    loaded = latencies;
+    loaded_p99 = percentile_99(loaded);
+    rate = 4096.0 * real'(model.blocks_done - zeroed_start) / real'(env.cycle - flood_start);
+    $display("[%0d] victim under the flood: mean %0.0f, 99th percentile %0d cycles, flood at %0.1f bytes a cycle",
+             env.cycle, mean_of(loaded), loaded_p99, rate);
+    flood_on = 0;
+
+    ratio = real'(loaded_p99) / real'(solo_p99);
+    figure({test_name, "_solo_p99"}, real'(solo_p99), "cycles", "reference", 1);
+    figure({test_name, "_loaded_p99"}, real'(loaded_p99), "cycles", "reference", 1);
+    figure({test_name, "_p99_ratio"}, ratio, "times", "<2", ratio < 2.0);
+    figure({test_name, "_flood_rate"}, rate, "bytes a cycle", "reference", 1);
+    figure({test_name, "_zero_pieces_open"}, real'(zero_open_most), "pieces", "at most 1",
+           zero_open_most <= 1);
+    wait_idle(400000);
+    $display("[%0d] %0d zero write requests matched, %0d blocks checked", env.cycle, model.requests,
+             model.blocks_done);
+    if (model.requests == 0) env.fail("no write request of a Write Zeroes with PRACT was seen");
+  endtask
+
+  // Zero pieces of two tenants in turn, and atomic Writes across a granule edge inside Write Zeroes
+  // with PRACT of several pieces
+  task automatic test_zeroes_pract_turns();
+    /*verilator no_inline_task*/
+    fxn_tb_zero_model model = fxn_tb_zero_model::attach();
+    fxn_tb_cmd zeroes[$];
+    int whole_new = 0;
+    int whole_old = 0;
+    bit both_seen = 0;
+    model.keep_history = 1;
+    set_vector(1, 64'hFEE0_1000, 32'h101);
+    host_enable();
+    set_tenant(0, 32);
+    set_tenant(1, 32);
+    for (int n = 0; n < 3; n++) begin
+      set_namespace(n, 1, 8, 0, (n == 2) ? 1 : 0, 1 << 16, 0, 32'hDEAD_BEEF, 1, 1);
+      set_atomicity(n, 4, 7);
+      set_buckets(n, 256 * n, 8);
+      zero_watch[n] = 1;
+    end
+    create_cq(1, 64, 1, 1);
+    for (int q = 1; q <= 4; q++) create_sq(q, 16, 1, (q == 3) ? 1 : 0);
+
+    env.note("1 MiB Write Zeroes with PRACT in two namespaces of tenant 0 and one of tenant 1");
+    zero_open_most = 0;
+    for (int n = 0; n < 3; n++) begin
+      fxn_tb_cmd cmd = make_blocks(n + 1, OpWriteZeroes, n + 1, 4096, 255, n == 1, 4'b1000);
+      cmd.cdw15 = {16'h0, ZeroFloodAppTag};
+      submit(cmd);
+      zeroes.push_back(cmd);
+    end
+    while (!(zeroes[0].done && zeroes[1].done && zeroes[2].done)) begin
+      @(posedge clk);
+      if (zero_open.exists(0) && zero_open.exists(1) && zero_open[0] == 1 && zero_open[1] == 1) both_seen = 1;
+    end
+    wait_idle();
+    $display("[%0d] three Write Zeroes done, at most %0d zero piece of a tenant open, tenants overlapped: %0d",
+             env.cycle, zero_open_most, both_seen);
+    if (zero_open_most != 1) env.fail($sformatf("%0d zero pieces of one tenant were open at once", zero_open_most));
+    if (!both_seen) env.fail("the zero pieces of the two tenants never ran side by side");
+
+    env.note("atomic Writes of 8 blocks across a granule edge inside Write Zeroes of 4 pieces");
+    for (int round = 0; round < 12; round++) begin
+      longint unsigned base = 8192 + 128 * round;
+      int crossing = 1 + round % 3;
+      fxn_tb_cmd zero = make_blocks(1, OpWriteZeroes, 1, base, 63, 0, 4'b1000);
+      fxn_tb_cmd write = make_io(2, OpWrite, 1, base + 16 * crossing - 4, 7, 0, 0, 4'b1000);
+      int matched = 0;
+      zero.cdw15 = {16'h0, ZeroFloodAppTag};
+      if (round % 2 == 0) begin
+        submit(zero);
+        repeat ($urandom_range(0, 400)) @(posedge clk);
+        submit(write);
+      end else begin
+        submit(write);
+        repeat ($urandom_range(0, 400)) @(posedge clk);
+        submit(zero);
+      end
+      wait_idle();
+      for (int unsigned b = 0; b <= write.nlb; b++)
+      if (env.same_bytes(env.media_block(0, write.slba + b), write.write_image[b])) matched++;
+      if (matched == write.nlb + 1) whole_new++;
+      else if (matched == 0) whole_old++;
+      else env.fail($sformatf("round %0d: %0d of the 8 blocks of %s hold its data, the rest are zeroed",
+                              round, matched, write.describe()));
+    end
+    $display("[%0d] atomic Writes seen whole: %0d last, %0d overwritten by the zeroes", env.cycle,
+             whole_new, whole_old);
+    $display("[%0d] %0d zero write requests matched, %0d blocks checked", env.cycle, model.requests,
+             model.blocks_done);
+  endtask
