@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed twice and its later changes once more, each time by working concrete cases through it. Each fault found is listed below with its failing case, its severity, the change made to the design, and the test or run that covers it. Where the covering test is not written yet, the table says so. Identifiers D1 to D26 are used only to refer to a row.
+The architecture was reviewed twice and its later changes twice more, each time by working concrete cases through it. Each fault found is listed below with its failing case, its severity, the change made to the design, and the test or run that covers it. Where the covering test is not written yet, the table says so. Identifiers such as D1 and R21 are used only to refer to a row, and Q marks a question of a review.
 
 First review
 ------------
@@ -173,3 +173,26 @@ Review of the changes
      - medium
      - Copy's source reads fall under the rule of D16.
      - Top-level test ``copy_atomic_overlap``: a Copy whose source overlaps a granule-spanning atomic Write, in 12 rounds with either first, with the destination checked for tearing.
+
+Review of the changes of this release
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R21
+     - Tenant B floods Write Zeroes with PRACT set on a Type 1 namespace while tenant A sends 4 KiB Writes at queue depth 1. A zero piece takes no buffer credit and makes no host read, so only the 1 MiB admission window limits it, and 16 zero pieces of 64 KiB send their media writes at once. A's write then waits behind about 15,000 cycles of zero data on the write stream, over 7 times its solo latency.
+     - high
+     - Each tenant has at most one zero piece from its request to the rate limiter to the last beat of its data on the media write stream. The splitter keeps a bit per tenant and leaves a namespace whose command is a Write Zeroes with PRACT out of the request round robin while its tenant's bit is set, so nothing shared is held. A write of another tenant waits behind at most one zero piece of each tenant.
+     - Top-level run ``victim_zeroes_flood``: the victim's 99th percentile was 3,055 against 2,066 cycles alone (1.48 times), with at most one zero piece of the flood tenant seen between write request and last beat. Top-level test ``zeroes_pract_turns`` (two namespaces of one tenant and one of another). The release by a dropped grant after SQ deletion is not reached by a test.
+   * - Q1
+     - A granule-spanning atomic Write overlaps a Write Zeroes with PRACT of several pieces. If the zeroes were not counted as a multi-piece command, its two pieces could run on either side of the Write and leave it half overwritten.
+     - question
+     - No design change was needed. The queue stage already marks such a command as multi-piece, or as atomic when it is one piece that spans two granules, and the specification and design guide now say so.
+     - Top-level test ``zeroes_pract_turns``: 12 rounds of an 8-block Write with PRACT across a granule edge inside a 64-block Write Zeroes with PRACT, in either order, each Write found whole.

@@ -75,6 +75,15 @@ kept its old data, and that every other block holds one of the two. The media mo
 also fails a barrier request (write zeroes, write uncorrectable or deallocate) that
 meets another outstanding request of its namespace.
 
+A Write Zeroes with PRACT set on a PI namespace is predicted by a smaller model
+(``fxn_tb_zero_flood.svh``), which the tests that use it put ahead of the others.
+It takes only commands that pass every check, accepts a write request (op 2)
+that lies inside one such command, one lock granule and 64 KiB, with the
+command's FUA, LR and DEAC, and at completion checks that every block holds zero
+data with the PI that the PI reference model generates for its LBA and LBAT.
+Where a Write ran beside it in ``zeroes_pract_turns``, a block may hold that
+Write's data instead, and the round's own check decides whether the Write is whole.
+
 You run one test with ``make test TEST=smoke``. Each test prints its progress and
 ends with ``TEST PASSED`` or ``TEST FAILED``. Target runs print a line
 ``FIGURE name value unit target``.
@@ -114,7 +123,7 @@ Tests
    * - Targets
      - ``perf_random_read``, ``perf_seq_4k``, ``perf_seq_512``, ``hard_bytes``, ``hard_commands``
    * - Isolation
-     - ``soft_share_bytes``, ``soft_share_commands``, ``victim_read_flood``, ``victim_write_flood``, ``hard_caw``, ``caw_acwu_writer`` (see below)
+     - ``soft_share_bytes``, ``soft_share_commands``, ``victim_read_flood``, ``victim_write_flood``, ``victim_zeroes_flood``, ``zeroes_pract_turns``, ``hard_caw``, ``caw_acwu_writer`` (see below)
    * - Units
      - ``lib_ram``, ``lib_fifo``, ``regs_unit``, ``qctx_unit``, ``fetch_hif_s1``, ``fetch_hif_s7``, ``decode_unit``, ``rate_unit``, ``track_unit``, ``track_unit_reduced``, ``walk_unit``, ``dmov_unit``, ``dmov_unit_seed7``, ``dmov_buf_unit``, ``dmov_cmp_unit``, ``dmov_hsched_unit`` and ``dmov_hsched_unit_backlog`` (the host-out round robin against a model, with 3,000 pieces over seven tenants, or two tenants with first blocks landing up to 1,500 cycles after grant), ``media_unit``, ``cpl_unit``, and the lock table tests below
 
@@ -184,6 +193,10 @@ the table says otherwise, so every piece is 4 KiB.
      - Review case D10 scaled by six: two Soft tenants with RATE_IOPS 2,796 and 1,398 (1.2 million and 600,000 commands a second) on 4 KiB Reads and Writes, against a media that takes two 4 KiB requests per 1,000 cycles (900,000 a second). Same figure and target.
    * - ``victim_read_flood``, ``victim_write_flood``, ``victim_read_flood_caps``
      - The victim (tenant 0) sends one 4 KiB Read at a time, 100 times alone and then 100 times while tenant 1 keeps four one-block commands waiting in each of 64 SQs. Tenant 1 has 192 slots and the reset caps, or in ``victim_read_flood_caps`` 256 chunks of buffer and 20 KiB of host reads (plusarg ``+flood_caps``). RATE_EN is clear on both namespaces. A latency runs from the doorbell write's response to the CQE in host memory. The figures are the 99th percentile alone, under the flood, and their ratio, which must stay under 2.
+   * - ``victim_zeroes_flood``
+     - The same victim and flood queues, but the victim sends 4 KiB Writes, and tenant 1 keeps four 64 KiB Write Zeroes with PRACT set waiting in each SQ, on a Type 1 namespace of 4 KiB + 8 B blocks in granules of 16 blocks with 512 lock buckets. Half of the zero commands start in the middle of a granule, so they are two pieces, and DEAC is set at random. A monitor at the media ports counts each tenant's zero pieces from their write request to their last data beat. The figures are the victim's 99th percentile alone and under the flood, their ratio, which must stay under 2, the flood's bytes a cycle, and the most zero pieces of one tenant seen at once, which must be 1.
+   * - ``zeroes_pract_turns``
+     - Three 1 MiB Write Zeroes with PRACT set, two in namespaces of tenant 0 and one in a namespace of tenant 1, all at once. The same monitor must see at most one zero piece of a tenant at a time, and one of each tenant side by side. Then 12 rounds of a 64-block Write Zeroes with PRACT (four pieces) and an 8-block Write with PRACT set across one of its granule edges, within AWUN, submitted in either order up to 400 cycles apart. Each Write must be found whole afterwards, either all its own data or all zeroed.
    * - ``hard_caw``
      - One-block fused pairs on a Hard namespace at RATE_IOPS 4,551 with WRIOPSR 2, then beside 4 KiB Writes at RATE_BW 18,204 with WRBWR 1.5. A pair's media read and write are charged 1 and WRIOPSR commands, or its bytes once and WRBWR times, which adds up to the pair's charge in the specification. The figure is the error of the charge against the ceiling over 200,000 cycles, within 3%, and every pair must complete with success.
    * - ``caw_acwu_writer``

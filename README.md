@@ -89,7 +89,8 @@ through `sw/fxn_regs.h`.
   deallocate, each run under its namespace barrier once no piece of the
   namespace holds a lock. A Write Zeroes with PRACT set on a namespace with PI
   runs instead like a Write, whose zero blocks come from the data mover with
-  generated PI at one beat a cycle, without host data or buffer credit. Dataset Management lists of up to 256 ranges are read
+  generated PI at one beat a cycle, without host data or buffer credit, and with
+  at most one such piece per tenant on its way to the media write stream. Dataset Management lists of up to 256 ranges are read
   from the host, checked whole against NSZE, and long ranges are sent in media
   requests of at most 65,536 blocks.
 - End-to-end protection information of Types 1 to 3 with the 16b Guard (CRC-16
@@ -139,6 +140,7 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 3,088 against 2,490 cycles, 1.24 times, with the flood at 61.7 bytes a cycle | `make test TEST=victim_read_flood` |
 | The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 3,090 against 2,490 cycles, 1.24 times | `make test TEST=victim_read_flood_caps` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,013 against 2,490 cycles, 1.21 times | `make test TEST=victim_write_flood` |
+| Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,055 against 2,066 cycles, 1.48 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_zeroes_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.24% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.6% of branches, from a run with 3 failures, before this release's features (see known issue 9) | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 88,557 cells, 18,536 registers, 2,222 ps met with 12 ps to spare by the synthesis estimate | `make synth TOP=fxn_rate` |
@@ -189,7 +191,11 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 3. The testbench has one instance, so a reset of one instance beside another
    instance's traffic on the same backend is not run. A command that has issued a
    piece when CC.EN clears runs to its end within its namespace's rate limits, so
-   a controller reset can wait for one command's pieces at the Hard rate.
+   a controller reset can wait for one command's pieces at the Hard rate. A
+   Verify and a Write Zeroes with PRACT set are not bounded by MDTS and can
+   cover 65,536 blocks, so at a low Hard rate either can keep CSTS.RDY set past
+   CAP.TO (20 s). Their pieces that have not been requested yet are not
+   cancelled at a controller reset.
 4. Read data goes to the host by tenant in turn, but only at piece boundaries, so
    one tenant's 64 KiB read piece can still hold the host write port for about
    1,000 cycles in front of another tenant's piece. The host-in side and the
@@ -210,15 +216,17 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    granules in 32 buckets, 128 KiB sequential 512 B + 8 B Writes reach 50% of the
    host port, because each piece holds its lock through the 450-cycle media write.
    The sequential figures above are measured with 1024 buckets.
-8. No top-level test yet sends a Write Zeroes with PRACT set or a fused pair
-   whose Write has PRACT set. `dmov_unit` checks both in the data mover against
-   the reference PI model (zero pieces of Types 1 to 3 with 16b and 32b Guards,
-   and pairs with 8 bytes of metadata, extended and separate), and `write_zeroes`
-   still expects the Invalid Protection Information that such a Write Zeroes used
-   to get, so it is listed as known failing. The write region of such a pair keeps
-   the size of the compare region, metadata area included, although it lands
-   data alone. When more than about 10 pairs are in their compare phase at once,
-   lock grants pause until some finish.
+8. Write Zeroes with PRACT set is sent at the top level only on Type 1
+   namespaces of 4 KiB + 8 B blocks (`victim_zeroes_flood`, `zeroes_pract_turns`),
+   with a reference model of its own in `dv/tb/fxn_tb_zero_flood.svh`. No
+   top-level test sends a fused pair whose Write has PRACT set. `dmov_unit` checks
+   both in the data mover against the reference PI model (zero pieces of Types 1
+   to 3 with 16b and 32b Guards, and pairs with 8 bytes of metadata, extended and
+   separate), and `write_zeroes` still expects the Invalid Protection Information
+   that such a Write Zeroes used to get, so it is listed as known failing. The
+   write region of such a pair keeps the size of the compare region, metadata
+   area included, although it lands data alone. When more than about 10 pairs are
+   in their compare phase at once, lock grants pause until some finish.
 9. Line and branch coverage (`make coverage`) is not yet a CI gate, and the test
    plan's cover points are not written. The figure above comes from a run in
    which `decode_unit` failed on its coverage model, `hard_bytes` and
@@ -368,3 +376,10 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     positive, and that cycle can start a refill. This reading has not been
     checked in a waveform, and the test is not on the known-failing list because
     it passes in the simulator.
+31. A tenant runs its Write Zeroes with PRACT pieces one at a time, each
+    requested after the data of the one before has left on the media write
+    stream. Beside the victim in `victim_zeroes_flood` such a flood moved 58.5
+    bytes a cycle of the stream's 64. A zero piece that waits for tokens in a Hard
+    namespace also holds back the zero pieces of its tenant's other namespaces.
+    The release of a tenant's zero piece by a grant dropped for SQ deletion is not
+    reached by any listed test.
