@@ -118,15 +118,6 @@ module fxn_track_split
   logic [NUM_NS-1:0] req_tail;
   logic [PIECE_BYTES_W-1:0] request_bytes;
 
-  // One zero piece per tenant from its request to the end of its data
-  logic [NUM_TENANT-1:0] zero_busy;
-  tenant_t zero_tenant[NUM_NS];
-  logic [NUM_NS-1:0] zero_wait;
-  logic [NUM_NS-1:0] req_zero[2];
-  logic request_zero;
-  logic gnt_zero;
-  logic [NS_IDX_W-1:0] zero_sent_index;
-
   // Copy phases: the list piece, the wait for the engine, then destination pieces one walk at a time
   logic [NUM_NS-1:0] copy_wait;
   logic [NUM_NS-1:0] copy_run;
@@ -141,6 +132,15 @@ module fxn_track_split
   class_count_t atomic_count[NUM_NS];
   class_count_t multi_count[NUM_NS];
   logic [NS_IDX_W-1:0] retire_index;
+
+  // One zero piece per tenant from its request to the end of its data
+  logic [NUM_TENANT-1:0] zero_busy;
+  tenant_t zero_tenant[NUM_NS];
+  logic [NUM_NS-1:0] zero_wait;
+  logic [NUM_NS-1:0] req_zero[2];
+  logic request_zero;
+  logic gnt_zero;
+  logic [NS_IDX_W-1:0] zero_sent_index;
 
   // Request cursor, ahead of the issue state by the pieces in the rate limiter
   blkcnt_t request_left[NUM_NS];
