@@ -195,4 +195,4 @@ Review of the changes of this release
      - A granule-spanning atomic Write overlaps a Write Zeroes with PRACT of several pieces. If the zeroes were not counted as a multi-piece command, its two pieces could run on either side of the Write and leave it half overwritten.
      - question
      - No design change was needed. The queue stage already marks such a command as multi-piece, or as atomic when it is one piece that spans two granules, and the specification and design guide now say so.
-     - Top-level test ``zeroes_pract_turns``: 12 rounds of an 8-block Write with PRACT across a granule edge inside a 64-block Write Zeroes with PRACT, in either order, each Write found whole.
+     - Top-level test ``zeroes_pract_turns``: 12 rounds of an 8-block Write with PRACT across a granule edge inside a 64-block Write Zeroes with PRACT, in either order, each Write found whole, and 8 rounds of the reverse, each Write Zeroes found whole.

@@ -85,16 +85,18 @@
       return image;
     endfunction
 
-    // A write request lies in one command's blocks, inside one lock granule and one 64 KiB piece
+    // A write request lies in one command's blocks, inside one lock granule and one 64 KiB piece,
+    // unless the whole command is one piece within AWUN
     virtual function bit media_request(int unsigned op, int unsigned ns, longint unsigned slba,
                                        int unsigned nlb, bit fua, bit limited_retry, bit deac);
       fxn_tb_namespace space = env.namespaces[ns];
       longint unsigned piece_cap = space.lba4k ? 16 : 128;
-      if (op != MediaWrite) return 0;
-      if (nlb + 1 > piece_cap || space.unit_of(slba) != space.unit_of(slba + nlb)) return 0;
+      if (op != MediaWrite || nlb + 1 > piece_cap) return 0;
       foreach (live[id]) begin
         fxn_tb_cmd cmd = live[id];
+        bit whole = !space.boundary_en && cmd.nlb <= space.awun && slba == cmd.slba && nlb == cmd.nlb;
         if (cmd.ns_index != ns || slba < cmd.slba || slba + nlb > cmd.slba + cmd.nlb) continue;
+        if (!whole && space.unit_of(slba) != space.unit_of(slba + nlb)) continue;
         if (fua != cmd.fua || limited_retry != cmd.limited_retry || deac != cmd.detail.deac) continue;
         requests++;
         return 1;
@@ -243,8 +245,8 @@
     if (model.requests == 0) env.fail("no write request of a Write Zeroes with PRACT was seen");
   endtask
 
-  // Zero pieces of two tenants in turn, and atomic Writes across a granule edge inside Write Zeroes
-  // with PRACT of several pieces
+  // Zero pieces of two tenants in turn, and atomic Writes and Write Zeroes with PRACT across a
+  // granule edge inside multi-piece commands of the other kind
   task automatic test_zeroes_pract_turns();
     /*verilator no_inline_task*/
     fxn_tb_zero_model model = fxn_tb_zero_model::attach();
@@ -310,6 +312,36 @@
                               round, matched, write.describe()));
     end
     $display("[%0d] atomic Writes seen whole: %0d last, %0d overwritten by the zeroes", env.cycle,
+             whole_new, whole_old);
+
+    env.note("Write Zeroes of 8 blocks across a granule edge inside Writes of 4 pieces");
+    whole_new = 0;
+    whole_old = 0;
+    for (int round = 0; round < 8; round++) begin
+      longint unsigned base = 12288 + 128 * round;
+      int crossing = 1 + round % 3;
+      fxn_tb_cmd write = make_io(2, OpWrite, 1, base, 63, 0, 0, 4'b1000);
+      fxn_tb_cmd zero = make_blocks(1, OpWriteZeroes, 1, base + 16 * crossing - 4, 7, 0, 4'b1000);
+      int zeroed = 0;
+      zero.cdw15 = {16'h0, ZeroFloodAppTag};
+      if (round % 2 == 0) begin
+        submit(write);
+        repeat ($urandom_range(0, 400)) @(posedge clk);
+        submit(zero);
+      end else begin
+        submit(zero);
+        repeat ($urandom_range(0, 400)) @(posedge clk);
+        submit(write);
+      end
+      wait_idle();
+      for (int unsigned b = 0; b <= zero.nlb; b++)
+      if (env.same_bytes(env.media_block(0, zero.slba + b), model.zero_image(zero, b))) zeroed++;
+      if (zeroed == zero.nlb + 1) whole_new++;
+      else if (zeroed == 0) whole_old++;
+      else env.fail($sformatf("round %0d: %0d of the 8 blocks of %s are zeroed, the rest hold Write data",
+                              round, zeroed, zero.describe()));
+    end
+    $display("[%0d] one-piece Write Zeroes seen whole: %0d last, %0d overwritten by the Writes", env.cycle,
              whole_new, whole_old);
     $display("[%0d] %0d zero write requests matched, %0d blocks checked", env.cycle, model.requests,
              model.blocks_done);
