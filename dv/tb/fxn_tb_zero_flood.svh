@@ -343,6 +343,49 @@
     end
     $display("[%0d] one-piece Write Zeroes seen whole: %0d last, %0d overwritten by the Writes", env.cycle,
              whole_new, whole_old);
+
+    env.note("a zero piece request left waiting for Hard tokens by a deleted SQ holds its tenant until dropped");
+    begin
+      fxn_tb_cmd drain = make_io(2, OpWrite, 2, 16384, 15, 0, 0, 4'b1000);
+      fxn_tb_cmd doomed;
+      fxn_tb_cmd waiting;
+      longint unsigned deleted_at;
+      longint unsigned first_write = 0;
+      int pieces_before = model.requests;
+      // Empty the Hard byte bucket of namespace 2 (8 bytes a cycle, 8 KiB deep) with one 64 KiB Write,
+      // so the next piece there waits about 7,000 cycles for tokens
+      set_rate(1, 1, 16, 16, 8192, 0);
+      create_sq(5, 16, 1, 0);
+      submit(drain);
+      wait_idle();
+      doomed = make_blocks(5, OpWriteZeroes, 2, 20480, 15, 0, 4'b1000);
+      doomed.cdw15 = {16'h0, ZeroFloodAppTag};
+      submit(doomed);
+      doomed.allow(StAbortSqDeletion);
+      repeat (300) @(posedge clk);
+      waiting = make_blocks(1, OpWriteZeroes, 1, 20480, 15, 0, 4'b1000);
+      waiting.cdw15 = {16'h0, ZeroFloodAppTag};
+      submit(waiting);
+      qcmd_start(QopDeleteSq, 5);
+      deleted_at = env.cycle;
+      expect_event(EvSqDeleted, 5, 200000);
+      expect_event(EvQcmdDone, {4'(QstDone), 1'b0, 3'(QopDeleteSq), 8'd5});
+      env.sqs[5].exists = 0;
+      while (!waiting.done && env.cycle < deleted_at + 100000) begin
+        @(posedge clk);
+        if (first_write == 0 && model.requests > pieces_before) first_write = env.cycle;
+      end
+      wait_idle();
+      $display("[%0d] %s ended with %s; the zero piece of namespace 1 was requested %0d cycles after the delete started",
+               env.cycle, doomed.describe(), status_name(doomed.status), first_write - deleted_at);
+      if (doomed.status != StAbortSqDeletion) env.fail("the Write Zeroes of the deleted SQ was not aborted");
+      for (int unsigned b = 0; b <= doomed.nlb; b++)
+      if (!env.block_deallocated(1, doomed.slba + b))
+        env.fail($sformatf("%s was aborted but wrote block %0d", doomed.describe(), doomed.slba + b));
+      if (first_write < deleted_at + 2000)
+        env.fail("the zero piece of namespace 1 did not wait for the dropped grant of namespace 2");
+      set_rate(1, 0, 16, 16, 0, 0);
+    end
     $display("[%0d] %0d zero write requests matched, %0d blocks checked", env.cycle, model.requests,
              model.blocks_done);
   endtask

@@ -381,5 +381,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     stream. Beside the victim in `victim_zeroes_flood` such a flood moved 58.5
     bytes a cycle of the stream's 64. A zero piece that waits for tokens in a Hard
     namespace also holds back the zero pieces of its tenant's other namespaces.
-    The release of a tenant's zero piece by a grant dropped for SQ deletion is not
-    reached by any listed test.
+    A zero piece requested for a command that is then aborted by SQ deletion
+    holds its tenant until the rate limiter admits and drops it, which under a Hard
+    limit can take as long as the tokens of one piece. In `zeroes_pract_turns` the
+    tenant's next zero piece was requested 5,464 cycles after the delete started.
