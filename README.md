@@ -385,3 +385,8 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     holds its tenant until the rate limiter admits and drops it, which under a Hard
     limit can take as long as the tokens of one piece. In `zeroes_pract_turns` the
     tenant's next zero piece was requested 5,464 cycles after the delete started.
+    Synthesized alone at the slow corner, `fxn_track` went from 101,697 cells
+    and 20,977 registers without this limit to 103,940 cells and 21,233
+    registers with it, and meets 2,222 ps with 24 ps to spare by the synthesis
+    estimate (14 ps before), on the same path from the splitter's chosen
+    namespace to the grant ready of the rate limiter.
