@@ -89,7 +89,8 @@ through `sw/fxn_regs.h`.
   deallocate, each run under its namespace barrier once no piece of the
   namespace holds a lock. A Write Zeroes with PRACT set on a namespace with PI
   runs instead like a Write, whose zero blocks come from the data mover with
-  generated PI at one beat a cycle, without host data or buffer credit. Dataset
+  generated PI at one beat a cycle, without host data or buffer credit, and with
+  at most one such piece per tenant on its way to the media write stream. Dataset
   Management lists of up to 256 ranges are read from the host, kept off the buffer
   allocator's ring, checked whole against NSZE, and sent in media requests of at
   most 65,536 blocks, up to 16 of them at the media at once.
@@ -140,6 +141,7 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 3,088 against 2,490 cycles, 1.24 times, with the flood at 61.7 bytes a cycle | `make test TEST=victim_read_flood` |
 | The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 3,090 against 2,490 cycles, 1.24 times | `make test TEST=victim_read_flood_caps` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,013 against 2,490 cycles, 1.21 times | `make test TEST=victim_write_flood` |
+| Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,055 against 2,066 cycles, 1.48 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_zeroes_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.24% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.6% of branches, from a run with 3 failures, before this release's features (see known issue 9) | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 88,557 cells, 18,536 registers, 2,222 ps met with 12 ps to spare by the synthesis estimate | `make synth TOP=fxn_rate` |
@@ -192,7 +194,11 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 3. The testbench has one instance, so a reset of one instance beside another
    instance's traffic on the same backend is not run. A command that has issued a
    piece when CC.EN clears runs to its end within its namespace's rate limits, so
-   a controller reset can wait for one command's pieces at the Hard rate.
+   a controller reset can wait for one command's pieces at the Hard rate. A
+   Verify and a Write Zeroes with PRACT set are not bounded by MDTS and can
+   cover 65,536 blocks, so at a low Hard rate either can keep CSTS.RDY set past
+   CAP.TO (20 s). Their pieces that have not been requested yet are not
+   cancelled at a controller reset.
 4. Read data goes to the host by tenant in turn, but only at piece boundaries, so
    one tenant's 64 KiB read piece can still hold the host write port for about
    1,000 cycles in front of another tenant's piece. The host-in side and the
@@ -213,15 +219,17 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    granules in 32 buckets, 128 KiB sequential 512 B + 8 B Writes reach 50% of the
    host port, because each piece holds its lock through the 450-cycle media write.
    The sequential figures above are measured with 1024 buckets.
-8. No top-level test yet sends a Write Zeroes with PRACT set or a fused pair
-   whose Write has PRACT set. `dmov_unit` checks both in the data mover against
-   the reference PI model (zero pieces of Types 1 to 3 with 16b and 32b Guards,
-   and pairs with 8 bytes of metadata, extended and separate), and `write_zeroes`
-   still expects the Invalid Protection Information that such a Write Zeroes used
-   to get, so it is listed as known failing. The write region of such a pair keeps
-   the size of the compare region, metadata area included, although it lands
-   data alone. When more than about 10 pairs are in their compare phase at once,
-   lock grants pause until some finish.
+8. Write Zeroes with PRACT set is sent at the top level only on Type 1
+   namespaces of 4 KiB + 8 B blocks (`victim_zeroes_flood`, `zeroes_pract_turns`),
+   with a reference model of its own in `dv/tb/fxn_tb_zero_flood.svh`. No
+   top-level test sends a fused pair whose Write has PRACT set. `dmov_unit` checks
+   both in the data mover against the reference PI model (zero pieces of Types 1
+   to 3 with 16b and 32b Guards, and pairs with 8 bytes of metadata, extended and
+   separate), and `write_zeroes` still expects the Invalid Protection Information
+   that such a Write Zeroes used to get, so it is listed as known failing. The
+   write region of such a pair keeps the size of the compare region, metadata
+   area included, although it lands data alone. When more than about 10 pairs are
+   in their compare phase at once, lock grants pause until some finish.
 9. Line and branch coverage (`make coverage`) is not yet a CI gate, and the test
    plan's cover points are not written. The figure above comes from a run in
    which `decode_unit` failed on its coverage model, `hard_bytes` and
@@ -299,17 +307,17 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     `copy_limits` and `copy_fail_pi`. m46 is thought equivalent, with no proof
     written, and m45 needs a test that fills those output queues. The engine's
     rows are therefore held out of `make mutants` too. Its three later rows, in the
-    spare tags of deallocate requests (m57), the mark of a command's own tag (m56)
-    and the list records (m58), were killed by `space_bringup_dsm` and
+    spare tags of deallocate requests (m58), the mark of a command's own tag (m57)
+    and the list records (m59), were killed by `space_bringup_dsm` and
     `space_errors` when run alone with `dv/mutants/run.sh`.
 19. `fxn_dmov.sv` holds about 1,100 lines of logic and `fxn_track_split.sv`
-    about 650, most of them port connections and per-namespace state, past the 600
+    about 690, most of them port connections and per-namespace state, past the 600
     lines of logic after which a module is split. Lines of logic here leave out
     blank lines, comments and simulation checks. `fxn_media`, `fxn_regs` and
     `fxn_track_event` have been split along their stages, into `fxn_media_land`
     and `fxn_media_record`, `fxn_regs_write` and `fxn_regs_read`, and
     `fxn_track_event_take` and `fxn_track_event_out`, and now hold 310, 531 and
-    416 lines of logic.
+    421 lines of logic.
 20. Copy reads the sources of one destination piece one read at a time, each after
     the response of the one before, and a Copy's next piece reads only after the
     last read of the piece before it, so a Copy of 128 one-block ranges makes 128
@@ -379,3 +387,17 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     positive, and that cycle can start a refill. This reading has not been
     checked in a waveform, and the test is not on the known-failing list because
     it passes in the simulator.
+31. A tenant runs its Write Zeroes with PRACT pieces one at a time, each
+    requested after the data of the one before has left on the media write
+    stream. Beside the victim in `victim_zeroes_flood` such a flood moved 58.5
+    bytes a cycle of the stream's 64. A zero piece that waits for tokens in a Hard
+    namespace also holds back the zero pieces of its tenant's other namespaces.
+    A zero piece requested for a command that is then aborted by SQ deletion
+    holds its tenant until the rate limiter admits and drops it, which under a Hard
+    limit can take as long as the tokens of one piece. In `zeroes_pract_turns` the
+    tenant's next zero piece was requested 5,464 cycles after the delete started.
+    Synthesized alone at the slow corner, `fxn_track` went from 101,697 cells
+    and 20,977 registers without this limit to 103,940 cells and 21,233
+    registers with it, and meets 2,222 ps with 24 ps to spare by the synthesis
+    estimate (14 ps before), on the same path from the splitter's chosen
+    namespace to the grant ready of the rate limiter.
