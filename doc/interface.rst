@@ -1485,8 +1485,10 @@ and the tag fields, and its zeroed blocks get zero metadata, PI included.
 Dataset Management reads its range list only when AD is set. IDR, IDW and the
 context attributes of the ranges are hints, and the block ignores them, so with AD
 clear the command completes with success at once. The list is read from PRP1 and,
-when it crosses into the next page, PRP2 (a page pointer, never a list). Each range
-is 16 bytes, fields least significant byte first:
+when it crosses into the next page, PRP2 (a page pointer, never a list). As for a
+Copy, the list is read when the command starts, ahead of its admission, and it
+stays in the buffer under the tenant's CREDIT_CAP until the command completes.
+Each range is 16 bytes, fields least significant byte first:
 
 .. list-table::
    :header-rows: 1
@@ -1509,10 +1511,21 @@ sends deallocate requests that start at its SLBA and each cover the next 65,536
 blocks (``nlb`` = 65535) or what is left of the range, so a range of L blocks takes
 ceil(L / 65536) requests, and an empty range takes none.
 
-A command's requests are sent one at a time, each after the response to the one
-before, all with the command's media tag. After the first response other than OK
-no further request is sent, and the command completes with that response's status
-(media response table). Requests that were answered OK keep their effect.
+A Write Zeroes that runs under the barrier, and a Write Uncorrectable, send their
+one request with the command's media tag. The deallocate requests of a Dataset Management command are sent in
+range order, and up to 16 of them can be outstanding at once. Each has a tag of
+its own: one is the command's media tag, and the others are free media tags that
+the block takes for one request and returns after its response. The backend may
+answer them in any order, and the deallocate requests of one command may take
+effect in any order, because no other piece of the namespace reaches the media
+while they run.
+
+Once a response other than OK has been taken, no further request of the command
+is sent. The command waits for the responses of the requests already sent and
+completes with the status of the first response other than OK, in the order in
+which the responses were taken (media response table). Requests that were
+answered OK keep their effect, so after a failure a range later in the list can
+already be deallocated while an earlier one is not.
 
 The backend must give a later read of the blocks the result below. A Write makes
 a block written again and clears every flag.
@@ -1578,6 +1591,19 @@ PRCHK and LBATM are ignored, as for any Write with PRACT set. The command
 completes after every piece's media response, with the status of its lowest
 failing piece as for a Write, so a WRITE_FAULT response gives Write Fault and
 leaves the blocks of that piece as the backend left them.
+
+A zero piece needs neither host data nor buffer credit, so only the admission
+window would limit how many of them wait on the media write stream, where data
+goes in request order. To keep such a flood from delaying the writes of other
+tenants, a tenant has at most one zero piece between its request to the rate
+limiter and the last beat of its data on the write stream. The next zero piece of
+that tenant, in any of its namespaces, is requested after that beat, or after the
+grant of the earlier piece has been dropped for SQ deletion. A write piece of
+another tenant therefore waits on the write stream behind at most one zero piece of
+each tenant, which is 1,024 beats for a 64 KiB piece. The rule also runs the zero
+pieces of one tenant one at a time, so a Write Zeroes with PRACT moves somewhat
+slower than the write stream, and a zero piece that waits for tokens in a Hard
+namespace holds back the tenant's zero pieces in its other namespaces.
 
 DEAC keeps its meaning as a hint. A backend that sees ``med_req_deac`` set on a
 write request may store the blocks in any form, but a later read must return the
@@ -2492,11 +2518,11 @@ Behind admission each tenant is bounded by CREDIT_CAP chunks of buffer and
 READ_CAP bytes of host data reads in flight, and all tenants together by READ_CAP
 of the firmware window. So that a cap smaller than one piece or one read can't
 stop a tenant for good, a piece is granted buffer credit when its tenant holds no
-chunks other than the kept lists of its Copies, and a data read is issued when no
-data read of that tenant (or, for the global cap, of any tenant) is in flight. A
-Copy's list piece itself is granted over the cap only when its tenant holds no
-chunks at all, so a tenant keeps at most CREDIT_CAP chunks of lists, or one list
-when its cap is smaller.
+chunks other than the kept lists of its Copies and Dataset Management commands,
+and a data read is issued when no data read of that tenant (or, for the global
+cap, of any tenant) is in flight. A list piece itself is granted over the cap only
+when its tenant holds no chunks at all, so a tenant keeps at most CREDIT_CAP chunks
+of lists, or one list when its cap is smaller.
 
 Host writes of Read data
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2588,6 +2614,11 @@ Atomicity follows NVM Command Set 1.3 (section 2.1.4, normal, power-fail and mul
      - The namespace's own lock buckets, BUCKET_BASE to BUCKET_BASE + 2^BUCKET_SHIFT - 1
 
 A piece holds its lock for its whole media access, so every piece is atomic with respect to the other commands. A command is split at granule edges, so only a command that is one piece is atomic as a whole. In a namespace without boundaries, a Write that is one piece and spans two granules also waits in arrival order, before it takes buffer credit, until no piece of a multi-piece command of its namespace is in flight, and multi-piece commands wait the same way for such Writes. A large Read therefore can't return half of such a Write.
+
+A Write Zeroes with PRACT set on a namespace with PI_TYPE 1 to 3 is a Write for this
+rule. When it is one piece that spans two granules it waits like such a Write, and
+when it has several pieces it counts as a multi-piece command, so its pieces never
+overwrite half of a granule-spanning atomic Write.
 
 Fused pairs use single atomicity mode, also in Multiple Atomicity Mode, so a pair that crosses a boundary is still one piece under the locks of both granules.
 

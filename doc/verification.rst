@@ -73,7 +73,19 @@ commands, and for a Copy, that every destination block of the ranges ahead of th
 failing range holds its source data, that the failing piece from its cut onwards
 kept its old data, and that every other block holds one of the two. The media model
 also fails a barrier request (write zeroes, write uncorrectable or deallocate) that
-meets another outstanding request of its namespace.
+meets another outstanding request of its namespace, except that deallocate requests
+may meet each other, up to 16 at a time. It can't tell which command a deallocate
+belongs to, so two Dataset Management commands of one namespace at the media
+together would pass this check.
+
+A Write Zeroes with PRACT set on a PI namespace is predicted by a smaller model
+(``fxn_tb_zero_flood.svh``), which the tests that use it put ahead of the others.
+It takes only commands that pass every check, accepts a write request (op 2)
+that lies inside one such command, one lock granule and 64 KiB, with the
+command's FUA, LR and DEAC, and at completion checks that every block holds zero
+data with the PI that the PI reference model generates for its LBA and LBAT.
+Where a Write ran beside it in ``zeroes_pract_turns``, a block may hold that
+Write's data instead, and the round's own check decides whether the Write is whole.
 
 You run one test with ``make test TEST=smoke``. Each test prints its progress and
 ends with ``TEST PASSED`` or ``TEST FAILED``. Target runs print a line
@@ -104,7 +116,7 @@ Tests
    * - Compare and protection
      - ``compare``, ``caw`` (matching, miscomparing, past ACWU, and beside overlapping Writes), ``random_compare``, ``pi_type1``, ``pi_pract``, ``pi_types``, ``pi_pieces``, ``pi_edges``, ``random_pi``
    * - Copy, Verify and space management
-     - ``copy_fail_pi``, ``copy_fail_read``, ``copy_fail_nsze``, ``copy_fail_write`` (a Copy of 8 ranges failing at range 3, with the ranges in one destination granule and then spread over four), ``copy_128``, ``copy_128_f1`` (128 ranges in formats 0h and 1h with every read check, read back with every check), ``copy_pi``, ``copy_limits`` (MSRC, MSSRL and MCL each exceeded by one, the destination at NSZE, a bad format and list pointer), ``copy_isolation`` (a Hard-limited 128-range Copy of one tenant beside another tenant's one-range Copy, which must finish within 10,000 cycles, while the Hard-limited one takes the time that its destination bytes are charged), ``copy_sources`` (deallocated, uncorrectable and overlapping sources, range 0 past NSZE, a host error on the list, a list over three pages, and a block failing both its read and its write check), ``copy_small_cap`` (a 128-range Copy of a tenant whose CREDIT_CAP is 12, then 4, then 1 chunk, below its list and one piece together), ``copy_atomic_overlap`` (a Copy whose source overlaps a granule-spanning atomic Write, with the destination checked for tearing), ``verify`` (watches the host data ports), ``write_zeroes``, ``write_uncorr``, ``dsm_dealloc``, ``space_errors`` (Dataset Management ranges at and past NSZE, list pointer and list read errors, a write fault that stops a deallocate at its second range, aborted and internal media responses, and Verify on Type 2 with the 32b Guard), ``space_charges`` (under a Hard byte limit the barrier commands pass freely and a Verify is charged its bytes, and under a command limit each Write Zeroes is charged WRIOPSR), ``dsm_large`` (200,000 blocks in requests of at most 65,536), ``barrier_order`` (Write Uncorrectable, Write Zeroes and deallocate of overlapping blocks behind one doorbell, beside Reads of another namespace), ``barrier_write_dealloc`` (a Write of LBA 4 to 11 and a deallocate of LBA 0 to 15 on granules of 8 blocks, started up to 96 cycles apart either way, and one cycle at a time within 16 cycles of each other), ``copy_many`` (150 Reads, Writes and Copies of 8 to 126 ranges on four tenants with four formats, among them Type 1 with format 0h and Type 2 with the 32b Guard and format 1h, up to 30 Copies alive at once, host backpressure and the media ready at 0 to 5% for stretches of 1,500 to 6,000 cycles, with uncorrectable and spoiled source blocks so that some Copies fail at a range), ``wz_pract`` (Write Zeroes with PRACT on six formats covering Types 1 to 3, both Guards, metadata equal to and larger than the PI, extended and separate, with DEAC, FUA and LR, read back and verified with every check, and a write fault on the second piece. A tenant's zero pieces must reach the media write stream one at a time, each request after the last beat of the one before), ``caw_write_pract`` (24 fused pairs whose Write has PRACT set on 8 B Type 1 metadata, separate and extended, matching and miscomparing, with the Compare's PRCHK at random)
+     - ``copy_fail_pi``, ``copy_fail_read``, ``copy_fail_nsze``, ``copy_fail_write`` (a Copy of 8 ranges failing at range 3, with the ranges in one destination granule and then spread over four), ``copy_128``, ``copy_128_f1`` (128 ranges in formats 0h and 1h with every read check, read back with every check), ``copy_pi``, ``copy_limits`` (MSRC, MSSRL and MCL each exceeded by one, the destination at NSZE, a bad format and list pointer), ``copy_isolation`` (a Hard-limited 128-range Copy of one tenant beside another tenant's one-range Copy, which must finish within 10,000 cycles, while the Hard-limited one takes the time that its destination bytes are charged), ``copy_sources`` (deallocated, uncorrectable and overlapping sources, range 0 past NSZE, a host error on the list, a list over three pages, and a block failing both its read and its write check), ``copy_small_cap`` (a 128-range Copy of a tenant whose CREDIT_CAP is 12, then 4, then 1 chunk, below its list and one piece together), ``copy_atomic_overlap`` (a Copy whose source overlaps a granule-spanning atomic Write, with the destination checked for tearing), ``verify`` (watches the host data ports), ``write_zeroes``, ``write_uncorr``, ``dsm_dealloc``, ``space_errors`` (Dataset Management ranges at and past NSZE, list pointer and list read errors, a write fault on the second of three ranges, after which the third must be deallocated exactly when its request was sent, aborted and internal media responses, and Verify on Type 2 with the 32b Guard), ``space_charges`` (under a Hard byte limit the barrier commands pass freely and a Verify is charged its bytes, and under a command limit each Write Zeroes is charged WRIOPSR), ``dsm_large`` (200,000 blocks in requests of at most 65,536), ``dsm_ring`` (a deallocate of 32 ranges on a namespace whose media answers after 40,000 cycles, beside another tenant's 128 Reads of 4 KiB, which pass the whole buffer twice and must end within 40,000 cycles, before the deallocate), ``barrier_order`` (Write Uncorrectable, Write Zeroes and deallocate of overlapping blocks behind one doorbell, beside Reads of another namespace), ``barrier_write_dealloc`` (a Write of LBA 4 to 11 and a deallocate of LBA 0 to 15 on granules of 8 blocks, started up to 96 cycles apart either way, and one cycle at a time within 16 cycles of each other), ``copy_many`` (150 Reads, Writes and Copies of 8 to 126 ranges on four tenants with four formats, among them Type 1 with format 0h and Type 2 with the 32b Guard and format 1h, up to 30 Copies alive at once, host backpressure and the media ready at 0 to 5% for stretches of 1,500 to 6,000 cycles, with uncorrectable and spoiled source blocks so that some Copies fail at a range), ``wz_pract`` (Write Zeroes with PRACT on six formats covering Types 1 to 3, both Guards, metadata equal to and larger than the PI, extended and separate, with DEAC, FUA and LR, read back and verified with every check, and a write fault on the second piece. A tenant's zero pieces must reach the media write stream one at a time, each request after the last beat of the one before), ``caw_write_pract`` (24 fused pairs whose Write has PRACT set on 8 B Type 1 metadata, separate and extended, matching and miscomparing, with the Compare's PRCHK at random)
    * - Random
      - ``random_1`` to ``random_3`` (600 commands each of mixed traffic, errors, backpressure and shortage mode), ``random_init`` (200 commands started from random two-state values), ``random_pi`` (2,000 commands over six PI formats), ``random_atomic`` (1,200 overlapping commands on four namespaces), ``random_compare`` (about 1,100 commands of Compare, Compare-and-Write, Read and Write)
    * - SGL
@@ -114,7 +126,7 @@ Tests
    * - Targets
      - ``perf_random_read``, ``perf_seq_4k``, ``perf_seq_512``, ``hard_bytes``, ``hard_commands``
    * - Isolation
-     - ``soft_share_bytes``, ``soft_share_commands``, ``victim_read_flood``, ``victim_write_flood``, ``hard_caw``, ``caw_acwu_writer`` (see below)
+     - ``soft_share_bytes``, ``soft_share_commands``, ``victim_read_flood``, ``victim_write_flood``, ``victim_zeroes_flood``, ``zeroes_pract_turns``, ``hard_caw``, ``caw_acwu_writer`` (see below)
    * - Units
      - ``lib_ram``, ``lib_fifo``, ``regs_unit``, ``qctx_unit``, ``fetch_hif_s1``, ``fetch_hif_s7``, ``decode_unit``, ``rate_unit``, ``track_unit``, ``track_unit_reduced``, ``walk_unit``, ``dmov_unit``, ``dmov_unit_seed7``, ``dmov_buf_unit``, ``dmov_cmp_unit``, ``dmov_hsched_unit`` and ``dmov_hsched_unit_backlog`` (the host-out round robin against a model, with 3,000 pieces over seven tenants, or two tenants with first blocks landing up to 1,500 cycles after grant), ``media_unit``, ``cpl_unit``, and the lock table tests below
 
@@ -184,6 +196,10 @@ the table says otherwise, so every piece is 4 KiB.
      - Review case D10 scaled by six: two Soft tenants with RATE_IOPS 2,796 and 1,398 (1.2 million and 600,000 commands a second) on 4 KiB Reads and Writes, against a media that takes two 4 KiB requests per 1,000 cycles (900,000 a second). Same figure and target.
    * - ``victim_read_flood``, ``victim_write_flood``, ``victim_read_flood_caps``
      - The victim (tenant 0) sends one 4 KiB Read at a time, 100 times alone and then 100 times while tenant 1 keeps four one-block commands waiting in each of 64 SQs. Tenant 1 has 192 slots and the reset caps, or in ``victim_read_flood_caps`` 256 chunks of buffer and 20 KiB of host reads (plusarg ``+flood_caps``). RATE_EN is clear on both namespaces. A latency runs from the doorbell write's response to the CQE in host memory. The figures are the 99th percentile alone, under the flood, and their ratio, which must stay under 2.
+   * - ``victim_zeroes_flood``
+     - The same victim and flood queues, but the victim sends 4 KiB Writes, and tenant 1 keeps four 64 KiB Write Zeroes with PRACT set waiting in each SQ, on a Type 1 namespace of 4 KiB + 8 B blocks in granules of 16 blocks with 512 lock buckets. Half of the zero commands start in the middle of a granule, so they are two pieces, and DEAC is set at random. A monitor at the media ports counts each tenant's zero pieces from their write request to their last data beat. The figures are the victim's 99th percentile alone and under the flood, their ratio, which must stay under 2, the flood's bytes a cycle, and the most zero pieces of one tenant seen at once, which must be 1.
+   * - ``zeroes_pract_turns``
+     - Three 1 MiB Write Zeroes with PRACT set, two in namespaces of tenant 0 and one in a namespace of tenant 1, all at once. The same monitor must see at most one zero piece of a tenant at a time, and one of each tenant side by side. Then 12 rounds of a 64-block Write Zeroes with PRACT (four pieces) and an 8-block Write with PRACT set across one of its granule edges, within AWUN, submitted in either order up to 400 cycles apart. Each Write must be found whole afterwards, either all its own data or all zeroed. Then 8 rounds of the reverse: an 8-block Write Zeroes with PRACT across a granule edge inside a 64-block Write with PRACT, where the zeroed blocks must be all or none. Last, a 64 KiB Write empties the Hard byte bucket of namespace 2 (RATE_BW 8,192), a Write Zeroes with PRACT there waits for tokens, and its SQ is deleted. It must end with Command Aborted due to SQ Deletion and write nothing, and a Write Zeroes with PRACT of the same tenant in namespace 1 must be requested at least 2,000 cycles after the delete starts, once the stale grant has been dropped.
    * - ``hard_caw``
      - One-block fused pairs on a Hard namespace at RATE_IOPS 4,551 with WRIOPSR 2, then beside 4 KiB Writes at RATE_BW 18,204 with WRBWR 1.5. A pair's media read and write are charged 1 and WRIOPSR commands, or its bytes once and WRBWR times, which adds up to the pair's charge in the specification. The figure is the error of the charge against the ceiling over 200,000 cycles, within 3%, and every pair must complete with success.
    * - ``victim_read_flood_64k``, ``victim_write_flood_64k``
