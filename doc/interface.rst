@@ -495,8 +495,9 @@ discarded rather than written. The table gives the outcome by stage.
 
 At the ports, this means:
 
-- An SQ entry read already on its way to the host port when CC.EN clears is still
-  issued, and no other is. PRP list reads, host data reads and writes, and media
+- SQ entry reads that the block queued for the host port before CC.EN clears are
+  still issued, even when the port or the read IDs hold them back for some cycles,
+  and no other is. There are at most 16 of them, one per fetch buffer. PRP list reads, host data reads and writes, and media
   requests of the commands that run may continue until CSTS.RDY clears. Every
   media write request sent has all of its data sent.
 - A CQE or an MSI-X message already on its way when CC.EN clears is still written.
