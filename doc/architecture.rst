@@ -688,7 +688,10 @@ the table before the write go that reads them.
 Zero pieces are limited per tenant in the splitter, because nothing behind
 admission holds them back. The splitter keeps one bit per tenant, set when it
 requests a zero piece and cleared when the tracker sees the piece's
-``PEV_WR_SENT``, or when the piece's grant is dropped for SQ deletion. A
+``PEV_WR_SENT``. When the splitter ends a command for SQ deletion while its zero
+piece is still requested, it clears the bit at that end and marks the request so
+that its later dropped grant clears nothing, and a grant dropped before the end
+clears the bit itself. A
 namespace whose command is a Write Zeroes with PRACT takes no part in the request
 round robin while its tenant's bit is set, so the wait costs other namespaces
 nothing. The tenant is kept per namespace at the request, and a per-request flag
