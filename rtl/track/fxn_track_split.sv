@@ -141,6 +141,8 @@ module fxn_track_split
   logic request_zero;
   logic gnt_zero;
   logic [NS_IDX_W-1:0] zero_sent_index;
+  logic end_drop;
+  logic zero_orphan;
 
   // Request cursor, ahead of the issue state by the pieces in the rate limiter
   blkcnt_t request_left[NUM_NS];
@@ -364,6 +366,14 @@ module fxn_track_split
   assign gnt_zero = req_zero[req_head[gnt_index]][gnt_index];
   assign zero_sent_index = NS_IDX_W'(zero_sent_ns);
 
+  // Free the tenant of a zero request that its command leaves behind when it ends for SQ deletion,
+  // because that piece will be dropped at its grant and never reach the write stream. Its flag is
+  // cleared so the drop frees nothing. A grant dropped in the end cycle itself frees the tenant
+  // as usual.
+  assign end_drop = gnt_drop && !gnt_from_stale && (gnt_index == select_ns);
+  assign zero_orphan = step_fire && step_end && deleted[select_ns]
+      && (state_kind[select_ns] == KIND_ZEROES_PI) && (ahead[select_ns] != '0) && !end_drop;
+
   // Mark each request of a zero piece, and free its tenant when its data has gone or its grant
   // is dropped
   always_ff @(posedge clk or negedge rst_n) begin
@@ -387,6 +397,10 @@ module fxn_track_split
       end
       if (gnt_drop && gnt_zero) begin
         zero_busy[TENANT_IDX_W'(zero_tenant[gnt_index])] <= 1'b0;
+      end
+      if (zero_orphan) begin
+        req_zero[~req_tail[select_ns]][select_ns] <= 1'b0;
+        zero_busy[TENANT_IDX_W'(zero_tenant[select_ns])] <= 1'b0;
       end
     end
   end
@@ -871,6 +885,10 @@ module fxn_track_split
   assert property (@(posedge clk) disable iff (!rst_n)
       zero_sent_valid && gnt_drop && gnt_zero |-> zero_tenant[zero_sent_index] != zero_tenant[gnt_index])
   else $error("fxn_track_split: zero pieces of one tenant sent and dropped in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zero_orphan |-> (ahead[select_ns] == AHEAD_W'(1)) && req_zero[~req_tail[select_ns]][select_ns]
+      && zero_busy[TENANT_IDX_W'(zero_tenant[select_ns])])
+  else $error("fxn_track_split: zero request left by an ended command not found");
   assert property (@(posedge clk) disable iff (!rst_n)
       request_valid && request_zero |-> !zero_busy[TENANT_IDX_W'(state_tenant[request_ns])])
   else $error("fxn_track_split: second zero piece requested for tenant %0d",
