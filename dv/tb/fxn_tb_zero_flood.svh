@@ -344,7 +344,7 @@
     $display("[%0d] one-piece Write Zeroes seen whole: %0d last, %0d overwritten by the Writes", env.cycle,
              whole_new, whole_old);
 
-    env.note("a zero piece request left waiting for Hard tokens by a deleted SQ holds its tenant until dropped");
+    env.note("a zero piece left waiting for Hard tokens by a deleted SQ frees its tenant at the abort");
     begin
       fxn_tb_cmd drain = make_io(2, OpWrite, 2, 16384, 15, 0, 0, 4'b1000);
       fxn_tb_cmd doomed;
@@ -363,15 +363,17 @@
       submit(doomed);
       doomed.allow(StAbortSqDeletion);
       repeat (300) @(posedge clk);
-      waiting = make_blocks(1, OpWriteZeroes, 1, 20480, 15, 0, 4'b1000);
+      // Keep the tenant's zero pieces running past the stale grant's drop, which must free nothing
+      waiting = make_blocks(1, OpWriteZeroes, 1, 20480, 255, 0, 4'b1000);
       waiting.cdw15 = {16'h0, ZeroFloodAppTag};
       submit(waiting);
+      zero_open_most = 0;
       qcmd_start(QopDeleteSq, 5);
       deleted_at = env.cycle;
       expect_event(EvSqDeleted, 5, 200000);
       expect_event(EvQcmdDone, {4'(QstDone), 1'b0, 3'(QopDeleteSq), 8'd5});
       env.sqs[5].exists = 0;
-      while (!waiting.done && env.cycle < deleted_at + 100000) begin
+      while (!waiting.done && env.cycle < deleted_at + 200000) begin
         @(posedge clk);
         if (first_write == 0 && model.requests > pieces_before) first_write = env.cycle;
       end
@@ -382,8 +384,10 @@
       for (int unsigned b = 0; b <= doomed.nlb; b++)
       if (!env.block_deallocated(1, doomed.slba + b))
         env.fail($sformatf("%s was aborted but wrote block %0d", doomed.describe(), doomed.slba + b));
-      if (first_write < deleted_at + 2000)
-        env.fail("the zero piece of namespace 1 did not wait for the dropped grant of namespace 2");
+      if (first_write == 0 || first_write >= deleted_at + 2000)
+        env.fail("the zero piece of namespace 1 waited for the stale grant of namespace 2");
+      if (zero_open_most != 1)
+        env.fail($sformatf("%0d zero pieces of tenant 0 were open at once after the abort", zero_open_most));
       set_rate(1, 0, 16, 16, 0, 0);
     end
     $display("[%0d] %0d zero write requests matched, %0d blocks checked", env.cycle, model.requests,
