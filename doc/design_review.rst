@@ -190,7 +190,7 @@ Review of the changes of this release
      - Tenant B floods Write Zeroes with PRACT set on a Type 1 namespace while tenant A sends 4 KiB Writes at queue depth 1. A zero piece takes no buffer credit and makes no host read, so only the 1 MiB admission window limits it, and 16 zero pieces of 64 KiB send their media writes at once. A's write then waits behind about 15,000 cycles of zero data on the write stream, over 7 times its solo latency.
      - high
      - Each tenant has at most one zero piece from its request to the rate limiter to the last beat of its data on the media write stream. The splitter keeps a bit per tenant and leaves a namespace whose command is a Write Zeroes with PRACT out of the request round robin while its tenant's bit is set, so nothing shared is held. A write of another tenant waits behind at most one zero piece of each tenant.
-     - Top-level run ``victim_zeroes_flood``: the victim's 99th percentile was 3,055 against 2,066 cycles alone (1.48 times), with at most one zero piece of the flood tenant seen between write request and last beat. On the design before the change, a run of 50 samples gave 18,449 cycles (8.93 times) with up to 7 zero pieces of the flood tenant at the media ports. Top-level test ``zeroes_pract_turns`` (two namespaces of one tenant and one of another), which saw 5 zero pieces of one tenant at once on the design before the change. The same test deletes the SQ of a Write Zeroes with PRACT whose piece waits for Hard tokens, and checks that the tenant's next zero piece waits for the dropped grant.
+     - Top-level run ``victim_zeroes_flood``: the victim's 99th percentile was 3,055 against 2,066 cycles alone (1.48 times), with at most one zero piece of the flood tenant seen between write request and last beat. On the design before the change, a run of 50 samples gave 18,449 cycles (8.93 times) with up to 7 zero pieces of the flood tenant at the media ports. Top-level test ``zeroes_pract_turns`` (two namespaces of one tenant and one of another), which saw 5 zero pieces of one tenant at once on the design before the change. The same test deletes the SQ of a Write Zeroes with PRACT whose piece waits for Hard tokens, and checks that the tenant's next zero piece is requested soon after the abort (127 cycles) and that the stale grant, dropped later, frees nothing.
    * - Q1
      - A granule-spanning atomic Write overlaps a Write Zeroes with PRACT of several pieces. If the zeroes were not counted as a multi-piece command, its two pieces could run on either side of the Write and leave it half overwritten.
      - question

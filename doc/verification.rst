@@ -196,7 +196,7 @@ the table says otherwise, so every piece is 4 KiB.
    * - ``victim_zeroes_flood``
      - The same victim and flood queues, but the victim sends 4 KiB Writes, and tenant 1 keeps four 64 KiB Write Zeroes with PRACT set waiting in each SQ, on a Type 1 namespace of 4 KiB + 8 B blocks in granules of 16 blocks with 512 lock buckets. Half of the zero commands start in the middle of a granule, so they are two pieces, and DEAC is set at random. A monitor at the media ports counts each tenant's zero pieces from their write request to their last data beat. The figures are the victim's 99th percentile alone and under the flood, their ratio, which must stay under 2, the flood's bytes a cycle, and the most zero pieces of one tenant seen at once, which must be 1.
    * - ``zeroes_pract_turns``
-     - Three 1 MiB Write Zeroes with PRACT set, two in namespaces of tenant 0 and one in a namespace of tenant 1, all at once. The same monitor must see at most one zero piece of a tenant at a time, and one of each tenant side by side. Then 12 rounds of a 64-block Write Zeroes with PRACT (four pieces) and an 8-block Write with PRACT set across one of its granule edges, within AWUN, submitted in either order up to 400 cycles apart. Each Write must be found whole afterwards, either all its own data or all zeroed. Then 8 rounds of the reverse: an 8-block Write Zeroes with PRACT across a granule edge inside a 64-block Write with PRACT, where the zeroed blocks must be all or none. Last, a 64 KiB Write empties the Hard byte bucket of namespace 2 (RATE_BW 8,192), a Write Zeroes with PRACT there waits for tokens, and its SQ is deleted. It must end with Command Aborted due to SQ Deletion and write nothing, and a Write Zeroes with PRACT of the same tenant in namespace 1 must be requested at least 2,000 cycles after the delete starts, once the stale grant has been dropped.
+     - Three 1 MiB Write Zeroes with PRACT set, two in namespaces of tenant 0 and one in a namespace of tenant 1, all at once. The same monitor must see at most one zero piece of a tenant at a time, and one of each tenant side by side. Then 12 rounds of a 64-block Write Zeroes with PRACT (four pieces) and an 8-block Write with PRACT set across one of its granule edges, within AWUN, submitted in either order up to 400 cycles apart. Each Write must be found whole afterwards, either all its own data or all zeroed. Then 8 rounds of the reverse: an 8-block Write Zeroes with PRACT across a granule edge inside a 64-block Write with PRACT, where the zeroed blocks must be all or none. Last, a 64 KiB Write empties the Hard byte bucket of namespace 2 (RATE_BW 8,192), a Write Zeroes with PRACT there waits for tokens, and its SQ is deleted. It must end with Command Aborted due to SQ Deletion and write nothing, and a 1 MiB Write Zeroes with PRACT of the same tenant in namespace 1 must be requested within 2,000 cycles of the start of the delete, long before the stale grant is dropped. The monitor must still see at most one zero piece of the tenant at a time while that grant is dropped.
    * - ``hard_caw``
      - One-block fused pairs on a Hard namespace at RATE_IOPS 4,551 with WRIOPSR 2, then beside 4 KiB Writes at RATE_BW 18,204 with WRBWR 1.5. A pair's media read and write are charged 1 and WRIOPSR commands, or its bytes once and WRBWR times, which adds up to the pair's charge in the specification. The figure is the error of the charge against the ceiling over 200,000 cycles, within 3%, and every pair must complete with success.
    * - ``caw_acwu_writer``

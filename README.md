@@ -381,10 +381,10 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     stream. Beside the victim in `victim_zeroes_flood` such a flood moved 58.5
     bytes a cycle of the stream's 64. A zero piece that waits for tokens in a Hard
     namespace also holds back the zero pieces of its tenant's other namespaces.
-    A zero piece requested for a command that is then aborted by SQ deletion
-    holds its tenant until the rate limiter admits and drops it, which under a Hard
-    limit can take as long as the tokens of one piece. In `zeroes_pract_turns` the
-    tenant's next zero piece was requested 5,464 cycles after the delete started.
+    When an SQ deletion aborts a command whose zero piece waits for tokens, the
+    tenant's next zero piece may be requested at the abort. In
+    `zeroes_pract_turns` it was requested 127 cycles after the delete started,
+    where before this was built it waited 5,464 cycles for the stale grant.
     Synthesized alone at the slow corner, `fxn_track` went from 101,697 cells
     and 20,977 registers without this limit to 103,940 cells and 21,233
     registers with it, and meets 2,222 ps with 24 ps to spare by the synthesis
