@@ -691,16 +691,15 @@ requests a zero piece and cleared when the tracker sees the piece's
 ``PEV_WR_SENT``. When the splitter ends a command for SQ deletion while its zero
 piece is still requested, it clears the bit at that end and marks the request so
 that its later dropped grant clears nothing, and a grant dropped before the end
-clears the bit itself. A
-namespace whose command is a Write Zeroes with PRACT takes no part in the request
-round robin while its tenant's bit is set, so the wait costs other namespaces
-nothing. The tenant is kept per namespace at the request, and a per-request flag
-beside the requested bytes marks which grant of a namespace belongs to a zero
-piece. Clearing the bit at the end of the data rather than at the media response
-keeps the gap between one tenant's zero pieces to the time of the request,
-admission, issue and lock path. In a run of 1 MiB commands in one namespace, the
-write requests of successive 64 KiB zero pieces were accepted 1,082 cycles apart,
-58 cycles more than their 1,024 data beats.
+clears the bit itself. A namespace whose command is a Write Zeroes with PRACT takes
+no part in the request round robin while its tenant's bit is set, so the wait costs
+other namespaces nothing. The tenant is kept per namespace at the request, and a
+per-request flag beside the requested bytes marks which grant of a namespace
+belongs to a zero piece. Clearing the bit at the end of the data rather than at the
+media response keeps the gap between one tenant's zero pieces to the time of the
+request, admission, issue and lock path. In a run of 1 MiB commands in one
+namespace, the write requests of successive 64 KiB zero pieces were accepted 1,082
+cycles apart, 58 cycles more than their 1,024 data beats.
 
 A Dataset Management command with the deallocate attribute has a second piece,
 the list piece of Host lists. The splitter steps it only after the command's own

@@ -1580,20 +1580,19 @@ failing piece as for a Write, so a WRITE_FAULT response gives Write Fault and
 leaves the blocks of that piece as the backend left them.
 
 A zero piece needs neither host data nor buffer credit, so only the admission
-window would limit how many of them wait on the media write stream, where data
-goes in request order. To keep such a flood from delaying the writes of other
-tenants, a tenant has at most one zero piece between its request to the rate
-limiter and the last beat of its data on the write stream. The next zero piece of
-that tenant, in any of its namespaces, is requested after that beat. When the
-command of the earlier piece is aborted for SQ deletion before that piece is
-issued, the piece never reaches the write stream, and the next one may be
-requested once the abort is decided, without waiting for the rate limiter to
-admit and drop the earlier one. A write piece of
-another tenant therefore waits on the write stream behind at most one zero piece of
-each tenant, which is 1,024 beats for a 64 KiB piece. The rule also runs the zero
-pieces of one tenant one at a time, so a Write Zeroes with PRACT moves somewhat
-slower than the write stream, and a zero piece that waits for tokens in a Hard
-namespace holds back the tenant's zero pieces in its other namespaces.
+window would limit how many of them wait on the media write stream, where data goes
+in request order. To keep such a flood from delaying the writes of other tenants, a
+tenant has at most one zero piece between its request to the rate limiter and the
+last beat of its data on the write stream. The next zero piece of that tenant, in
+any of its namespaces, is requested after that beat. When the command of the
+earlier piece is aborted for SQ deletion before that piece is issued, the piece
+never reaches the write stream, and the next one may be requested once the abort is
+decided, without waiting for the rate limiter to admit and drop the earlier one. A
+write piece of another tenant therefore waits on the write stream behind at most
+one zero piece of each tenant, which is 1,024 beats for a 64 KiB piece. The rule
+also runs the zero pieces of one tenant one at a time, so a Write Zeroes with PRACT
+moves somewhat slower than the write stream, and a zero piece that waits for tokens
+in a Hard namespace holds back the tenant's zero pieces in its other namespaces.
 
 DEAC keeps its meaning as a hint. A backend that sees ``med_req_deac`` set on a
 write request may store the blocks in any form, but a later read must return the

@@ -383,8 +383,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     namespace also holds back the zero pieces of its tenant's other namespaces.
     When an SQ deletion aborts a command whose zero piece waits for tokens, the
     tenant's next zero piece may be requested at the abort. In
-    `zeroes_pract_turns` it was requested 127 cycles after the delete started,
-    where before this was built it waited 5,464 cycles for the stale grant.
+    `zeroes_pract_turns` it was requested 127 cycles after the delete started.
     Synthesized alone at the slow corner, `fxn_track` went from 101,697 cells
     and 20,977 registers without this limit to 103,940 cells and 21,233
     registers with it, and meets 2,222 ps with 24 ps to spare by the synthesis
