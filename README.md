@@ -385,7 +385,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     tenant's next zero piece may be requested at the abort. In
     `zeroes_pract_turns` it was requested 127 cycles after the delete started.
     Synthesized alone at the slow corner, `fxn_track` went from 101,697 cells
-    and 20,977 registers without this limit to 103,940 cells and 21,233
-    registers with it, and meets 2,222 ps with 24 ps to spare by the synthesis
+    and 20,977 registers without this limit to 103,827 cells and 21,233
+    registers with it, and meets 2,222 ps with 27 ps to spare by the synthesis
     estimate (14 ps before), on the same path from the splitter's chosen
     namespace to the grant ready of the rate limiter.
