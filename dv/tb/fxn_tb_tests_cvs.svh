@@ -11,6 +11,7 @@
       "copy_isolation": budget = 400000;
       "copy_bringup_mix": budget = 1500000;
       "copy_small_cap": budget = 250000;
+      "copy_cap_two_ns": budget = 250000;
       "copy_sources": budget = 200000;
       "copy_atomic_overlap", "barrier_write_dealloc", "barrier_order": budget = 300000;
       "verify", "write_zeroes", "write_uncorr", "dsm_dealloc", "space_errors": budget = 200000;
@@ -44,6 +45,7 @@
       "copy_limits": test_copy_limits();
       "copy_isolation": test_copy_isolation();
       "copy_small_cap": test_copy_small_cap();
+      "copy_cap_two_ns": test_copy_cap_two_ns();
       "copy_sources": test_copy_sources();
       "copy_atomic_overlap": test_copy_atomic_overlap();
       "verify": test_verify();
@@ -563,6 +565,46 @@
       if (!cmd.done) break;
       env.note($sformatf("done in %0d cycles", cmd.done_cycle - cmd.submit_cycle));
     end
+  endtask
+
+  // Two Copies of one tenant at CREDIT_CAP 4 in two namespaces, so each keeps a 9-chunk list while
+  // the other's pieces need credit, beside another tenant's Reads
+  task automatic test_copy_cap_two_ns();
+    /*verilator no_inline_task*/
+    fxn_tb_source_range ranges[$];
+    fxn_tb_cmd copies[2];
+    fxn_tb_cmd reads[$];
+    basic_setup();
+    set_tenant(0, 32, 4);
+    set_namespace(1, 0, 0, 0, 0, 4096);
+    set_namespace(2, 0, 0, 0, 1, 4096);
+    create_sq(2, 64, 1, 0);
+    create_sq(3, 64, 1, 1);
+    env.preload_blocks(0, 0, 4096);
+    env.preload_blocks(1, 0, 4096);
+    env.preload_blocks(2, 0, 1024);
+
+    env.note("tenant 0 starts a Copy of 128 ranges in namespace 1 and another in namespace 2");
+    foreach (copies[c]) begin
+      ranges.delete();
+      for (int r = 0; r < 128; r++) ranges.push_back(cvs.source_range(2048 + 3 * r, 1 + (r + c) % 2));
+      copies[c] = make_copy(c + 1, c + 1, 128, ranges);
+      submit_cvs(copies[c], StSuccess);
+    end
+
+    env.note("tenant 1 reads 4 KiB at a time from namespace 3 meanwhile");
+    for (int r = 0; r < 32; r++) begin
+      fxn_tb_cmd read = make_io(3, OpRead, 3, 8 * (r % 128), 7);
+      reads.push_back(read);
+      submit(read);
+      repeat (200) @(posedge clk);
+    end
+
+    wait_idle(150000);
+    foreach (copies[c])
+      if (copies[c].done)
+        env.note($sformatf("Copy in namespace %0d done in %0d cycles", c + 1,
+                           copies[c].done_cycle - copies[c].submit_cycle));
   endtask
 
   // A Copy whose source overlaps a granule-spanning atomic Write, with the destination checked for tearing
