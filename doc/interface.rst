@@ -484,7 +484,8 @@ discarded rather than written. The table gives the outcome by stage.
    * - Queued in the tracker, no piece issued yet
      - Aborted, with no host or media transfer. Pieces already requested from the
        rate limiter may still be charged to its namespace's buckets
-   * - Queued in the tracker, some piece issued
+   * - Queued in the tracker, some piece issued (the list piece of a Copy or
+       Dataset Management command counts)
      - Runs to its end within its namespace's rate limits
    * - Holding region locks, in a host transfer or in a media transfer
      - Runs to its end. Every media write it sends is carried out
@@ -763,8 +764,11 @@ from it has completed and its CQE write response has returned. The delete then
 ends with SQ_DELETED (argument qid) followed by QCMD_DONE. Entries not yet fetched
 are never fetched and never complete.
 
-A fetched command is admitted once the tracker has issued its first piece. An
-admitted command runs to its end and completes with its own status. A command that
+A fetched command is admitted once the tracker has issued its first piece. For a
+Copy and for a Dataset Management command with AD set, that first piece is the
+list piece, which reads the list from host memory. An admitted command runs to its
+end and completes with its own status, so a Dataset Management command whose list
+has been read still waits for its command token before it completes. A command that
 is not admitted completes with Command Aborted due to SQ Deletion (generic 08h, DNR
 clear) and touches neither the media nor host memory. Where a command stands when
 the delete starts can't be seen at the ports, so for a command in flight either
@@ -1486,8 +1490,12 @@ Dataset Management reads its range list only when AD is set. IDR, IDW and the
 context attributes of the ranges are hints, and the block ignores them, so with AD
 clear the command completes with success at once. The list is read from PRP1 and,
 when it crosses into the next page, PRP2 (a page pointer, never a list). As for a
-Copy, the list is read when the command starts, ahead of its admission, and it
-stays in the buffer under the tenant's CREDIT_CAP until the command completes.
+Copy, the list is read by a list piece that is issued before the command's own
+piece is admitted by the rate limiter. The list piece is the command's first issued
+piece (see SQ deletion), and the list stays in the buffer under the tenant's
+CREDIT_CAP until the command completes. A command whose list fails to land or
+fails its range checks gives the list back when it completes, without a media
+request.
 Each range is 16 bytes, fields least significant byte first:
 
 .. list-table::
@@ -1514,8 +1522,13 @@ ceil(L / 65536) requests, and an empty range takes none.
 A Write Zeroes that runs under the barrier, and a Write Uncorrectable, send their
 one request with the command's media tag. The deallocate requests of a Dataset Management command are sent in
 range order, and up to 16 of them can be outstanding at once. Each has a tag of
-its own: one is the command's media tag, and the others are free media tags that
-the block takes for one request and returns after its response. The backend may
+its own: one is the command's media tag, and the others are spare media tags that
+the block takes for one request and returns after its response. At most 15 spares
+are held at once, in one pool for all namespaces. A namespace whose next request
+is ready takes a free spare in round robin with the other namespaces that have one
+ready, so while k namespaces deallocate, each gets about 15/k spares as they come
+back, whatever its tenant. Every namespace can also keep one request out on the
+command's own tag, so spares held by others never stop it. The backend may
 answer them in any order, and the deallocate requests of one command may take
 effect in any order, because no other piece of the namespace reaches the media
 while they run.
@@ -2224,10 +2237,12 @@ metadata, as a Read returns it.
 
 The list itself is one more piece, which the Copy runs before its first
 destination piece. It charges nothing to the rate limiter and is not counted in
-the admission window. It takes buffer credit for the list bytes as a Write takes
-it for its data. A list that passes its checks keeps that credit until the Copy
-completes, because the block reads the ranges from it as the destination pieces
-need them.
+the admission window, and it is the Copy's first issued piece (see SQ deletion).
+It takes buffer credit for the list bytes as a Write takes it for its data, under
+the rule of Caps behind admission. A list that passes its checks keeps that credit
+until the Copy completes, because the block reads the ranges from it as the
+destination pieces need them. A list that fails to land or fails its checks is
+given back at once, and the Copy completes with no destination piece.
 
 The next destination piece of a Copy is requested from the rate limiter only once
 every source read of the piece before it has had its response.
@@ -2520,9 +2535,16 @@ of the firmware window. So that a cap smaller than one piece or one read can't
 stop a tenant for good, a piece is granted buffer credit when its tenant holds no
 chunks other than the kept lists of its Copies and Dataset Management commands,
 and a data read is issued when no data read of that tenant (or, for the global
-cap, of any tenant) is in flight. A list piece itself is granted over the cap only
-when its tenant holds no chunks at all, so a tenant keeps at most CREDIT_CAP chunks
-of lists, or one list when its cap is smaller.
+cap, of any tenant) is in flight.
+
+List pieces follow the same rule. A list over the cap is granted as soon as its
+tenant holds nothing but kept lists, because the pieces that would release its
+credit may be queued behind it. A piece over the cap therefore waits at the head of
+the credit channel only until the pieces its tenant has in flight end, and never
+for a list to be given back. The kept lists of one tenant can then exceed its
+CREDIT_CAP by up to 11 chunks for each Copy or Dataset Management command it has
+in flight. The order in which the credit stage grants pieces is the order in which
+the tracker presents them, and a piece over its cap is not passed over.
 
 Host writes of Read data
 ~~~~~~~~~~~~~~~~~~~~~~~~
