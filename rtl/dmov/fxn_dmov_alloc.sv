@@ -449,11 +449,11 @@ module fxn_dmov_alloc
   end
 
   // Check a sized piece against the counters, which hold every earlier grant by now
-  // A tenant that holds only the kept lists of its Copies still gets one piece over its cap, so
-  // a cap below a list and a piece together can't stop its Copies. A list itself gets that grant
-  // only when the tenant holds nothing, which bounds the lists a tenant keeps.
+  // A tenant that holds only kept lists still gets one piece over its cap, lists included. A list
+  // held back until its tenant holds nothing would hang the channel behind it, because a kept list
+  // is given back only after pieces that may be queued behind the list.
   assign used_now = tenant_used[d_carry.tenant[TENANT_AW-1:0]];
-  assign only_kept = (used_now == tenant_kept[d_carry.tenant[TENANT_AW-1:0]]) && !d_carry.is_list;
+  assign only_kept = (used_now == tenant_kept[d_carry.tenant[TENANT_AW-1:0]]);
   assign exact_room = (COUNT_W'(d_need) <= free_total) &&
       ((VCHUNK_W + 1)'(d_need) <= (VCHUNK_W + 1)'(NUM_VCHUNK) - (vring_head - vring_tail)) &&
       ((used_now == '0) || only_kept || ((CHUNK_W + 2)'(used_now) + (CHUNK_W + 2)'(d_need) <=
