@@ -546,8 +546,11 @@ notice and reads it at once, so it meets this wait on every list. A
 detached end with ``is_end`` set gives the chunks back one a cycle through the
 allocator's loose free port, which puts them on the free list and returns their
 credit to the tenant. The allocator counts each tenant's kept chunks, so that a
-tenant holding only kept lists still gets one piece over its cap, while a list
-piece gets that grant only when its tenant holds nothing.
+tenant holding only kept lists still gets one piece over its cap. List pieces get
+that grant too. When a list had to wait for its tenant to hold nothing, a second
+list of a tenant with a small cap stopped the credit channel for good, because the
+first list's Copy needed a piece granted behind it before it could give its list
+back.
 
 The ring's tail moves only over released positions, so a region held for a long
 time would stop every grant once the ring wrapped round to it. Detaching was

@@ -196,3 +196,18 @@ Review of the changes of this release
      - question
      - No design change was needed. The queue stage already marks such a command as multi-piece, or as atomic when it is one piece that spans two granules, and the specification and design guide now say so.
      - Top-level test ``zeroes_pract_turns``: 12 rounds of an 8-block Write with PRACT across a granule edge inside a 64-block Write Zeroes with PRACT, in either order, each Write found whole, and 8 rounds of the reverse, each Write Zeroes found whole.
+   * - R25
+     - A tenant with CREDIT_CAP 4 keeps the 9-chunk list of a 128-range Copy, and a second list piece of the same tenant (a Copy or a deallocate in another namespace) reaches the credit stage. It is granted only when the tenant holds no chunks, which never happens while the first Copy needs a piece granted behind it, so every tenant hangs. A deallocate list held back the same way behind a Hard-limited command waits for a command token of up to about a million cycles.
+     - high
+     - A list piece over the cap is granted as soon as its tenant holds nothing but kept lists, like every other piece. A tenant can then keep up to 11 chunks of lists beyond its cap for each of its Copies and deallocates in flight.
+     - Top-level test ``copy_cap_two_ns``: two 128-range Copies of one tenant at CREDIT_CAP 4 in two namespaces beside 32 Reads of another tenant. It hung on the design before the change (no command completed), and passes after it, each Copy in about 89,000 cycles. The wait of a deallocate list behind a Hard-limited command has no test of its own.
+   * - R26
+     - A Dataset Management command whose list has already been read waits for a command token when its SQ is deleted. The specification said the list is read ahead of admission, while a command that is not admitted must touch no host memory.
+     - low
+     - No design change was needed. The list piece is the first issued piece of a Copy or Dataset Management command, so such a command is admitted, runs to its end and waits for its token, as SQ deletion and Controller enable now say. A list that fails to land or fails its checks is given back when the command completes.
+     - Not covered by a test of its own.
+   * - Q2
+     - One tenant's back-to-back deallocates could keep all 15 spare media tags, so that another tenant's 256-range list runs one request at a time.
+     - question
+     - No design change was needed. The spares form one pool, and each spare that comes back goes to the next namespace with a request ready in round robin, whatever its tenant, beside the request every namespace keeps on its own tag. The specification now says so.
+     - Not measured with two deallocating tenants.

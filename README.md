@@ -337,10 +337,15 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     media reads in a row. The engine checks one list at a time (at most about 90
     cycles each). Copy throughput has not been measured.
 21. Kept lists stay counted against their tenants' caps for the whole lives of
-    their Copies and Dataset Management commands. If the caps of the tenants add
-    up to more than the buffer, the lists of many long commands can fill it, and then no piece gets credit, so firmware must
-    keep that sum below the buffer's 512 chunks less the chunks of its largest
-    piece. No test fills the buffer with lists.
+    their Copies and Dataset Management commands, and a list is granted over its
+    cap whenever its tenant holds only kept lists. A tenant can therefore hold up
+    to 11 chunks of lists beyond its CREDIT_CAP for each such command in flight.
+    If the buffer fills with lists, no piece gets credit, so firmware must keep the
+    sum of the caps, plus 11 chunks for every Copy and Dataset Management command
+    that the slot quotas allow at once, below the buffer's 512 chunks less the
+    chunks of its largest piece. No test fills the buffer with lists, and the
+    credit stage still grants in the tracker's order, so a piece over its cap
+    holds every tenant behind it until its own tenant's pieces end.
 22. A Copy whose destination run is longer than 131,071 blocks overflows the
     tracker's block counts, so firmware must keep MCL below that. PRINFOW checks
     are made as the sources land and again on the write stream, and the second
