@@ -11,7 +11,7 @@
       "copy_isolation": budget = 400000;
       "copy_bringup_mix": budget = 1500000;
       "copy_small_cap": budget = 250000;
-      "copy_cap_two_ns": budget = 250000;
+      "copy_cap_two_ns": budget = 400000;
       "copy_sources": budget = 200000;
       "copy_atomic_overlap", "barrier_write_dealloc", "barrier_order": budget = 300000;
       "verify", "write_zeroes", "write_uncorr", "dsm_dealloc", "space_errors": budget = 200000;
@@ -567,8 +567,8 @@
     end
   endtask
 
-  // Two Copies of one tenant at CREDIT_CAP 4 in two namespaces, so each keeps a 9-chunk list while
-  // the other's pieces need credit, beside another tenant's Reads
+  // Lists of one tenant at CREDIT_CAP 4 in two namespaces, each kept while the other command's
+  // pieces need credit, beside another tenant's Reads: two Copies, then a Copy and a deallocate
   task automatic test_copy_cap_two_ns();
     /*verilator no_inline_task*/
     fxn_tb_source_range ranges[$];
@@ -605,6 +605,25 @@
       if (copies[c].done)
         env.note($sformatf("Copy in namespace %0d done in %0d cycles", c + 1,
                            copies[c].done_cycle - copies[c].submit_cycle));
+
+    env.note("a Copy in namespace 1, then a deallocate of 256 ranges in namespace 2 while its sources are read");
+    ranges.delete();
+    for (int r = 0; r < 128; r++) ranges.push_back(cvs.source_range(2048 + 3 * r, 1 + r % 2));
+    copies[0] = make_copy(1, 1, 1024, ranges);
+    submit_cvs(copies[0], StSuccess);
+    repeat (3000) @(posedge clk);
+    ranges.delete();
+    for (int r = 0; r < 256; r++) ranges.push_back(cvs.source_range(3000 + 4 * r, 3));
+    copies[1] = make_dsm(2, 2, ranges);
+    submit_cvs(copies[1], StSuccess);
+    for (int r = 0; r < 16; r++) begin
+      fxn_tb_cmd read = make_io(3, OpRead, 3, 8 * r, 7);
+      submit(read);
+      repeat (200) @(posedge clk);
+    end
+    wait_idle(150000);
+    if (copies[1].done)
+      env.note($sformatf("deallocate done in %0d cycles", copies[1].done_cycle - copies[1].submit_cycle));
   endtask
 
   // A Copy whose source overlaps a granule-spanning atomic Write, with the destination checked for tearing
