@@ -200,7 +200,7 @@ Review of the changes of this release
      - A tenant with CREDIT_CAP 4 keeps the 9-chunk list of a 128-range Copy, and a second list piece of the same tenant (a Copy or a deallocate in another namespace) reaches the credit stage. It is granted only when the tenant holds no chunks, which never happens while the first Copy needs a piece granted behind it, so every tenant hangs. A deallocate list held back the same way behind a Hard-limited command waits for a command token of up to about a million cycles.
      - high
      - A list piece over the cap is granted as soon as its tenant holds nothing but kept lists, like every other piece. A tenant can then keep up to 11 chunks of lists beyond its cap for each of its Copies and deallocates in flight.
-     - Top-level test ``copy_cap_two_ns``: two 128-range Copies of one tenant at CREDIT_CAP 4 in two namespaces beside 32 Reads of another tenant. It hung on the design before the change (no command completed), and passes after it, each Copy in about 89,000 cycles. The wait of a deallocate list behind a Hard-limited command has no test of its own.
+     - Top-level test ``copy_cap_two_ns``: two 128-range Copies of one tenant at CREDIT_CAP 4 in two namespaces beside 32 Reads of another tenant. It hung on the design before the change (no command completed), and passes after it, each Copy in about 89,000 cycles. The same test then runs a Copy beside a 256-range deallocate of the tenant, which completes in 10,583 cycles (not run on the design before the change). The wait of a deallocate list behind a Hard-limited command has no test of its own.
    * - R26
      - A Dataset Management command whose list has already been read waits for a command token when its SQ is deleted. The specification said the list is read ahead of admission, while a command that is not admitted must touch no host memory.
      - low
