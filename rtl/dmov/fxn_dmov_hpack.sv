@@ -317,11 +317,20 @@ module fxn_dmov_hpack
   always_ff @(posedge clk) begin
     if (work_done && !complete) begin
       entry_vline[entry_index] <= work.vline;
-      entry_data[entry_index] <= merged_data;
       entry_mask[entry_index] <= merged_mask;
       entry_needed[entry_index] <= merged_needed;
       entry_owned[entry_index] <= merged_owned;
       entry_slot[entry_index] <= merged_slot;
+    end
+  end
+
+  // Write the line data entry by entry so that synthesis keeps it in registers.
+  // The merge reads a line in the cycle its entry is found, which no RAM macro gives.
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < NUM_ENTRY; index++) begin
+      if (work_done && !complete && (entry_index == ENTRY_W'(index))) begin
+        entry_data[index] <= merged_data;
+      end
     end
   end
 
