@@ -22,11 +22,13 @@ TEST ?=
 
 # Layout, one unit at a time
 UNIT ?=
+GATE_TOP = $(or $(UNIT),$(TOP))
+GATE_NETLIST ?= $(if $(UNIT),$(BUILD)/pnr/$(UNIT)/synth/$(UNIT).v,$(BUILD)/synth/$(TOP).v)
 
 include tools/tools.mk
 
 .PHONY: ci lint lint-verilator lint-slang test test-verilator test-verilator-all verilator-models coverage elab mutants \
-  model synth pnr clean check-design check-tools
+  model synth pnr gate-reset clean check-design check-tools
 
 ci: lint test elab mutants
 
@@ -169,6 +171,11 @@ synth: check-design
 pnr: check-design
 	@test -n "$(UNIT)" || { echo "error: give a unit, for example make pnr UNIT=fxn_rate" >&2; exit 1; }
 	@$(PNR_UNIT)
+
+# A synthesized netlist from unknown state through reset, UNIT=name or the whole block
+gate-reset:
+	@test -f $(GATE_NETLIST) || { echo "error: $(GATE_NETLIST) is missing, run make synth or make pnr first" >&2; exit 1; }
+	@$(GATE_RESET)
 
 clean:
 	rm -rf $(BUILD)
