@@ -5,80 +5,112 @@ set -euo pipefail
 unit=$1
 dir=$2
 flow=$3
-mkdir -p "$dir/synth"
+threads=${4:-2}
+start=$(date +%s)
 
-# Read the file list and libraries from the flow settings
-read_var() {
-  $flow "print-$1" 2>/dev/null | sed -n "s/^$1: //p"
+# Print a step with the time since the start
+note() {
+  echo "pnr: $unit: $* ($(($(date +%s) - start)) s)"
 }
+
+# Read the flow settings in one call
+settings=$($flow print-VERILOG_FILES print-WC_LIB_FILES print-SDC_FILE print-RESULTS_DIR \
+  print-REPORTS_DIR print-LOG_DIR 2>/dev/null)
+read_var() {
+  sed -n "s/^$1: //p" <<< "$settings"
+}
+
 files=$(read_var VERILOG_FILES)
 libs=$(read_var WC_LIB_FILES)
+sdc=$(read_var SDC_FILE)
+results=$(read_var RESULTS_DIR)
+reports=$(read_var REPORTS_DIR)
+logs=$(read_var LOG_DIR)
 [ -n "$files" ] || { echo "pnr: error: no files for $unit" >&2; exit 1; }
+[ -n "$results" ] || { echo "pnr: error: the flow gave no results folder" >&2; exit 1; }
 
-# Synthesize at the slow corner, keeping stages for the equivalence check
-echo "pnr: synthesis of $unit"
+# Start from empty folders, so that no result of an earlier run is read
+rm -rf "$dir"
+mkdir -p "$dir/synth" "$results" "$logs" "$reports"
+
 lib_args=()
 for lib in $libs; do lib_args+=(--lib "$lib"); done
-gatesyn --top "$unit" "${lib_args[@]}" --sdc syn/fxn.sdc --reset rst_n --same-polarity \
+
+# Synthesize at the slow corner, keeping stages for the equivalence check
+note "synthesis"
+gatesyn --top "$unit" "${lib_args[@]}" --sdc "$sdc" --reset rst_n --same-polarity \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --threads "$(nproc)" --stages "$dir/synth/stages" --stat "$dir/synth/cells.txt" \
-  -o "$dir/synth/$unit.v" $files 2>&1 | tee "$dir/synth/synth.log"
+  --threads "$threads" --stages "$dir/synth/stages" --stat "$dir/synth/cells.txt" \
+  -o "$dir/synth/$unit.v" $files > "$dir/synth/synth.log" 2>&1 || {
+  grep -E '^(ERROR|Error)' "$dir/synth/synth.log" >&2
+  echo "pnr: $unit FAILED in synthesis, see $dir/synth/synth.log" >&2
+  exit 1
+}
+grep -E '\[FLOW-040\]' "$dir/synth/synth.log" || true
 
-# Place and route in the stock flow from that netlist
-echo "pnr: layout of $unit"
-$flow SYNTH_NETLIST_FILES="$dir/synth/$unit.v" finish 2>&1 | tee "$dir/flow.log" | grep -E '^(\[|Elapsed|Error)' || true
-final=$(find "$dir/results" -name 6_final.v | head -1)
-[ -n "$final" ] || { echo "pnr: error: the flow wrote no routed netlist, see $dir/flow.log" >&2; exit 1; }
+# Hand the netlist to the flow as its synthesis result, and keep make from rebuilding it
+cp "$dir/synth/$unit.v" "$results/1_2_yosys.v"
+cp "$sdc" "$results/1_2_yosys.sdc"
 
-# Check routing and slack at both corners
-report=$(find "$dir/logs" -name '6_report.json' | head -1)
+# Place and route in the stock flow
+note "layout"
 status=0
-if [ -n "$report" ]; then
-  python3 - "$report" <<'PY' || status=1
-import json, sys
-metrics = json.load(open(sys.argv[1]))
-bad = False
-for key, value in sorted(metrics.items()):
-    if any(word in key for word in ("setup__ws", "hold__ws", "drc_errors", "antenna")):
-        print(f"pnr: {key} = {value}")
-        if ("__ws" in key and float(value) < 0) or ("drc_errors" in key and float(value) > 0):
-            bad = True
-sys.exit(1 if bad else 0)
-PY
+$flow -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish > "$dir/flow.log" 2>&1 || status=$?
+grep -E '^(Elapsed|\[ERROR)' "$dir/flow.log" | tail -40 || true
+if [ $status -ne 0 ] || [ ! -f "$results/6_final.v" ]; then
+  echo "pnr: $unit FAILED in layout (exit $status), see $dir/flow.log" >&2
+  exit 1
+fi
+
+# Check routing and slack at both corners on the final layout
+note "checks"
+$flow -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" FXN_CHECK_OUT="$dir/checks.txt" \
+  RUN_SCRIPT="$PWD/syn/unit_checks.tcl" RUN_LOG_NAME_STEM=unit_checks run > "$dir/checks.log" 2>&1 || status=1
+if [ -f "$dir/checks.txt" ]; then
+  cat "$dir/checks.txt"
+  grep -q '^result pass$' "$dir/checks.txt" || status=1
 else
-  echo "pnr: error: no final report found" >&2
+  echo "pnr: error: the layout checks wrote no result, see $dir/checks.log" >&2
   status=1
 fi
 
 # Prove the routed netlist equal to the RTL
-echo "pnr: equivalence of $unit"
+note "equivalence"
 work="$dir/eq"
 mkdir -p "$work/in"
-cp "$final" "$work/in/routed.v"
-gatesyn ref --top "$unit" "${lib_args[@]}" -o "$work/in/ref.v" --findings "$work/in/ref.findings" $files
+cp "$results/6_final.v" "$work/in/routed.v"
 cp -r "$dir/synth/stages" "$work/in/stages"
-{
-  echo "input_paths:"
-  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-  echo "  - ['in/routed.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: '$unit'"
-  echo "verilog_design2_top: '$unit'"
-  printf "liberty_files: ["
-  first=1
-  for lib in $libs; do
-    [ $first = 1 ] || printf ", "
-    printf "'%s'" "$lib"
-    first=0
-  done
-  echo "]"
-  echo "mode: replace"
-  echo "golden_x: free"
-  echo "coarse_cells: true"
-  echo "clock: ['clk']"
-  echo "hints: ['in/stages']"
-  echo "budget_wall_s: 1800"
-} > "$work/job.yaml"
-(cd "$work" && eqcheck --config job.yaml) 2>&1 | tee "$work/eqcheck.log" || status=1
+gatesyn ref --top "$unit" "${lib_args[@]}" -o "$work/in/ref.v" --findings "$work/in/ref.findings" \
+  $files > "$work/ref.log" 2>&1 || { cat "$work/ref.log" >&2; status=1; }
+lib_list=$(printf "'%s', " $libs)
+cat > "$work/job.yaml" <<EOF
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/routed.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [${lib_list%, }]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+budget_wall_s: 1800
+EOF
+eq_status=0
+(cd "$work" && eqcheck --config job.yaml) > "$work/eqcheck.log" 2>&1 || eq_status=$?
+tail -5 "$work/eqcheck.log"
+if [ $eq_status -eq 0 ]; then
+  echo "equivalence pass"
+else
+  echo "equivalence fail (exit $eq_status)"
+  status=1
+fi
 
-[ $status -eq 0 ] && echo "pnr: $unit passed" || echo "pnr: $unit FAILED"
+note "done"
+if [ $status -eq 0 ]; then
+  echo "pnr: $unit passed"
+else
+  echo "pnr: $unit FAILED"
+fi
 exit $status

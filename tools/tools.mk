@@ -34,7 +34,10 @@ PNR_DIR = $(abspath $(BUILD))/pnr/$(UNIT)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$(UNIT) FXN_ROOT=$(CURDIR) \
   WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(JOBS)
-PNR_UNIT = $(FLOW_CHECK); tools/pnr_unit.sh $(UNIT) $(PNR_DIR) '$(PNR_FLOW)'
+PNR_UNIT = $(FLOW_CHECK); tools/pnr_unit.sh $(UNIT) $(PNR_DIR) '$(PNR_FLOW)' $(JOBS)
+
+# Netlist through reset from unknown state
+GATE_RESET = $(FLOW_CHECK); tools/gate_reset.sh $(GATE_TOP) $(GATE_NETLIST) $(BUILD)/gate/$(GATE_TOP)
 
 # Commands that CI checks for
 TOOL_COMMANDS := poppy gatesyn
