@@ -28,6 +28,11 @@ def read_ports(netlist, top):
     return ports
 
 
+def is_control(name):
+    # Handshakes, requests and interrupts; the other outputs are payload that a valid qualifies
+    return re.search(r"(valid|ready|req|ack|irq)$", name) is not None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--netlist", required=True)
@@ -56,8 +61,26 @@ def main():
 
     lines.append("  int unknown_control;")
     lines.append("  int unknown_data;")
+    lines.append("  int cycles_after_reset;")
     lines.append("")
     lines.append("  always #5 clk = ~clk;")
+    lines.append("")
+
+    # Count each output that is unknown once, control and data apart
+    lines.append("  bit seen[string];")
+    lines.append("")
+    lines.append("  task automatic check_outputs();")
+    for direction, name, _ in ports:
+        if direction != "output":
+            continue
+        kind = "control" if is_control(name) else "data"
+        counter = "unknown_control" if kind == "control" else "unknown_data"
+        lines.append(f"    if ($isunknown({name}) && !seen.exists(\"{name}\")) begin")
+        lines.append(f"      seen[\"{name}\"] = 1'b1;")
+        lines.append(f"      $display(\"gate_reset: {kind} output {name} is unknown %0d cycles after reset\", cycles_after_reset);")
+        lines.append(f"      {counter}++;")
+        lines.append("    end")
+    lines.append("  endtask")
     lines.append("")
 
     # Hold every input at zero through reset and the idle cycles after it
@@ -78,30 +101,21 @@ def main():
     lines.append(f"    $display(\"gate_reset: {args.top}, reset for {args.reset_cycles} cycles\");")
     lines.append(f"    repeat ({args.reset_cycles}) @(posedge clk);")
     lines.append("    #1 rst_n = 1'b1;")
-    lines.append(f"    repeat ({args.idle_cycles}) @(posedge clk);")
-    lines.append("    #1;")
-
-    # One-bit outputs are the valids, readies, requests and interrupts
     lines.append("    unknown_control = 0;")
     lines.append("    unknown_data = 0;")
-    for direction, name, width in ports:
-        if direction != "output":
-            continue
-        if width == 1:
-            lines.append(f"    if ($isunknown({name})) begin")
-            lines.append(f"      $display(\"gate_reset: control output {name} is unknown\");")
-            lines.append("      unknown_control++;")
-            lines.append("    end")
-        else:
-            lines.append(f"    if ($isunknown({name})) begin")
-            lines.append(f"      $display(\"gate_reset: data output {name} holds unknown bits\");")
-            lines.append("      unknown_data++;")
-            lines.append("    end")
+    lines.append("    cycles_after_reset = 0;")
+    lines.append("    check_outputs();")
+    lines.append(f"    repeat ({args.idle_cycles}) begin")
+    lines.append("      @(posedge clk);")
+    lines.append("      cycles_after_reset++;")
+    lines.append("      #1 check_outputs();")
+    lines.append("    end")
     outputs = [port for port in ports if port[0] == "output"]
-    controls = sum(1 for port in outputs if port[2] == 1)
+    controls = sum(1 for port in outputs if is_control(port[1]))
     lines.append(
         f"    $display(\"gate_reset: %0d of {controls} control outputs unknown, "
-        f"%0d of {len(outputs) - controls} data outputs with unknown bits\", unknown_control, unknown_data);"
+        f"%0d of {len(outputs) - controls} data outputs with unknown bits, over {args.idle_cycles} cycles after reset\", "
+        "unknown_control, unknown_data);"
     )
     lines.append("    if (unknown_control == 0) begin")
     lines.append("      $display(\"TEST PASSED\");")
