@@ -28,7 +28,7 @@ GATE_NETLIST ?= $(if $(UNIT),$(BUILD)/pnr/$(UNIT)/synth/$(UNIT).v,$(BUILD)/synth
 include tools/tools.mk
 
 .PHONY: ci lint lint-verilator lint-slang test test-verilator test-verilator-all verilator-models coverage elab mutants \
-  model synth pnr gate-reset clean check-design check-tools
+  model synth pnr gate-reset gate-test clean check-design check-tools
 
 ci: lint test elab mutants
 
@@ -176,6 +176,11 @@ pnr: check-design
 gate-reset:
 	@test -f $(GATE_NETLIST) || { echo "error: $(GATE_NETLIST) is missing, run make synth or make pnr first" >&2; exit 1; }
 	@$(GATE_RESET)
+
+# One top-level test on the synthesized netlist of the whole block, TEST=smoke by default
+gate-test:
+	@test -f $(BUILD)/synth/$(TOP).v || { echo "error: $(BUILD)/synth/$(TOP).v is missing, run make synth first" >&2; exit 1; }
+	@$(GATE_TEST)
 
 clean:
 	rm -rf $(BUILD)
