@@ -39,5 +39,8 @@ PNR_UNIT = $(FLOW_CHECK); tools/pnr_unit.sh $(UNIT) $(PNR_DIR) '$(PNR_FLOW)' $(J
 # Netlist through reset from unknown state
 GATE_RESET = $(FLOW_CHECK); tools/gate_reset.sh $(GATE_TOP) $(GATE_NETLIST) $(BUILD)/gate/$(GATE_TOP)
 
+# One top-level test on the whole block's netlist
+GATE_TEST = $(FLOW_CHECK); tools/gate_test.sh $(or $(TEST),smoke) $(BUILD)/synth/$(TOP).v $(BUILD)/gate/test
+
 # Commands that CI checks for
 TOOL_COMMANDS := poppy gatesyn
