@@ -40,9 +40,9 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
 
-# Repair hold with 20 ps to spare, because the extracted wires of the final
+# Repair hold with 10 ps to spare, because the extracted wires of the final
 # layout left register loops about 5 ps short at the fast corner
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 10
 
 # Pins on two layer pairs and every track, because the units carry up to
 # several thousand port bits on a die sized by their cells

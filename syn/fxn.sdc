@@ -8,7 +8,10 @@ set output_delay_max 650
 set output_delay_min -40
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+# Hold takes a smaller uncertainty than setup because it is checked on one clock
+# edge, so the period jitter that setup allows for does not apply
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Port groups
 set clock_port [get_ports clk]
