@@ -37,7 +37,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
-export MACRO_PLACE_HALO = 2 2
+# Keep RAM macros about 10 um apart. With 2 um halos the macros of fxn_cpl were
+# placed under 1 um apart, with no room for the wires of their M4 pins
+export MACRO_PLACE_HALO = 10 10
 export TNS_END_PERCENT = 100
 
 # Repair hold with 10 ps to spare, because the extracted wires of the final
