@@ -1,0 +1,238 @@
+Flaxen-NVMe synthesis and layout
+================================
+
+The block is built for one 450 MHz clock (2,222 ps) in ASAP7. You synthesize the
+whole design at the slow corner to check that it meets the clock, and you place and
+route it one unit at a time in the stock OpenROAD flow, because the whole block is
+far past 40,000 cells. Every unit is laid out at its full size from the same
+``syn/config.mk`` and ``syn/fxn.sdc``. The commands of the synthesis tool, the
+router, the simulator and the equivalence checker are kept in ``tools/`` (see
+``tools/README.rst``).
+
+Constraints
+-----------
+
+``syn/fxn.sdc`` serves the whole block and every unit. Its values are in
+picoseconds, the time unit of the ASAP7 libraries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - Clock ``clk``
+     - 2,222 ps
+   * - Clock uncertainty
+     - 50 ps for setup, 20 ps for hold
+   * - Input delay on every data input
+     - 650 ps maximum, 40 ps minimum
+   * - Output delay on every output
+     - 650 ps maximum, -40 ps minimum
+   * - Input driver
+     - ``BUFx2_ASAP7_75t_R``
+   * - Output load
+     - 2.0 fF
+   * - ``rst_n``
+     - delays as a data input, and a false path from the port
+
+The only timing exception is the false path from ``rst_n``. The reset is asserted
+asynchronously and released through ``fxn_lib_rst_sync``, so only the
+synchronizer's flops see the port, and the path from the port is not timed. Inside
+a unit laid out alone, ``rst_n`` drives the asynchronous resets directly, so their
+recovery and removal checks from the port are not timed either. Hold has a smaller
+uncertainty than setup because a hold check is made on one clock edge, so period
+jitter does not apply.
+
+Whole-design synthesis
+----------------------
+
+``make synth`` synthesizes ``fxn_top`` at the slow corner (``SS``, RVT) with the RAM
+macros of the RAM wrapper, and writes the netlist, the cell counts and the log into
+``build/synth/``. Its slack is the synthesis estimate, which allows for wires, the
+clock tree and port buffers. Arrays over 4,096 bits must sit in the RAM wrapper,
+which maps them to macros. Synthesis stops at a larger array written elsewhere.
+A register array that must stay in flops over that size, such as the open lines of
+the host read packer, is written entry by entry so that it is built as registers.
+
+About 1,000 register bits that hold one constant and are not reset are replaced by
+that constant in the netlist, so they are known from power-up there while the RTL
+starts them unknown.
+
+Unit layout
+-----------
+
+``make pnr UNIT=fxn_hif JOBS=3`` takes one unit of ``rtl/`` through these steps,
+into ``build/pnr/UNIT``:
+
+1. The unit's file list ``rtl/UNIT_SHORT/UNIT.f`` (``rtl/hif/fxn_hif.f``), after the
+   package and the library, is synthesized at the slow corner.
+2. The netlist is placed and routed by the stock flow as its synthesis result, so
+   the flow's own synthesis step does not run.
+3. ``syn/unit_checks.tcl`` reads the final layout and its extracted parasitics and
+   reports the worst setup and hold slack at the slow (``WC``) and fast (``BC``)
+   corners, the signal nets with no wire, the violations left in the router's
+   report and the cell count without fill and tap cells. It prints the worst paths
+   of a corner that fails.
+4. The routed netlist is proved equal to the RTL of the unit.
+
+A unit passes when every slack is zero or more, no signal net is left without a
+wire, the router reports no violation and the equivalence check proves the
+netlists equal. A step that does not run is a failure. ``JOBS`` sets the cores of
+the flow and of synthesis, and should stay at 3 or fewer on a shared machine.
+
+``syn/config.mk`` sets the floorplan to 40% core utilization with a placement
+density of 0.60, both corners (``CORNERS = WC BC``) with the RAM macros in each,
+and a 2 by 2 um halo around macros. Unit pins are placed on every track of M4 and
+M6 (horizontal) and M5 and M7 (vertical), because a unit carries up to several
+thousand port bits on a die sized by its cells. Hold is repaired with 10 ps to
+spare, because the extracted wires of the final layout leave register loops a few
+picoseconds short of the estimate made during repair. Inputs reach their flops
+before the clock tree does, so the flow adds delay on most input paths for hold.
+These buffers are most of the cells that a layout adds to its netlist.
+
+Netlist simulation
+------------------
+
+``make gate-reset UNIT=fxn_hif`` simulates the unit's synthesized netlist (without
+``UNIT``, the whole block from ``make synth``) with the PDK's cell models and the
+RAM macro models, and no timing. Every register starts unknown. The bench holds
+every input at zero, shows that outputs are unknown before reset, asserts
+``rst_n`` for 16 cycles and checks the outputs in the release cycle and the 16
+cycles after it. Control outputs are those whose names end in ``valid``,
+``ready``, ``req``, ``ack`` or ``irq``. The test fails if any of them is unknown.
+Other outputs are payload qualified by a valid, and are only listed when unknown.
+
+``make gate-test TEST=smoke`` runs one test of ``dv/tests.list`` on the netlist of
+``make synth``, with the same testbench and pass rule as ``make test``.
+
+Results
+-------
+
+.. list-table:: Whole-design synthesis at the slow corner (``make synth``)
+   :header-rows: 1
+
+   * - Cells
+     - Registers
+     - RAM macros
+     - Slack at 2,222 ps
+   * - 1,196,918
+     - 265,906
+     - 589
+     - 34 ps, by the synthesis estimate
+
+The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
+``fakeregfile_128x64``.
+
+.. list-table:: Unit layouts (``make pnr UNIT=name JOBS=3``), slack in ps
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Cells routed
+     - Nets without wire
+     - Router violations
+     - Setup, WC
+     - Hold, WC
+     - Setup, BC
+     - Hold, BC
+     - Equivalence
+     - Time
+   * - ``fxn_hif``
+     - 35,903
+     - 54,930
+     - 0
+     - 0
+     - 180.8
+     - 54.2
+     - 539.4
+     - 13.2
+     - proved
+     - 257 s
+   * - ``fxn_decode``
+     - 26,010
+     - 38,717
+     - 0
+     - 0
+     - 189.2
+     - 48.6
+     - 550.9
+     - 10.0
+     - proved
+     - 325 s
+   * - ``fxn_qctx``
+     - 32,937
+     - not reached
+     - not reached
+     - 1,528
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not run
+     - 425 s
+   * - ``fxn_fetch``
+     - 61,172
+     - not reached
+     - not reached
+     - 1,477
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not run
+     - 778 s
+   * - ``fxn_cpl``
+     - 68,014
+     - not reached
+     - not reached
+     - 2,012
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not run
+     - 422 s
+
+The times are wall times on the shared 8-core machine at a load average of 25 to
+35, with ``JOBS=3``. The ``fxn_cpl`` row is from a run with 2 um macro halos, in
+which its macros were placed under 1 um apart. Its run with 10 um halos was
+stopped before routing to free the machine.
+
+``fxn_qctx``, ``fxn_fetch`` and ``fxn_cpl`` fail in the router. Almost every
+violation (1,465 of 1,477 in ``fxn_fetch``) lies within 1 um of the pin edge of a
+``fakeregfile_128x64`` macro. The macro's signal pins are 24 nm squares on M4 at
+the macro edge, 24 nm from the ends of its own M4 power stripes, and the router
+leaves shorts and spacing faults between the wires that reach these pins and the
+stripes. The faults gather at some macros of a unit and miss others of the same
+orientation, and no pattern in the macros' places on the track grid or against
+the power straps has been found. ``fxn_decode`` holds six of these macros and
+routes clean. The flow stops at the extraction of the final report, so these
+units get no slack figures and no equivalence check.
+
+The units ``fxn_regs``, ``fxn_walk``, ``fxn_pi``, ``fxn_media``, ``fxn_cvs``,
+``fxn_track`` and ``fxn_dmov`` have not been laid out. ``fxn_dmov`` alone is
+some 350,000 cells. The wires between units are not laid out at all, so paths
+that cross units are timed only by the whole-design synthesis estimate.
+
+.. list-table:: Netlists from unknown state through reset (``make gate-reset``)
+   :header-rows: 1
+
+   * - Netlist
+     - Outputs unknown before reset
+     - Control outputs unknown after reset
+     - Payload outputs with unknown bits after reset
+   * - ``fxn_top`` (whole block)
+     - 45
+     - none of 19
+     - 17 of 32
+   * - ``fxn_hif``
+     - 35
+     - none of 21
+     - none of 20
+   * - ``fxn_decode``
+     - 10
+     - none of 5
+     - 4 of 5
+
+``smoke`` passes on the whole block's synthesized netlist (``make gate-test
+TEST=smoke``) in 155 s of simulation.

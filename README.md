@@ -114,10 +114,14 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each in a copy of the tree against its test |
 | `make model` | the Murphi models of the lock protocol (outside CI, needs rumur) |
 | `make synth` | synthesis of the full design at the slow corner (outside CI) |
-| `make pnr UNIT=fxn_rate` | one unit through synthesis, the router and equivalence (outside CI) |
+| `make pnr UNIT=fxn_rate JOBS=3` | one unit through synthesis, the router, the routed checks at both corners and equivalence (outside CI) |
+| `make gate-reset UNIT=fxn_hif` | a unit's synthesized netlist, or without `UNIT` the whole block's, from unknown state through reset, failing if a control output stays unknown (outside CI) |
+| `make gate-test TEST=smoke` | one test of `dv/tests.list` on the whole block's synthesized netlist (outside CI) |
 
-`make pnr` takes the block one unit at a time, from one `syn/config.mk` and one
-`syn/fxn.sdc`, because the whole block is far past 40,000 cells.
+`make pnr` takes the block one unit at a time, each at its full size, from one
+`syn/config.mk` and one `syn/fxn.sdc`, because the whole block is far past 40,000
+cells. The flow, its constraints and its results are described in
+`doc/implementation.rst`.
 
 ## Measured results
 
@@ -139,7 +143,12 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.6% of branches, from a run with 3 failures, before this release's features (see known issue 9) | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 88,557 cells, 18,536 registers, 2,222 ps met with 12 ps to spare by the synthesis estimate | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 17,030 cells, 3,829 registers, 2,222 ps met with 120 ps to spare by the synthesis estimate | `make synth TOP=fxn_dmov_hsched` |
-| Full design synthesis at the slow corner | 450 MHz | 905,326 cells, 198,068 registers, 2,222 ps met with 2 ps to spare by the synthesis estimate, measured before the Copy and space engines, the SGL walker with its packing stage and the host-out round robin were merged | `make synth` |
+| Full design synthesis at the slow corner | 450 MHz | 1,196,918 cells, 265,906 registers, 2,222 ps met with 34 ps to spare by the synthesis estimate | `make synth` |
+| `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 180.8 and 539.4 ps, hold 54.2 and 13.2 ps, none, none, proved (54,930 cells routed) | `make pnr UNIT=fxn_hif JOBS=3` |
+| `fxn_decode` laid out, the same figures | the same | setup 189.2 and 550.9 ps, hold 48.6 and 10.0 ps, none, none, proved (38,717 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
+| `fxn_qctx`, `fxn_fetch` and `fxn_cpl` laid out, router violations | none | 1,528, 1,477 and 2,012, at RAM macro pins, so the flow stops before timing and equivalence (known issue 10) | `make pnr UNIT=fxn_qctx JOBS=3` |
+| Whole-block netlist from unknown state, control outputs unknown in the 16 cycles after reset | none | none of 19 (17 of 32 payload outputs hold unknown bits while their valids are low) | `make gate-reset` |
+| `smoke` on the whole block's synthesized netlist | passes | passes, in 155 s | `make gate-test TEST=smoke` |
 
 The performance runs use a host memory model with 450 cycles (1 µs) of latency
 and a media model with 900 cycles of read and 450 cycles of write latency. The
@@ -227,17 +236,23 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    model since the bench was corrected. The two Hard limit runs carry a limit of
    1,800 s, which is a guess, because their coverage model has not been timed.
    The whole `make coverage` has not been run again.
-10. `make pnr` has not been run, so no unit has been routed or proved equal to its
-    RTL, and no netlist has been simulated from X. The synthesis figures above
-    are the synthesis tool's estimates, and the full design was not synthesized
-    again after the last merges. The wide FIFOs of the data path have been
-    reviewed. Those that only decouple two stages already hold two entries, and
-    those of eight entries or more already sit in RAM. The admin data beats now
-    hold three entries, the least that keeps one line a cycle, and the buffer banks
-    and the FIFOs kept in RAM no longer keep a read hold register, because they
-    take each word in the cycle after its read. This took `make synth` from 930,338
-    cells and 210,412 registers to the figure above. The buffer's read results
-    keep four entries (see the issue on three read results below).
+10. `make pnr` has been run on five units (see `doc/implementation.rst`).
+    `fxn_hif` and `fxn_decode` route with every net wired, no router violation
+    and no negative setup or hold slack at either corner, and are proved equal
+    to their RTL. `fxn_qctx`, `fxn_fetch` and `fxn_cpl` fail in the router, with
+    1,477 to 2,012 violations, nearly all at the pin edges of their
+    `fakeregfile_128x64` RAM macros, so they have no slack figures or
+    equivalence result. `fxn_regs`, `fxn_walk`, `fxn_pi`, `fxn_media`,
+    `fxn_cvs`, `fxn_track` and `fxn_dmov` have not been laid out, and the wires
+    between units are not laid out at all. The whole block's netlist leaves
+    reset with every control output known and passes `smoke`, but no other test
+    has been run on it. The wide FIFOs of the data path have been reviewed.
+    Those that only decouple two stages already hold two entries, and those of
+    eight entries or more already sit in RAM. The admin data beats hold three
+    entries, the least that keeps one line a cycle, and the buffer banks and the
+    FIFOs kept in RAM keep no read hold register, because they take each word in
+    the cycle after its read. The buffer's read results keep four entries (see
+    the issue on three read results below).
 11. Formal proofs of the block's properties are not written, and coverage is not
     part of CI yet.
 12. Twice, on RTL that was still being changed, `random_2` and `random_3` tripped
@@ -310,12 +325,16 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     tracker's block counts, so firmware must keep MCL below that. PRINFOW checks
     are made as the sources land and again on the write stream, and the second
     check can't fail for blocks that passed the first.
-23. The units changed by Copy were synthesized one at a time at the slow corner,
-    and by the synthesis estimate they meet the 2,222 ps clock with 59 ps
-    (`fxn_cvs`, 54,133 cells), 39 ps (`fxn_media`, 62,412 cells), 58 ps
-    (`fxn_track`, 86,961 cells) and 51 ps (`fxn_dmov`, 352,256 cells) to spare.
-    The full design was last synthesized before Copy, the space engine, SGL and
-    the host-out round robin were merged, with 2 ps to spare.
+23. The full design meets the 2,222 ps clock with 34 ps to spare by the synthesis
+    estimate, and that is the only timing of paths between units. The units
+    changed by Copy were also synthesized alone at the slow corner, and by the
+    synthesis estimate they meet the clock with 59 ps (`fxn_cvs`, 54,133 cells),
+    39 ps (`fxn_media`, 62,412 cells), 58 ps (`fxn_track`, 86,961 cells) and
+    51 ps (`fxn_dmov`, 352,256 cells, before the packing stage of host reads was
+    merged) to spare. Synthesis of the full design had stopped at the packing
+    stage's 8 Kib of open lines, an array over the RAM threshold written at a
+    computed index, until its write was split by entry so that it is built as
+    registers.
 24. With three buffer read results, which are enough for one read a cycle, seed 19
     of `random_pi` (with `+sgl_off`) completed a Read with a CQE whose SQ head did
     not cover the command, before the command's media read was sent. The buffer
