@@ -58,6 +58,7 @@ status=0
 $flow -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish > "$dir/flow.log" 2>&1 || status=$?
 grep -E '^(Elapsed|\[ERROR)' "$dir/flow.log" | tail -40 || true
 if [ $status -ne 0 ] || [ ! -f "$results/6_final.v" ]; then
+  grep -h -E 'DRT-0199|unrouted nets' "$logs/5_2_route.log" 2>/dev/null | tail -2 || true
   echo "pnr: $unit FAILED in layout (exit $status), see $dir/flow.log" >&2
   exit 1
 fi
