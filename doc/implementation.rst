@@ -82,13 +82,15 @@ the flow and of synthesis, and should stay at 3 or fewer on a shared machine.
 
 ``syn/config.mk`` sets the floorplan to 40% core utilization with a placement
 density of 0.60, both corners (``CORNERS = WC BC``) with the RAM macros in each,
-and a 2 by 2 um halo around macros. Unit pins are placed on every track of M4 and
-M6 (horizontal) and M5 and M7 (vertical), because a unit carries up to several
-thousand port bits on a die sized by its cells. Hold is repaired with 10 ps to
-spare, because the extracted wires of the final layout leave register loops a few
-picoseconds short of the estimate made during repair. Inputs reach their flops
-before the clock tree does, so the flow adds delay on most input paths for hold.
-These buffers are most of the cells that a layout adds to its netlist.
+and a 10 um halo around macros, which keeps them about 10 um apart. Unit pins are
+placed on every track of M4 and M6 (horizontal) and M5 and M7 (vertical), because
+a unit carries up to several thousand port bits on a die sized by its cells. Hold
+is repaired with 10 ps to spare, because the extracted wires of the final layout
+left register loops about 5 ps short of the estimate made during repair. The
+input delays are given against the clock at its port, while the flops see it
+after the clock tree, so paths from inputs need delay added for hold. The
+layout of ``fxn_hif`` inserted 13,098 hold buffers, 5,745 port buffers and 2,216
+tie cells, and removed others, which took it from 35,903 cells to 54,930.
 
 Netlist simulation
 ------------------
@@ -101,6 +103,9 @@ every input at zero, shows that outputs are unknown before reset, asserts
 cycles after it. Control outputs are those whose names end in ``valid``,
 ``ready``, ``req``, ``ack`` or ``irq``. The test fails if any of them is unknown.
 Other outputs are payload qualified by a valid, and are only listed when unknown.
+
+``GATE_NETLIST=file`` takes another netlist of the same unit, such as the routed
+``6_final.v`` under ``build/pnr/UNIT/results/``.
 
 ``make gate-test TEST=smoke`` runs one test of ``dv/tests.list`` on the netlist of
 ``make synth``, with the same testbench and pass rule as ``make test``.
@@ -226,6 +231,10 @@ that cross units are timed only by the whole-design synthesis estimate.
      - none of 19
      - 17 of 32
    * - ``fxn_hif``
+     - 35
+     - none of 21
+     - none of 20
+   * - ``fxn_hif``, routed
      - 35
      - none of 21
      - none of 20
