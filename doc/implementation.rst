@@ -54,9 +54,9 @@ which maps them to macros. Synthesis stops at a larger array written elsewhere.
 A register array that must stay in flops over that size, such as the open lines of
 the host read packer, is written entry by entry so that it is built as registers.
 
-About 1,000 register bits that hold one constant and are not reset are replaced by
-that constant in the netlist, so they are known from power-up there while the RTL
-starts them unknown.
+Synthesis replaces 1,031 register bits that can only hold one constant by that
+constant. Those that no reset sets are taken to start at it, so the netlist knows
+them from power-up while the RTL starts them unknown.
 
 Unit layout
 -----------
