@@ -164,6 +164,28 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
      - 10.0
      - proved
      - 325 s
+   * - ``fxn_pi``
+     - 20,842
+     - 29,393
+     - 0
+     - 0
+     - 446.5
+     - 50.5
+     - 675.1
+     - 12.0
+     - proved
+     - 257 s
+   * - ``fxn_rate``
+     - 88,479
+     - 105,443
+     - 0
+     - 0
+     - 20.2
+     - 50.4
+     - 831.6
+     - 11.1
+     - proved
+     - 1,087 s
    * - ``fxn_qctx``
      - 32,937
      - not reached
@@ -199,7 +221,8 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
      - 422 s
 
 The times are wall times on the shared 8-core machine at a load average of 25 to
-35, with ``JOBS=3``. The ``fxn_cpl`` row is from a run with 2 um macro halos, in
+60, with ``JOBS=3``. ``fxn_rate``, the largest unit that routes, meets setup at
+the slow corner with 20.2 ps to spare. The ``fxn_cpl`` row is from a run with 2 um macro halos, in
 which its macros were placed under 1 um apart. Its run with 10 um halos was
 stopped before routing to free the machine.
 
@@ -214,8 +237,8 @@ the power straps has been found. ``fxn_decode`` holds six of these macros and
 routes clean. The flow stops at the extraction of the final report, so these
 units get no slack figures and no equivalence check.
 
-The units ``fxn_regs``, ``fxn_walk``, ``fxn_pi``, ``fxn_media``, ``fxn_cvs``,
-``fxn_track`` and ``fxn_dmov`` have not been laid out. ``fxn_dmov`` alone is
+The units ``fxn_regs``, ``fxn_walk``, ``fxn_media``, ``fxn_cvs``, ``fxn_track``
+and ``fxn_dmov`` have not been laid out. ``fxn_dmov`` alone is
 some 350,000 cells. The wires between units are not laid out at all, so paths
 that cross units are timed only by the whole-design synthesis estimate.
 
@@ -242,6 +265,14 @@ that cross units are timed only by the whole-design synthesis estimate.
      - 10
      - none of 5
      - 4 of 5
+   * - ``fxn_pi``
+     - 8
+     - none of 2
+     - 6 of 6
+   * - ``fxn_rate``
+     - 5
+     - none of 3
+     - 1 of 2
 
 ``smoke`` passes on the whole block's synthesized netlist (``make gate-test
 TEST=smoke``) in 155 s of simulation.

@@ -146,6 +146,8 @@ cells. The flow, its constraints and its results are described in
 | Full design synthesis at the slow corner | 450 MHz | 1,196,918 cells, 265,906 registers, 2,222 ps met with 34 ps to spare by the synthesis estimate | `make synth` |
 | `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 180.8 and 539.4 ps, hold 54.2 and 13.2 ps, none, none, proved (54,930 cells routed) | `make pnr UNIT=fxn_hif JOBS=3` |
 | `fxn_decode` laid out, the same figures | the same | setup 189.2 and 550.9 ps, hold 48.6 and 10.0 ps, none, none, proved (38,717 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
+| `fxn_pi` laid out, the same figures | the same | setup 446.5 and 675.1 ps, hold 50.5 and 12.0 ps, none, none, proved (29,393 cells routed) | `make pnr UNIT=fxn_pi JOBS=3` |
+| `fxn_rate` laid out, the same figures | the same | setup 20.2 and 831.6 ps, hold 50.4 and 11.1 ps, none, none, proved (105,443 cells routed) | `make pnr UNIT=fxn_rate JOBS=3` |
 | `fxn_qctx`, `fxn_fetch` and `fxn_cpl` laid out, router violations | none | 1,528, 1,477 and 2,012, at RAM macro pins, so the flow stops before timing and equivalence (known issue 10) | `make pnr UNIT=fxn_qctx JOBS=3` |
 | Whole-block netlist from unknown state, control outputs unknown in the 16 cycles after reset | none | none of 19 (17 of 32 payload outputs hold unknown bits while their valids are low) | `make gate-reset` |
 | `smoke` on the whole block's synthesized netlist | passes | passes, in 155 s | `make gate-test TEST=smoke` |
@@ -236,14 +238,14 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    model since the bench was corrected. The two Hard limit runs carry a limit of
    1,800 s, which is a guess, because their coverage model has not been timed.
    The whole `make coverage` has not been run again.
-10. `make pnr` has been run on five units (see `doc/implementation.rst`).
-    `fxn_hif` and `fxn_decode` route with every net wired, no router violation
-    and no negative setup or hold slack at either corner, and are proved equal
-    to their RTL. `fxn_qctx`, `fxn_fetch` and `fxn_cpl` fail in the router, with
+10. `make pnr` has been run on seven units (see `doc/implementation.rst`).
+    `fxn_hif`, `fxn_decode`, `fxn_pi` and `fxn_rate` route with every net
+    wired, no router violation and no negative setup or hold slack at either
+    corner, and are proved equal to their RTL. `fxn_qctx`, `fxn_fetch` and `fxn_cpl` fail in the router, with
     1,477 to 2,012 violations, nearly all at the pin edges of their
     `fakeregfile_128x64` RAM macros, so they have no slack figures or
-    equivalence result. `fxn_regs`, `fxn_walk`, `fxn_pi`, `fxn_media`,
-    `fxn_cvs`, `fxn_track` and `fxn_dmov` have not been laid out, and the wires
+    equivalence result. `fxn_regs`, `fxn_walk`, `fxn_media`, `fxn_cvs`,
+    `fxn_track` and `fxn_dmov` have not been laid out, and the wires
     between units are not laid out at all. The whole block's netlist leaves
     reset with every control output known and passes `smoke`, but no other test
     has been run on it. The wide FIFOs of the data path have been reviewed.
