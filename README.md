@@ -239,22 +239,21 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    1,800 s, which is a guess, because their coverage model has not been timed.
    The whole `make coverage` has not been run again.
 10. `make pnr` has been run on seven units (see `doc/implementation.rst`).
-    `fxn_hif`, `fxn_decode`, `fxn_pi` and `fxn_rate` route with every net
-    wired, no router violation and no negative setup or hold slack at either
-    corner, and are proved equal to their RTL. `fxn_qctx`, `fxn_fetch` and `fxn_cpl` fail in the router, with
-    1,477 to 2,012 violations, nearly all at the pin edges of their
-    `fakeregfile_128x64` RAM macros, so they have no slack figures or
-    equivalence result. `fxn_regs`, `fxn_walk`, `fxn_media`, `fxn_cvs`,
-    `fxn_track` and `fxn_dmov` have not been laid out, and the wires
-    between units are not laid out at all. The whole block's netlist leaves
-    reset with every control output known and passes `smoke`, but no other test
-    has been run on it. The wide FIFOs of the data path have been reviewed.
-    Those that only decouple two stages already hold two entries, and those of
-    eight entries or more already sit in RAM. The admin data beats hold three
-    entries, the least that keeps one line a cycle, and the buffer banks and the
-    FIFOs kept in RAM keep no read hold register, because they take each word in
-    the cycle after its read. The buffer's read results keep four entries (see
-    the issue on three read results below).
+    `fxn_hif`, `fxn_decode`, `fxn_pi` and `fxn_rate` route with every net wired, no
+    router violation and no negative setup or hold slack at either corner, and are
+    proved equal to their RTL. `fxn_qctx`, `fxn_fetch` and `fxn_cpl` fail in the
+    router, with 1,477 to 2,012 violations, nearly all at the pin edges of their
+    `fakeregfile_128x64` RAM macros, so they have no slack figures or equivalence
+    result. `fxn_regs`, `fxn_walk`, `fxn_media`, `fxn_cvs`, `fxn_track` and
+    `fxn_dmov` have not been laid out, and the wires between units are not laid out
+    at all. The whole block's netlist leaves reset with every control output known
+    and passes `smoke`, but no other test has been run on it. The wide FIFOs of the
+    data path have been reviewed. Those that only decouple two stages already hold
+    two entries, and those of eight entries or more already sit in RAM. The admin
+    data beats hold three entries, the least that keeps one line a cycle, and the
+    buffer banks and the FIFOs kept in RAM keep no read hold register, because they
+    take each word in the cycle after its read. The buffer's read results keep four
+    entries (see the issue on three read results below).
 11. Formal proofs of the block's properties are not written, and coverage is not
     part of CI yet.
 12. Twice, on RTL that was still being changed, `random_2` and `random_3` tripped
