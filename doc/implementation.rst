@@ -234,8 +234,12 @@ leaves shorts and spacing faults between the wires that reach these pins and the
 stripes. The faults gather at some macros of a unit and miss others of the same
 orientation, and no pattern in the macros' places on the track grid or against
 the power straps has been found. ``fxn_decode`` holds six of these macros and
-routes clean. The flow stops at the extraction of the final report, so these
-units get no slack figures and no equivalence check.
+routes clean. The router's last round on ``fxn_qctx`` counts 513 violations and
+its final check 1,528. Two reruns of the router alone on the same global routes
+of ``fxn_qctx``, one with vias kept inside pins from M4 up
+(``VIA_IN_PIN_MIN_LAYER = M4``) and one with wires allowed off the tracks, left
+1,528 and 1,538 violations. The flow stops at the extraction of the final
+report, so these units get no slack figures and no equivalence check.
 
 The units ``fxn_regs``, ``fxn_walk``, ``fxn_media``, ``fxn_cvs``, ``fxn_track``
 and ``fxn_dmov`` have not been laid out. ``fxn_dmov`` alone is
