@@ -208,6 +208,17 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
      - not reached
      - not run
      - 778 s
+   * - ``fxn_walk``
+     - 88,811
+     - not reached
+     - not reached
+     - 6,444
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not run
+     - 1,002 s
    * - ``fxn_cpl``
      - 68,014
      - not reached
@@ -226,9 +237,10 @@ the slow corner with 20.2 ps to spare. The ``fxn_cpl`` row is from a run with 2 
 which its macros were placed under 1 um apart. Its run with 10 um halos was
 stopped before routing to free the machine.
 
-``fxn_qctx``, ``fxn_fetch`` and ``fxn_cpl`` fail in the router. Almost every
-violation (1,465 of 1,477 in ``fxn_fetch``) lies within 1 um of the pin edge of a
-``fakeregfile_128x64`` macro. The macro's signal pins are 24 nm squares on M4 at
+``fxn_qctx``, ``fxn_fetch``, ``fxn_walk`` and ``fxn_cpl`` fail in the router.
+Almost every violation (1,465 of 1,477 in ``fxn_fetch``, 6,374 of 6,444 in
+``fxn_walk``) lies within 1 um of the pin edge of a ``fakeregfile_128x64``
+macro. The macro's signal pins are 24 nm squares on M4 at
 the macro edge, 24 nm from the ends of its own M4 power stripes, and the router
 leaves shorts and spacing faults between the wires that reach these pins and the
 stripes. The faults gather at some macros of a unit and miss others of the same
@@ -241,8 +253,9 @@ of ``fxn_qctx``, one with vias kept inside pins from M4 up
 1,528 and 1,538 violations. The flow stops at the extraction of the final
 report, so these units get no slack figures and no equivalence check.
 
-The units ``fxn_regs``, ``fxn_walk``, ``fxn_media``, ``fxn_cvs``, ``fxn_track``
-and ``fxn_dmov`` have not been laid out. ``fxn_dmov`` alone is
+The units ``fxn_regs``, ``fxn_media``, ``fxn_cvs``, ``fxn_track`` and
+``fxn_dmov`` have not been laid out. Each of them holds RAMs of the
+``fxn_lib_ram_1r1w`` wrapper, which maps to ``fakeregfile_128x64``. ``fxn_dmov`` alone is
 some 350,000 cells. The wires between units are not laid out at all, so paths
 that cross units are timed only by the whole-design synthesis estimate.
 

@@ -148,7 +148,7 @@ cells. The flow, its constraints and its results are described in
 | `fxn_decode` laid out, the same figures | the same | setup 189.2 and 550.9 ps, hold 48.6 and 10.0 ps, none, none, proved (38,717 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
 | `fxn_pi` laid out, the same figures | the same | setup 446.5 and 675.1 ps, hold 50.5 and 12.0 ps, none, none, proved (29,393 cells routed) | `make pnr UNIT=fxn_pi JOBS=3` |
 | `fxn_rate` laid out, the same figures | the same | setup 20.2 and 831.6 ps, hold 50.4 and 11.1 ps, none, none, proved (105,443 cells routed) | `make pnr UNIT=fxn_rate JOBS=3` |
-| `fxn_qctx`, `fxn_fetch` and `fxn_cpl` laid out, router violations | none | 1,528, 1,477 and 2,012, at RAM macro pins, so the flow stops before timing and equivalence (known issue 10) | `make pnr UNIT=fxn_qctx JOBS=3` |
+| `fxn_qctx`, `fxn_fetch`, `fxn_walk` and `fxn_cpl` laid out, router violations | none | 1,528, 1,477, 6,444 and 2,012, at RAM macro pins, so the flow stops before timing and equivalence (known issue 10) | `make pnr UNIT=fxn_qctx JOBS=3` |
 | Whole-block netlist from unknown state, control outputs unknown in the 16 cycles after reset | none | none of 19 (17 of 32 payload outputs hold unknown bits while their valids are low) | `make gate-reset` |
 | `smoke` on the whole block's synthesized netlist | passes | passes, in 155 s | `make gate-test TEST=smoke` |
 
@@ -238,22 +238,23 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    model since the bench was corrected. The two Hard limit runs carry a limit of
    1,800 s, which is a guess, because their coverage model has not been timed.
    The whole `make coverage` has not been run again.
-10. `make pnr` has been run on seven units (see `doc/implementation.rst`).
+10. `make pnr` has been run on eight units (see `doc/implementation.rst`).
     `fxn_hif`, `fxn_decode`, `fxn_pi` and `fxn_rate` route with every net wired, no
     router violation and no negative setup or hold slack at either corner, and are
-    proved equal to their RTL. `fxn_qctx`, `fxn_fetch` and `fxn_cpl` fail in the
-    router, with 1,477 to 2,012 violations, nearly all at the pin edges of their
-    `fakeregfile_128x64` RAM macros, so they have no slack figures or equivalence
-    result. `fxn_regs`, `fxn_walk`, `fxn_media`, `fxn_cvs`, `fxn_track` and
-    `fxn_dmov` have not been laid out, and the wires between units are not laid out
-    at all. The whole block's netlist leaves reset with every control output known
-    and passes `smoke`, but no other test has been run on it. The wide FIFOs of the
-    data path have been reviewed. Those that only decouple two stages already hold
-    two entries, and those of eight entries or more already sit in RAM. The admin
-    data beats hold three entries, the least that keeps one line a cycle, and the
-    buffer banks and the FIFOs kept in RAM keep no read hold register, because they
-    take each word in the cycle after its read. The buffer's read results keep four
-    entries (see the issue on three read results below).
+    proved equal to their RTL. `fxn_qctx`, `fxn_fetch`, `fxn_walk` and `fxn_cpl`
+    fail in the router, with 1,477 to 6,444 violations, nearly all at the pin edges
+    of their `fakeregfile_128x64` RAM macros, so they have no slack figures or
+    equivalence result. `fxn_regs`, `fxn_media`, `fxn_cvs`, `fxn_track` and
+    `fxn_dmov`, which hold the same macros, have not been laid out, and the wires
+    between units are not laid out at all. The whole block's netlist leaves reset
+    with every control output known and passes `smoke`, but no other test has been
+    run on it. The wide FIFOs of the data path have been reviewed. Those that only
+    decouple two stages already hold two entries, and those of eight entries or more
+    already sit in RAM. The admin data beats hold three entries, the least that
+    keeps one line a cycle, and the buffer banks and the FIFOs kept in RAM keep no
+    read hold register, because they take each word in the cycle after its read. The
+    buffer's read results keep four entries (see the issue on three read results
+    below).
 11. Formal proofs of the block's properties are not written, and coverage is not
     part of CI yet.
 12. Twice, on RTL that was still being changed, `random_2` and `random_3` tripped
