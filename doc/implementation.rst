@@ -250,8 +250,9 @@ routes clean. The router's last round on ``fxn_qctx`` counts 513 violations and
 its final check 1,528. Two reruns of the router alone on the same global routes
 of ``fxn_qctx``, one with vias kept inside pins from M4 up
 (``VIA_IN_PIN_MIN_LAYER = M4``) and one with wires allowed off the tracks, left
-1,528 and 1,538 violations. A whole layout of ``fxn_qctx`` at 25% core
-utilization instead of 40% left 625. The flow stops at the extraction of the final
+1,528 and 1,538 violations. Whole layouts of ``fxn_qctx`` at 25% and 15% core
+utilization instead of 40% left 625 and 845, so the faults do not come from
+crowding. The flow stops at the extraction of the final
 report, so these units get no slack figures and no equivalence check.
 
 The units ``fxn_regs``, ``fxn_media``, ``fxn_cvs``, ``fxn_track`` and
