@@ -20,13 +20,17 @@ TEST_LIST := dv/tests.list
 KNOWN_FAILING := dv/known_failing.list
 TEST ?=
 
+# Proofs to run, all by default
+FORMAL_JOBS ?=
+comma := ,
+
 # Layout, one unit at a time
 UNIT ?=
 
 include tools/tools.mk
 
 .PHONY: ci lint lint-verilator lint-slang test test-verilator test-verilator-all verilator-models coverage elab mutants \
-  model synth pnr clean check-design check-tools
+  formal model synth pnr clean check-design check-tools
 
 ci: lint test elab mutants
 
@@ -155,6 +159,10 @@ elab: check-design
 # Mutants of the units listed in dv/mutants/units.enabled
 mutants:
 	@dv/mutants/run.sh
+
+# Property proofs of units at small sizes, or FORMAL_JOBS=lock:order for some
+formal:
+	@FORMAL_OUT=$(BUILD)/formal formal/run.sh $(subst $(comma), ,$(FORMAL_JOBS))
 
 # Lock protocol and lock pipeline models, outside CI
 model:

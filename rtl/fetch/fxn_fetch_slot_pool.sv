@@ -108,6 +108,38 @@ module fxn_fetch_slot_pool
   else $error("fxn_fetch_slot_pool: more slots returned than exist");
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> int'(free_slot) < NUM_SLOT)
   else $error("fxn_fetch_slot_pool: slot number out of range");
+
+  // Follow which slots are out, and how long a returned slot takes to be offered
+  logic [NUM_SLOT-1:0] out_slots;
+  logic [1:0] offer_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_slots  <= '0;
+      offer_wait <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOT; s++) begin
+        if (alloc_take && (alloc_slot == slot_t'(s))) begin
+          out_slots[s] <= 1'b1;
+        end else if (free_valid && (free_slot == slot_t'(s))) begin
+          out_slots[s] <= 1'b0;
+        end
+      end
+      if (alloc_valid || (out_slots == '1)) begin
+        offer_wait <= '0;
+      end else if (offer_wait != 2'd3) begin
+        offer_wait <= offer_wait + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> int'(alloc_slot) < NUM_SLOT && !out_slots[PTR_W'(alloc_slot)])
+  else $error("fxn_fetch_slot_pool: slot %0d offered while in use", alloc_slot);
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> out_slots[PTR_W'(free_slot)])
+  else $error("fxn_fetch_slot_pool: slot %0d returned while not in use", free_slot);
+  assert property (@(posedge clk) disable iff (!rst_n) offer_wait != 2'd3)
+  else $error("fxn_fetch_slot_pool: a free slot waited three cycles to be offered");
 `endif
 
 endmodule
