@@ -41,7 +41,7 @@ if [ -f "$miter" ]; then
   cp "$miter" "$out/proof.sby"
   echo "prove: running the miter in $out"
   if (cd "$out" && sby -f proof.sby > sby.log 2>&1); then
-    echo "prove: $row is equivalent to the original design under the input assumptions"
+    echo "prove: $row proved, as formal/mutants/$row/README states"
   else
     tail -n 20 "$out/sby.log"
     echo "prove: $row not proven, see $out/sby.log" >&2
