@@ -132,6 +132,64 @@ module fxn_track_lock
     end
   end
 
+  // Count the holders of each bucket from grant to release
+  logic [TAG_IDX_W:0] holders[NUM_BUCKET];
+  logic held_excl[NUM_BUCKET];
+  lock_mode_e granted_mode;
+  logic granted_two;
+  bucket_t granted_bucket0;
+  bucket_t granted_bucket1;
+  logic released_two;
+  bucket_t released_bucket0;
+  bucket_t released_bucket1;
+  logic [1:0] grant_hits[NUM_BUCKET];
+  logic grant_clash;
+
+  assign granted_mode = asked[TAG_IDX_W'(gnt_tag)].mode;
+  assign granted_two = asked[TAG_IDX_W'(gnt_tag)].two;
+  assign granted_bucket0 = asked[TAG_IDX_W'(gnt_tag)].bucket0;
+  assign granted_bucket1 = asked[TAG_IDX_W'(gnt_tag)].bucket1;
+  assign released_two = asked[TAG_IDX_W'(rel.tag)].two;
+  assign released_bucket0 = asked[TAG_IDX_W'(rel.tag)].bucket0;
+  assign released_bucket1 = asked[TAG_IDX_W'(rel.tag)].bucket1;
+
+  always_comb begin
+    grant_clash = 1'b0;
+    for (int b = 0; b < NUM_BUCKET; b++) begin
+      grant_hits[b] = '0;
+      if (gnt_valid && ((32'(granted_bucket0) == b) || (granted_two && (32'(granted_bucket1) == b)))) begin
+        grant_hits[b] = 2'd1;
+        if ((granted_mode == LOCK_EXCL) ? (holders[b] != '0) : held_excl[b]) begin
+          grant_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NUM_BUCKET; b++) begin
+        holders[b] <= '0;
+        held_excl[b] <= 1'b0;
+      end
+    end else begin
+      for (int b = 0; b < NUM_BUCKET; b++) begin
+        if (grant_hits[b] != '0) begin
+          held_excl[b] <= (granted_mode == LOCK_EXCL);
+        end else if (rel_take && ((32'(released_bucket0) == b)
+            || (released_two && (32'(released_bucket1) == b)))) begin
+          held_excl[b] <= 1'b0;
+        end
+        holders[b] <= holders[b] + (TAG_IDX_W + 1)'(grant_hits[b])
+            - (TAG_IDX_W + 1)'(rel_take && ((32'(released_bucket0) == b)
+            || (released_two && (32'(released_bucket1) == b))));
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !grant_clash)
+  else $error("fxn_track_lock: tag %0d granted a bucket that a conflicting holder keeps", gnt_tag);
+
   assert property (@(posedge clk) disable iff (!rst_n)
       acq_valid && !acq_ready |=> acq_valid && $stable(
       acq

@@ -524,6 +524,35 @@ module fxn_track_lock_pipe
       || (b_op == LOP_CONTINUE) || (b_entry.head_mode == LOCK_SHARED))
   else $error("fxn_track_lock_pipe: bucket %0d has a waiting writer and no holder", b_bucket);
 
+  // Grant each bucket in the order its requests reached it
+  logic [TAG_IDX_W:0] ticket_next[NUM_BUCKET];
+  logic [TAG_IDX_W:0] serve_next[NUM_BUCKET];
+  logic [TAG_IDX_W:0] ticket[NUM_TAG];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NUM_BUCKET; b++) begin
+        ticket_next[b] <= '0;
+        serve_next[b]  <= '0;
+      end
+      for (int t = 0; t < NUM_TAG; t++) begin
+        ticket[t] <= '0;
+      end
+    end else begin
+      if (b_valid && (b_op == LOP_ACQUIRE)) begin
+        ticket[TAG_IDX_W'(b_tag)] <= ticket_next[b_bucket];
+        ticket_next[b_bucket] <= ticket_next[b_bucket] + 1'b1;
+      end
+      if (c_valid && c_grant) begin
+        serve_next[c_bucket] <= serve_next[c_bucket] + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid && c_grant |-> ticket[TAG_IDX_W'(c_grant_tag)] == serve_next[c_bucket])
+  else $error("fxn_track_lock_pipe: tag %0d granted bucket %0d out of arrival order", c_grant_tag, c_bucket);
+
   // Queues and handshakes
   assert property (@(posedge clk) disable iff (!rst_n) c_valid && c_continue |-> unused_cont_ready)
   else $error("fxn_track_lock_pipe: continuation queue overflow");

@@ -1,0 +1,26 @@
+[tasks]
+exclusive
+order
+bound
+
+[options]
+mode bmc
+exclusive: depth 14
+order: depth 15
+bound: depth 26
+
+[engines]
+abc bmc3
+
+[script]
+exclusive: read_slang -D SYNTHESIS -D CHECK_EXCLUSIVE --top fxn_formal_lock fxn_pkg.sv fxn_lib_ram_1r1w.sv fxn_lib_fifo.sv fxn_track_lock_pipe.sv fxn_formal_lock.sv
+order: read_slang -D SYNTHESIS -D CHECK_ORDER --top fxn_formal_lock fxn_pkg.sv fxn_lib_ram_1r1w.sv fxn_lib_fifo.sv fxn_track_lock_pipe.sv fxn_formal_lock.sv
+bound: read_slang -D SYNTHESIS -D CHECK_BOUND --top fxn_formal_lock fxn_pkg.sv fxn_lib_ram_1r1w.sv fxn_lib_fifo.sv fxn_track_lock_pipe.sv fxn_formal_lock.sv
+prep -top fxn_formal_lock
+
+[files]
+../../rtl/pkg/fxn_pkg.sv
+../../rtl/lib/fxn_lib_ram_1r1w.sv
+../../rtl/lib/fxn_lib_fifo.sv
+../../rtl/track/fxn_track_lock_pipe.sv
+fxn_formal_lock.sv
