@@ -169,7 +169,7 @@ module fxn_track_lock
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int b = 0; b < NUM_BUCKET; b++) begin
-        holders[b] <= '0;
+        holders[b]   <= '0;
         held_excl[b] <= 1'b0;
       end
     end else begin

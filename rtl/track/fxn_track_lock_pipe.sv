@@ -551,7 +551,12 @@ module fxn_track_lock_pipe
 
   assert property (@(posedge clk) disable iff (!rst_n)
       c_valid && c_grant |-> ticket[TAG_IDX_W'(c_grant_tag)] == serve_next[c_bucket])
-  else $error("fxn_track_lock_pipe: tag %0d granted bucket %0d out of arrival order", c_grant_tag, c_bucket);
+  else
+    $error(
+        "fxn_track_lock_pipe: tag %0d granted bucket %0d out of arrival order",
+        c_grant_tag,
+        c_bucket
+    );
 
   // Queues and handshakes
   assert property (@(posedge clk) disable iff (!rst_n) c_valid && c_continue |-> unused_cont_ready)
