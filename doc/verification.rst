@@ -277,6 +277,129 @@ same results as in the simulator, where only the two-replay case fails. Their li
 coverage (``--coverage-line``, merged with ``verilator_coverage``) is:
 
 ============================ ============== ========
+Formal proofs
+-------------
+
+``make formal`` proves properties of single units at small sizes with SymbiYosys.
+Each job is a folder of ``formal/`` that holds a ``.sby`` file and a harness
+module. The harness drives the unit from free inputs, states the environment as
+assumptions taken from the unit's own port contract, and states the properties as
+clocked assertions of one expression each, over helper registers where a
+property spans cycles. Where the harness needs a unit's internal state (for an
+induction lemma), it names it by hierarchical reference. Reset is asserted in
+the first cycle only, and registers that reset does not set start from any value.
+``formal/run.sh`` runs every task of every job (or those named in
+``FORMAL_JOBS``, for example ``make formal FORMAL_JOBS=lock:order``) and prints
+one line a task with its mode, its depth or ``unbounded``, its result and its
+time. A result other than ``PASS`` fails the target, and its log is kept in
+``build/formal/``.
+
+An unbounded proof by k-induction (engine ``smtbmc``) holds for every reachable
+state. Its lemmas are asserted as well, so they are proved with the property. A
+bounded proof (``abc bmc3``) shows only that no input sequence of the stated
+number of cycles from reset breaks the property.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit and size
+     - Engine
+     - Depth
+     - Result
+     - Time
+     - Task
+   * - Every slot is held in exactly one place (fresh, in the free list, in the look-ahead FIFO, or with a user), so no slot is taken twice or lost
+     - ``fxn_fetch_slot_pool``, 8 slots
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 29 s
+     - ``slots``
+   * - A slot is never offered while in use, and a free slot is offered within 2 cycles
+     - ``fxn_fetch_slot_pool``, 8 slots
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - (same task)
+     - ``slots``
+   * - No token bucket falls below minus the charge of the last piece charged to it
+     - ``fxn_rate``, reduced build (2 namespaces)
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 24 s
+     - ``rate``
+   * - A Hard namespace is admitted only while its next piece holds tokens
+     - ``fxn_rate``, reduced build
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - (same task)
+     - ``rate``
+   * - Two tags that hold the same bucket at the ports are both shared, and a grant goes only to a tag that waits
+     - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
+     - abc bmc3
+     - 14 cycles
+     - PASS
+     - 31 s
+     - ``lock:exclusive``
+   * - Of two requests for the same first bucket, the later one is never granted first when the earlier one takes a single bucket or either is exclusive
+     - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
+     - abc bmc3
+     - 15 cycles
+     - PASS
+     - 128 s
+     - ``lock:order``
+   * - A waiting request is granted within 16 cycles once no conflicting piece asks for or holds its buckets
+     - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
+     - abc bmc3
+     - 26 cycles
+     - PASS
+     - 12 s
+     - ``lock:bound``
+
+The times are from one ``make formal`` run of 227 s on a machine shared with other
+jobs. The lock table proofs are bounded because PDR did not close on the lock
+pipeline within 10 minutes, and an inductive invariant of its buckets, links and
+queues for k-induction is not written. Each further cycle of the bounded search
+takes several times longer than the one before. The
+lock pipeline takes 3 cycles after reset to clear its buckets, so the searches
+cover about 11, 12 and 23 cycles of traffic. A bound of 14 cycles is broken at
+this size (4 tags queued behind each other on two buckets), so the stated bound of
+16 is close to the real one.
+
+The slot pool proof counts, for every slot, the copies of it in the pool's RAM
+between its pointers, in the read register, in the look-ahead FIFO, among the
+fresh slots and among the slots in use, and asserts that the count is one. The
+rate proof assumes that the namespace table does not change during the run and
+that the tracker keeps at most two pieces of a namespace asked and not granted.
+Its lemmas state that a piece charged with tokens finds every bucket it charges
+at zero or above, that the above-zero bits agree with the levels, and that a
+refill never takes a bucket past its depth. It proves the debt bound for every
+bucket, Soft ones included, because a piece admitted without tokens is not
+charged.
+
+Each property also exists as a concurrent assertion in the unit, so every
+simulation checks it at the full size:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - Slot offered only when not in use, returned only when in use, offered within 2 cycles
+     - ``fxn_fetch_slot_pool``
+   * - Bucket debt at most one piece, and Hard admission only with tokens
+     - ``fxn_rate_bucket`` and ``fxn_rate``
+   * - No grant of a bucket that a conflicting holder keeps
+     - ``fxn_track_lock``
+   * - Grants of a bucket in the order its requests reached it
+     - ``fxn_track_lock_pipe``
+
+The mutant proofs of ``formal/mutants/`` are run one row at a time by
+``formal/mutants/prove.sh ROW`` and are not part of ``make formal``.
+
 Mutants
 -------
 
@@ -422,9 +545,11 @@ only one of each was merged.
 What is not run yet
 -------------------
 
-Formal proofs of the block's properties (ordering, exclusive ownership, nothing
-lost, progress) are not written yet. Apart from the lock table's own unit
-testbench, the lock protocol is checked only in the Murphi models of ``make model``.
+The lock table's formal proofs are bounded (see Formal proofs), and no proof
+covers the barrier gate, the admission bound of the rate limiter, or the
+tracker's command table and completion. Beyond these, the lock protocol is
+checked in the lock table's own unit testbench and in the Murphi models of
+``make model``.
 No test checks the fairness of weighted round robin at the top level (the unit test
 ``fetch_hif_s1`` measures it).
 

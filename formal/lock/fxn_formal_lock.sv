@@ -23,9 +23,9 @@ module fxn_formal_lock
   localparam int unsigned WAIT_W = $clog2(GRANT_BOUND + 1);
 
   typedef enum logic [1:0] {
-    TAG_IDLE = 2'd0,
+    TAG_IDLE  = 2'd0,
     TAG_ASKED = 2'd1,
-    TAG_HELD = 2'd2
+    TAG_HELD  = 2'd2
   } tag_phase_e;
 
   typedef struct packed {
@@ -67,7 +67,12 @@ module fxn_formal_lock
   logic pair_conflict;
   logic pair_held;
 
-  assign acq_request = '{mode: acq_mode, two: acq_two, bucket0: acq_bucket0, bucket1: acq_bucket1};
+  assign acq_request = '{
+          mode: acq_mode,
+          two: acq_two,
+          bucket0: acq_bucket0,
+          bucket1: acq_bucket1
+      };
 
   fxn_track_lock_pipe #(
       .NUM_TAG(NUM_TAG),
@@ -116,12 +121,12 @@ module fxn_formal_lock
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int t = 0; t < NUM_TAG; t++) begin
-        phase[t] <= TAG_IDLE;
+        phase[t]   <= TAG_IDLE;
         request[t] <= '0;
       end
     end else begin
       if (acq_take) begin
-        phase[TAG_IDX_W'(acq_tag)] <= TAG_ASKED;
+        phase[TAG_IDX_W'(acq_tag)]   <= TAG_ASKED;
         request[TAG_IDX_W'(acq_tag)] <= acq_request;
       end
       if (gnt_valid) begin
@@ -188,8 +193,9 @@ module fxn_formal_lock
   always_comb begin
     first_blocked = 1'b0;
     for (int t = 0; t < NUM_TAG; t++) begin
-      if ((TAG_IDX_W'(t) != first_tag) && (phase[t] != TAG_IDLE)
-          && conflict(request[t], request[first_tag])) begin
+      if ((TAG_IDX_W'(t) != first_tag) && (phase[t] != TAG_IDLE) && conflict(
+              request[t], request[first_tag]
+          )) begin
         first_blocked = 1'b1;
       end
     end

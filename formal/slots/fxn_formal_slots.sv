@@ -71,7 +71,7 @@ module fxn_formal_slots
     end
   end
 
-  assign free_owned = (32'(free_slot) < NUM_SLOT) && in_use[SLOT_IDX_W'(free_slot)];
+  assign free_owned  = (32'(free_slot) < NUM_SLOT) && in_use[SLOT_IDX_W'(free_slot)];
   assign free_double = alloc_take && free_valid && (alloc_slot == free_slot);
   assign alloc_fresh = (32'(alloc_slot) < NUM_SLOT) && !in_use[SLOT_IDX_W'(alloc_slot)];
 

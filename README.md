@@ -112,6 +112,7 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | `make coverage` | every test on Verilator models with line and branch coverage, merged and summed up per unit in `build/coverage/summary.txt` (outside CI) |
 | `make elab` | the synthesis front end reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each in a copy of the tree against its test |
+| `make formal` | property proofs of single units at small sizes with SymbiYosys, one line a task with its depth or unbounded (outside CI, see `doc/verification.rst`) |
 | `make model` | the Murphi models of the lock protocol (outside CI, needs rumur) |
 | `make synth` | synthesis of the full design at the slow corner (outside CI) |
 | `make pnr UNIT=fxn_rate` | one unit through synthesis, the router and equivalence (outside CI) |
@@ -238,8 +239,14 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     take each word in the cycle after its read. This took `make synth` from 930,338
     cells and 210,412 registers to the figure above. The buffer's read results
     keep four entries (see the issue on three read results below).
-11. Formal proofs of the block's properties are not written, and coverage is not
-    part of CI yet.
+11. `make formal` proves the command slot pool and the rate limiter's bucket
+    debt without bound, but the lock table only to a bounded depth (14 cycles for
+    exclusive ownership, 15 for FIFO order and 26 for the grant bound of 16
+    cycles), because PDR did not close on the lock pipeline in 10 minutes, no
+    inductive invariant of it is written, and a deeper search grows too slow. The admission bound of
+    the rate limiter, nothing lost or duplicated in the tracker's command table
+    and at completion, and the barrier gate are not proved. Neither `make formal`
+    nor coverage is part of CI yet.
 12. Twice, on RTL that was still being changed, `random_2` and `random_3` tripped
     the data mover's chunk ring overrun assertion. It has not been seen since. With
     SGL left out (`+sgl_off`), `random_1`, `random_2` and `random_3` passed on seeds
@@ -290,9 +297,11 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     of the Copy engine's event stage, `&&` to `||`) passes `copy_128`,
     `copy_128_f1` and `copy_isolation`, and m46 (the reset value of a register
     that the list lookup sets again before any read) passes `copy_fail_nsze`,
-    `copy_limits` and `copy_fail_pi`. m46 is thought equivalent, with no proof
-    written, and m45 needs a test that fills those output queues. The engine's
-    rows are therefore held out of `make mutants` too.
+    `copy_limits` and `copy_fail_pi`. m46 is proved equivalent
+    (`formal/mutants/prove.sh m46`, by a property of the original engine: no
+    reader of the register acts before the first lookup clears it), and m45 needs
+    a test that fills those output queues. The engine's rows are therefore held
+    out of `make mutants` until m45 is killed.
 19. `fxn_dmov.sv` holds about 1,000 lines and `fxn_track_event.sv` about 730,
     most of them port connections, simulation checks and the Copy phases, past the
     600 lines of logic after which a module is split.
