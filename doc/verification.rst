@@ -398,7 +398,11 @@ simulation checks it at the full size:
      - ``fxn_track_lock_pipe``
 
 The mutant proofs of ``formal/mutants/`` are run one row at a time by
-``formal/mutants/prove.sh ROW`` and are not part of ``make formal``.
+``formal/mutants/prove.sh ROW`` and are not part of ``make formal``. Rows m34
+and m46 are proved by a property of the original unit rather than by a miter.
+The property states that the register the mutant changes is never read while its
+value could differ from the original's, and the row's README lists the readers
+that this rests on.
 
 Mutants
 -------

@@ -43,8 +43,8 @@ module fxn_pi_m34_check
     pi_err_t            err;
   } out_beat_t;
 
-  logic gold_in_ready;
-  out_beat_t gold_out;
+  logic engine_in_ready;
+  out_beat_t engine_out;
   in_beat_t in_beat;
   in_beat_t held_beat;
   logic held;
@@ -55,6 +55,8 @@ module fxn_pi_m34_check
   logic [INDEX_W-1:0] last_index;
   logic [COUNT_W-1:0] pi_bytes;
   logic take;
+  logic [META_W-1:0] mutant_lane;
+  logic lane_read;
 
   assign in_beat = '{
           data: in_data,
@@ -68,30 +70,29 @@ module fxn_pi_m34_check
   fxn_pi #(
       .CTL_T (pi_ctl_t),
       .USER_T(logic [7:0])
-  ) u_gold (
+  ) u_pi (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(in_valid),
-      .in_ready(gold_in_ready),
+      .in_ready(engine_in_ready),
       .in_data(in_data),
       .in_meta(in_meta),
       .in_first(in_first),
       .in_last(in_last),
       .in_ctl(in_ctl),
       .in_user(in_user),
-      .out_valid(gold_out.valid),
+      .out_valid(engine_out.valid),
       .out_ready(out_ready),
-      .out_data(gold_out.data),
-      .out_meta(gold_out.meta),
-      .out_first(gold_out.first),
-      .out_last(gold_out.last),
-      .out_user(gold_out.user),
-      .out_err(gold_out.err)
+      .out_data(engine_out.data),
+      .out_meta(engine_out.meta),
+      .out_first(engine_out.first),
+      .out_last(engine_out.last),
+      .out_user(engine_out.user),
+      .out_err(engine_out.err)
   );
 
-
   // Follow the input framing as the engine's own assertions state it
-  assign take = in_valid && gold_in_ready;
+  assign take = in_valid && engine_in_ready;
   assign last_index = in_ctl.lba_4k ? INDEX_W'(BEATS_4K - 1) : INDEX_W'(BEATS_512 - 1);
   assign pi_bytes = in_ctl.guard32 ? COUNT_W'(PI_BYTES_32) : COUNT_W'(PI_BYTES_16);
 
@@ -99,7 +100,7 @@ module fxn_pi_m34_check
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
-    held <= rst_n && in_valid && !gold_in_ready;
+    held <= rst_n && in_valid && !engine_in_ready;
     held_beat <= in_beat;
     if (!rst_n) begin
       next_index <= '0;
@@ -130,19 +131,16 @@ module fxn_pi_m34_check
        (COUNT_W'(in_ctl.md_bytes) >= pi_bytes)));
 
   // Capture the head lane as the mutated enable would
-  logic [META_W-1:0] mutant_lane;
-  logic lane_read;
-
   always_ff @(posedge clk) begin
-    if (u_gold.check_load || u_gold.final_pi_head) begin
-      mutant_lane <= u_gold.final_beat.meta;
+    if (u_pi.check_load || u_pi.final_pi_head) begin
+      mutant_lane <= u_pi.final_beat.meta;
     end
   end
 
   // The head lane is read only by the check of a 32b Guard block's last beat
-  assign lane_read = u_gold.check_load && u_gold.final_beat.last && u_gold.final_beat.ctl.guard32
-      && (u_gold.final_beat.ctl.mode == PI_CHECK);
+  assign lane_read = u_pi.check_load && u_pi.final_beat.last && u_pi.final_beat.ctl.guard32
+      && (u_pi.final_beat.ctl.mode == PI_CHECK);
 
-  assert property (@(posedge clk) !rst_n || !lane_read || (mutant_lane == u_gold.pi_head_lane));
+  assert property (@(posedge clk) !rst_n || !lane_read || (mutant_lane == u_pi.pi_head_lane));
 
 endmodule

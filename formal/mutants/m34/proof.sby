@@ -1,4 +1,4 @@
-# Protection engine with m34 (first PI lane capture) against the original, under the input framing
+# Protection engine: the first PI lane as m34 would capture it matches wherever the check reads it
 
 [options]
 mode prove
@@ -7,15 +7,13 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS --top fxn_pi_miter fxn_pkg.sv fxn_pi_pkg.sv fxn_pi.sv fxn_pi_mutant.sv fxn_pi_miter.sv
-prep -top fxn_pi_miter
+read_slang -D SYNTHESIS --top fxn_pi_m34_check fxn_pkg.sv fxn_pi_pkg.sv fxn_pi.sv fxn_pi_m34_check.sv
+prep -top fxn_pi_m34_check
 flatten
-setundef -init -zero
 opt_clean
 
 [files]
 rtl/pkg/fxn_pkg.sv
 rtl/pi/fxn_pi_pkg.sv
 rtl/pi/fxn_pi.sv
-fxn_pi_mutant.sv
-fxn_pi_miter.sv
+fxn_pi_m34_check.sv

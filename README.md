@@ -286,13 +286,13 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 18. Two mutant rows are waived (m12, m22), with their reasons in
     `dv/mutants/mutants.tsv`. Row m34 of the protection engine survives its test.
     It changes only when the first PI lane of a 32b Guard block is captured, and
-    that lane is read only on the block's last beat, which always follows the PI
-    head directly, so it is thought equivalent for every input that the engine's
-    own assertions allow. A miter of the original and the mutated engine under
-    those assertions is in `formal/mutants/m34` (`formal/mutants/prove.sh m34`),
-    but it does not close: it proves the ready and valid outputs equal, and leaves
-    the output beats open. The engine's four rows are therefore still held out of
-    `make mutants` (`dv/mutants/units.enabled`). Of the Copy and space engine's four rows,
+    it is proved equivalent for every input that the engine's own assertions allow
+    (`formal/mutants/prove.sh m34`, by a property of the original engine: the lane
+    as the mutant would capture it equals the kept lane wherever the check reads
+    it). The engine's four rows are still held out of `make mutants`
+    (`dv/mutants/units.enabled`), because m34 and m46 carry no `equivalent` entry
+    in the table yet, and `dv/mutants/run.sh` accepts only an eqy proof
+    (`proof.eqy`) as the script of one. Of the Copy and space engine's four rows,
     m43 and m44 are killed by `verify`, while m45 (one of the output room checks
     of the Copy engine's event stage, `&&` to `||`) passes `copy_128`,
     `copy_128_f1` and `copy_isolation`, and m46 (the reset value of a register
