@@ -34,12 +34,12 @@ OLD=$old NEW=$new TARGET=$line perl -pe '
 ' "$file" > "$out/mutant/$file"
 find "formal/mutants/$row" -maxdepth 1 -name '*.sv' -exec cp {} "$out/" \;
 
-# A miter proof takes the mutated module under a name of its own beside the original
+# An sby proof gets the mutated module under a name of its own beside the original, for a miter
 if [ -f "$miter" ]; then
   module=$(basename "$file" .sv)
   sed -E "s/^module ${module}([^a-zA-Z0-9_]|$)/module ${module}_mutant\1/" "$out/mutant/$file" > "$out/${module}_mutant.sv"
   cp "$miter" "$out/proof.sby"
-  echo "prove: running the miter in $out"
+  echo "prove: running the proof in $out"
   if (cd "$out" && sby -f proof.sby > sby.log 2>&1); then
     echo "prove: $row proved, as formal/mutants/$row/README states"
   else
