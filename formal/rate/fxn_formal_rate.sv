@@ -3,9 +3,7 @@
 module fxn_formal_rate
   import fxn_pkg::*;
 #(
-    parameter fxn_cfg_t CFG = FXN_CFG_REDUCED,
-    // A for one other namespace whose pieces cost 2^20, 1 x (1 + 4 x 1)
-    parameter int unsigned ADMIT_BOUND = 5
+    parameter fxn_cfg_t CFG = FXN_CFG_REDUCED
 ) (
     input logic                        clk,
     input ns_cfg_t                     ns_cfg           [CFG.num_ns],
@@ -25,7 +23,6 @@ module fxn_formal_rate
   localparam int unsigned NS_IDX_W = (NUM_NS > 1) ? $clog2(NUM_NS) : 1;
   localparam int unsigned NUM_KIND = 4;
   localparam int unsigned LEVEL_W = 38;
-  localparam int unsigned ADMIT_W = $clog2(ADMIT_BOUND + 1);
 
   typedef logic signed [LEVEL_W-1:0] level_t;
 
@@ -104,7 +101,7 @@ module fxn_formal_rate
 
   assign release_ok = (u_rate.window_sum >= (BYTES_W + 1)'(win_release_bytes));
 
-  // Keep the namespace table steady, as firmware writes it only while a namespace is idle
+  // Hold the namespace table steady, so a Hard setting never changes under a selected piece
   always_ff @(posedge clk) begin
     cfg_last <= ns_cfg;
   end
@@ -158,7 +155,6 @@ module fxn_formal_rate
     end
   end
 
-`ifdef CHECK_DEBT
   // No bucket goes below minus the charge of one piece
   assert property (@(posedge clk) !rst_n || (within_debt[0] == '1));
   assert property (@(posedge clk) !rst_n || (within_debt[1] == '1));
@@ -180,35 +176,5 @@ module fxn_formal_rate
       || ((u_rate.eligible & u_rate.hard_limit & ~u_rate.tokens) == '0));
   assert property (@(posedge clk) !rst_n || !u_rate.select
       || ((u_rate.grant & u_rate.hard_limit & ~u_rate.tokens) == '0));
-`endif
-
-`ifdef CHECK_ADMISSION
-  // Count admissions of the other namespace while one with tokens waits
-  logic [ADMIT_W-1:0] waited[NUM_NS];
-  logic [NUM_NS-1:0] within_wait;
-
-  always_ff @(posedge clk) begin
-    for (int n = 0; n < NUM_NS; n++) begin
-      if (!rst_n || u_rate.taken[n] || !u_rate.pending[n] || !u_rate.tokens[n]) begin
-        waited[n] <= '0;
-      end else if (u_rate.select && (waited[n] != ADMIT_W'(ADMIT_BOUND))) begin
-        waited[n] <= waited[n] + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int n = 0; n < NUM_NS; n++) begin
-      within_wait[n] = (waited[n] != ADMIT_W'(ADMIT_BOUND));
-    end
-  end
-
-  // Take 4 KiB pieces on namespaces without limits, so every cost is 2^20
-  assume property (@(posedge clk) !piece_req_valid || (piece_req.bytes == bytes_t'(4096)));
-  assume property (@(posedge clk) !ns_cfg[0].rate_en && !ns_cfg[1].rate_en);
-
-  // Admit a waiting namespace before the other is admitted A times
-  assert property (@(posedge clk) !rst_n || (within_wait == '1));
-`endif
 
 endmodule

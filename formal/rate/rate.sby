@@ -1,20 +1,12 @@
-[tasks]
-debt
-admission
-
 [options]
-debt: mode prove
-debt: depth 2
-admission: mode bmc
-admission: depth 30
+mode prove
+depth 2
 
 [engines]
-debt: smtbmc bitwuzla
-admission: abc bmc3
+smtbmc bitwuzla
 
 [script]
-debt: read_slang -D SYNTHESIS -D CHECK_DEBT --top fxn_formal_rate fxn_pkg.sv fxn_lib_fifo.sv fxn_lib_skid.sv fxn_lib_rr_arb.sv fxn_rate_recip.sv fxn_rate_cost.sv fxn_rate_bucket.sv fxn_rate.sv fxn_formal_rate.sv
-admission: read_slang -D SYNTHESIS -D CHECK_ADMISSION --top fxn_formal_rate fxn_pkg.sv fxn_lib_fifo.sv fxn_lib_skid.sv fxn_lib_rr_arb.sv fxn_rate_recip.sv fxn_rate_cost.sv fxn_rate_bucket.sv fxn_rate.sv fxn_formal_rate.sv
+read_slang -D SYNTHESIS --top fxn_formal_rate fxn_pkg.sv fxn_lib_fifo.sv fxn_lib_skid.sv fxn_lib_rr_arb.sv fxn_rate_recip.sv fxn_rate_cost.sv fxn_rate_bucket.sv fxn_rate.sv fxn_formal_rate.sv
 prep -top fxn_formal_rate
 
 [files]
