@@ -381,7 +381,9 @@ bucket, Soft ones included, because a piece admitted without tokens is not
 charged.
 
 Each property also exists as a concurrent assertion in the unit, so every
-simulation checks it at the full size:
+simulation checks it at the full size. The grant bound of the lock table is the
+exception, because its harness compares every pair of tags. The completion unit
+carries the slot property at its side, which is not proved formally:
 
 .. list-table::
    :header-rows: 1
@@ -396,6 +398,8 @@ simulation checks it at the full size:
      - ``fxn_track_lock``
    * - Grants of a bucket in the order its requests reached it
      - ``fxn_track_lock_pipe``
+   * - A slot completes once between its free and its next use, is freed only after a completion, and gets a CQE only while it completes
+     - ``fxn_cpl``
 
 The mutant proofs of ``formal/mutants/`` are run one row at a time by
 ``formal/mutants/prove.sh ROW`` and are not part of ``make formal``. Rows m34

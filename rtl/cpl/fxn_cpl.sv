@@ -672,6 +672,32 @@ module fxn_cpl
   assert property (@(posedge clk) disable iff (!rst_n)
                    source_valid |-> !pending[SLOT_AW'(accepted.slot)])
   else $error("fxn_cpl: second completion for a slot");
+
+  // Follow each slot from its accepted completion to its free, so it is freed exactly once
+  logic [CFG.num_slot-1:0] completing;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      completing <= '0;
+    end else begin
+      if (slot_free_valid) begin
+        completing[SLOT_AW'(slot_free.slot)] <= 1'b0;
+      end
+      if (source_valid) begin
+        completing[SLOT_AW'(accepted.slot)] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   source_valid |-> !completing[SLOT_AW'(accepted.slot)])
+  else $error("fxn_cpl: completion for slot %0d before its last one was freed", accepted.slot);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   slot_free_valid |-> completing[SLOT_AW'(slot_free.slot)])
+  else $error("fxn_cpl: slot %0d freed without a completion", slot_free.slot);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cqe_wr_valid |-> completing[SLOT_AW'(cqe_wr.slot)])
+  else $error("fxn_cpl: CQE written for slot %0d, which has no completion", cqe_wr.slot);
   assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> !slot_busy[pick_index])
   else $error("fxn_cpl: completion launched with data writes outstanding");
   assert property (@(posedge clk) disable iff (!rst_n) retry_valid |-> parked_wide[CQ_AW'(retry_cq)])
