@@ -314,7 +314,7 @@ number of cycles from reset breaks the property.
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 29 s
+     - 18 s
      - ``slots``
    * - A slot is never offered while in use, and a free slot is offered within 2 cycles
      - ``fxn_fetch_slot_pool``, 8 slots
@@ -328,7 +328,7 @@ number of cycles from reset breaks the property.
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 24 s
+     - 9 s
      - ``rate``
    * - A Hard namespace is admitted only while its next piece holds tokens
      - ``fxn_rate``, reduced build
@@ -342,32 +342,35 @@ number of cycles from reset breaks the property.
      - abc bmc3
      - 14 cycles
      - PASS
-     - 31 s
+     - 7 s
      - ``lock:exclusive``
    * - Of two requests for the same first bucket, the later one is never granted first when the earlier one takes a single bucket or either is exclusive
      - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
      - abc bmc3
      - 15 cycles
      - PASS
-     - 128 s
+     - 43 s
      - ``lock:order``
    * - A waiting request is granted within 16 cycles once no conflicting piece asks for or holds its buckets
      - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
      - abc bmc3
      - 26 cycles
      - PASS
-     - 12 s
+     - 10 s
      - ``lock:bound``
 
-The times are from one ``make formal`` run of 227 s on a machine shared with other
-jobs. The lock table proofs are bounded because PDR did not close on the lock
+The times are from one ``make formal`` run of 92 s. On a machine loaded by other
+jobs the same run took 227 s, 128 s of it for ``lock:order``, and the bounded
+searches vary a good deal from run to run, because the last cycle of each takes
+most of the time (one cycle more than the stated depth of ``lock:exclusive`` took
+over 5 minutes). The lock table proofs are bounded because PDR did not close on the lock
 pipeline within 10 minutes, and an inductive invariant of its buckets, links and
 queues for k-induction is not written. Each further cycle of the bounded search
-takes several times longer than the one before. The
-lock pipeline takes 3 cycles after reset to clear its buckets, so the searches
-cover about 11, 12 and 23 cycles of traffic. A bound of 14 cycles is broken at
-this size (4 tags queued behind each other on two buckets), so the stated bound of
-16 is close to the real one.
+takes several times longer than the one before. The lock pipeline takes 3 cycles
+after reset to clear its buckets, so the searches cover about 11, 12 and 23
+cycles of traffic. A bound of 14 cycles is broken at this size (a two-bucket
+request queued behind three others), so the stated bound of 16 is close to the
+real one.
 
 The slot pool proof counts, for every slot, the copies of it in the pool's RAM
 between its pointers, in the read register, in the look-ahead FIFO, among the
