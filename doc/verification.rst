@@ -358,17 +358,26 @@ number of cycles from reset breaks the property.
      - PASS
      - 10 s
      - ``lock:bound``
+   * - No acquire passes the gate while its namespace's barrier is raised, and a barrier is reported clear only when its namespace holds no lock
+     - ``fxn_track_lock_gate``, 4 tags, 2 namespaces
+     - abc bmc3
+     - 12 cycles
+     - PASS
+     - 6 s
+     - ``barrier``
 
-The times are from one ``make formal`` run of 92 s. On a machine loaded by other
+The times are from one ``make formal`` run of 92 s, before the barrier task was
+added, whose time is from a run of its own. On a machine loaded by other
 jobs the same run took 227 s, 128 s of it for ``lock:order``, and the bounded
 searches vary a good deal from run to run, because the last cycle of each takes
 most of the time (one cycle more than the stated depth of ``lock:exclusive`` took
 over 5 minutes). The lock table proofs are bounded because PDR did not close on the lock
-pipeline within 10 minutes, and an inductive invariant of its buckets, links and
+pipeline or on the barrier gate within 10 minutes, and an inductive invariant of its buckets, links and
 queues for k-induction is not written. Each further cycle of the bounded search
 takes several times longer than the one before. The lock pipeline takes 3 cycles
 after reset to clear its buckets, so the searches cover about 11, 12 and 23
-cycles of traffic. A bound of 14 cycles is broken at this size (a two-bucket
+cycles of traffic. Within the 12 cycles of the gate's search a barrier can be
+raised, reported clear and lowered by cycle 5. A bound of 14 cycles is broken at this size (a two-bucket
 request queued behind three others), so the stated bound of 16 is close to the
 real one.
 
@@ -397,6 +406,8 @@ carries the slot property at its side, which is not proved formally:
      - ``fxn_fetch_slot_pool``
    * - Bucket debt at most one piece, and Hard admission only with tokens
      - ``fxn_rate_bucket`` and ``fxn_rate``
+   * - No acquire past a raised barrier, and no clear while the namespace holds a lock
+     - ``fxn_track_lock_gate``
    * - No grant of a bucket that a conflicting holder keeps
      - ``fxn_track_lock``
    * - Grants of a bucket in the order its requests reached it
@@ -556,9 +567,9 @@ only one of each was merged.
 What is not run yet
 -------------------
 
-The lock table's formal proofs are bounded (see Formal proofs), and no proof
-covers the barrier gate, the admission bound of the rate limiter, or the
-tracker's command table and completion. Beyond these, the lock protocol is
+The lock table's formal proofs, the barrier gate's included, are bounded (see
+Formal proofs), and no proof covers the admission bound of the rate limiter, or
+the tracker's command table and completion. Beyond these, the lock protocol is
 checked in the lock table's own unit testbench and in the Murphi models of
 ``make model``.
 No test checks the fairness of weighted round robin at the top level (the unit test

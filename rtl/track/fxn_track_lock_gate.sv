@@ -316,6 +316,9 @@ module fxn_track_lock_gate
   assert property (@(posedge clk) disable iff (!rst_n)
       replay_send |-> replay_acq.tag == replay_tag && replay_acq.ns == ns_t'(replay_ns))
   else $error("fxn_track_lock_gate: replayed acquire differs from the held one");
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !barrier_up[pass_index])
+  else
+    $error("fxn_track_lock_gate: acquire of namespace %0d passed its raised barrier", pass_index);
   assert property (@(posedge clk) disable iff (!rst_n)
       clear_valid |-> barrier_up[ns_index_t'(clear_ns)] && live_count[ns_index_t'(clear_ns)] == '0)
   else $error("fxn_track_lock_gate: clear of a namespace that holds locks");

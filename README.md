@@ -240,13 +240,14 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     cells and 210,412 registers to the figure above. The buffer's read results
     keep four entries (see the issue on three read results below).
 11. `make formal` proves the command slot pool and the rate limiter's bucket
-    debt without bound, but the lock table only to a bounded depth (14 cycles for
-    exclusive ownership, 15 for FIFO order and 26 for the grant bound of 16
-    cycles), because PDR did not close on the lock pipeline in 10 minutes, no
-    inductive invariant of it is written, and a deeper search grows too slow. The admission bound of
-    the rate limiter, nothing lost or duplicated in the tracker's command table
-    and at completion, and the barrier gate are not proved. Neither `make formal`
-    nor coverage is part of CI yet.
+    debt without bound, but the lock table and its barrier gate only to a bounded
+    depth (14 cycles for exclusive ownership, 15 for FIFO order, 26 for the grant
+    bound of 16 cycles and 12 for the barrier), because PDR did not close on
+    either in 10 minutes, no inductive invariant of them is written, and a deeper
+    search grows too slow. The admission bound of the rate limiter and nothing
+    lost or duplicated in the tracker's command table and at completion are not
+    proved. The completion unit checks in simulation that every slot is freed
+    exactly once. Neither `make formal` nor coverage is part of CI yet.
 12. Twice, on RTL that was still being changed, `random_2` and `random_3` tripped
     the data mover's chunk ring overrun assertion. It has not been seen since. With
     SGL left out (`+sgl_off`), `random_1`, `random_2` and `random_3` passed on seeds
