@@ -314,7 +314,7 @@ number of cycles from reset breaks the property.
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 18 s
+     - 17 s
      - ``slots``
    * - A slot is never offered while in use, and a free slot is offered within 2 cycles
      - ``fxn_fetch_slot_pool``, 8 slots
@@ -328,7 +328,7 @@ number of cycles from reset breaks the property.
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 9 s
+     - 10 s
      - ``rate``
    * - A Hard namespace is admitted only while its next piece holds tokens
      - ``fxn_rate``, reduced build
@@ -342,14 +342,14 @@ number of cycles from reset breaks the property.
      - abc bmc3
      - 14 cycles
      - PASS
-     - 7 s
+     - 5 s
      - ``lock:exclusive``
    * - Of two requests for the same first bucket, the later one is never granted first when the earlier one takes a single bucket or either is exclusive
      - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
      - abc bmc3
      - 15 cycles
      - PASS
-     - 43 s
+     - 33 s
      - ``lock:order``
    * - A waiting request is granted within 16 cycles once no conflicting piece asks for or holds its buckets
      - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
@@ -363,11 +363,10 @@ number of cycles from reset breaks the property.
      - abc bmc3
      - 12 cycles
      - PASS
-     - 6 s
+     - 4 s
      - ``barrier``
 
-The times are from one ``make formal`` run of 92 s, before the barrier task was
-added, whose time is from a run of its own. On a machine loaded by other
+The times are from one ``make formal`` run of 80 s. On a machine loaded by other
 jobs the same run took 227 s, 128 s of it for ``lock:order``, and the bounded
 searches vary a good deal from run to run, because the last cycle of each takes
 most of the time (one cycle more than the stated depth of ``lock:exclusive`` took
