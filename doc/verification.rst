@@ -299,6 +299,150 @@ same results as in the simulator, where only the two-replay case fails. Their li
 coverage (``--coverage-line``, merged with ``verilator_coverage``) is:
 
 ============================ ============== ========
+Formal proofs
+-------------
+
+``make formal`` proves properties of single units at small sizes with SymbiYosys.
+Each job is a folder of ``formal/`` that holds a ``.sby`` file and a harness
+module. The harness drives the unit from free inputs, states the environment as
+assumptions taken from the unit's own port contract, and states the properties as
+clocked assertions of one expression each, over helper registers where a
+property spans cycles. Where the harness needs a unit's internal state (for an
+induction lemma), it names it by hierarchical reference. Reset is asserted in
+the first cycle only, and registers that reset does not set start from any value.
+``formal/run.sh`` runs every task of every job (or those named in
+``FORMAL_JOBS``, for example ``make formal FORMAL_JOBS=lock:order``) and prints
+one line a task with its mode, its depth or ``unbounded``, its result and its
+time. A result other than ``PASS`` fails the target, and its log is kept in
+``build/formal/``.
+
+An unbounded proof by k-induction (engine ``smtbmc``) holds for every reachable
+state. Its lemmas are asserted as well, so they are proved with the property. A
+bounded proof (``abc bmc3``) shows only that no input sequence of the stated
+number of cycles from reset breaks the property.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit and size
+     - Engine
+     - Depth
+     - Result
+     - Time
+     - Task
+   * - Every slot is held in exactly one place (fresh, in the free list, in the look-ahead FIFO, or with a user), so no slot is taken twice or lost
+     - ``fxn_fetch_slot_pool``, 8 slots
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 17 s
+     - ``slots``
+   * - A slot is never offered while in use, and a free slot is offered within 2 cycles
+     - ``fxn_fetch_slot_pool``, 8 slots
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - (same task)
+     - ``slots``
+   * - No token bucket falls below minus the charge of the last piece charged to it
+     - ``fxn_rate``, reduced build (2 namespaces)
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 10 s
+     - ``rate``
+   * - A Hard namespace is admitted only while its next piece holds tokens
+     - ``fxn_rate``, reduced build
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - (same task)
+     - ``rate``
+   * - Two tags that hold the same bucket at the ports are both shared, and a grant goes only to a tag that waits
+     - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
+     - abc bmc3
+     - 14 cycles
+     - PASS
+     - 5 s
+     - ``lock:exclusive``
+   * - Of two requests for the same first bucket, the later one is never granted first when the earlier one takes a single bucket or either is exclusive
+     - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
+     - abc bmc3
+     - 15 cycles
+     - PASS
+     - 33 s
+     - ``lock:order``
+   * - A waiting request is granted within 16 cycles once no conflicting piece asks for or holds its buckets
+     - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
+     - abc bmc3
+     - 26 cycles
+     - PASS
+     - 10 s
+     - ``lock:bound``
+   * - No acquire passes the gate while its namespace's barrier is raised, and a barrier is reported clear only when its namespace holds no lock
+     - ``fxn_track_lock_gate``, 4 tags, 2 namespaces
+     - abc bmc3
+     - 12 cycles
+     - PASS
+     - 4 s
+     - ``barrier``
+
+The times are from one ``make formal`` run of 80 s. On a machine loaded by other
+jobs the same run took 227 s, 128 s of it for ``lock:order``, and the bounded
+searches vary a good deal from run to run, because the last cycle of each takes
+most of the time (one cycle more than the stated depth of ``lock:exclusive`` took
+over 5 minutes). The lock table proofs are bounded because PDR did not close on the lock
+pipeline or on the barrier gate within 10 minutes, and an inductive invariant of its buckets, links and
+queues for k-induction is not written. Each further cycle of the bounded search
+takes several times longer than the one before. The lock pipeline takes 3 cycles
+after reset to clear its buckets, so the searches cover about 11, 12 and 23
+cycles of traffic. Within the 12 cycles of the gate's search a barrier can be
+raised, reported clear and lowered by cycle 5. A bound of 14 cycles is broken at this size (a two-bucket
+request queued behind three others), so the stated bound of 16 is close to the
+real one.
+
+The slot pool proof counts, for every slot, the copies of it in the pool's RAM
+between its pointers, in the read register, in the look-ahead FIFO, among the
+fresh slots and among the slots in use, and asserts that the count is one. The
+rate proof assumes that the namespace table does not change during the run and
+that the tracker keeps at most two pieces of a namespace asked and not granted.
+Its lemmas state that a piece charged with tokens finds every bucket it charges
+at zero or above, that the above-zero bits agree with the levels, and that a
+refill never takes a bucket past its depth. It proves the debt bound for every
+bucket, Soft ones included, because a piece admitted without tokens is not
+charged.
+
+Each property also exists as a concurrent assertion in the unit, so every
+simulation checks it at the full size. The grant bound of the lock table is the
+exception, because its harness compares every pair of tags. The completion unit
+carries the slot property at its side, which is not proved formally:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - Slot offered only when not in use, returned only when in use, offered within 2 cycles
+     - ``fxn_fetch_slot_pool``
+   * - Bucket debt at most one piece, and Hard admission only with tokens
+     - ``fxn_rate_bucket`` and ``fxn_rate``
+   * - No acquire past a raised barrier, and no clear while the namespace holds a lock
+     - ``fxn_track_lock_gate``
+   * - No grant of a bucket that a conflicting holder keeps
+     - ``fxn_track_lock``
+   * - Grants of a bucket in the order its requests reached it
+     - ``fxn_track_lock_pipe``
+   * - A slot completes once between its free and its next use, is freed only after a completion, and gets a CQE only while it completes
+     - ``fxn_cpl``
+
+The mutant proofs of ``formal/mutants/`` are run one row at a time by
+``formal/mutants/prove.sh ROW`` and are not part of ``make formal``. Rows m34
+and m46 are proved by a property of the original unit rather than by a miter.
+The property states that the register the mutant changes is never read while its
+value could differ from the original's, and the row's README lists the readers
+that this rests on.
+
 Mutants
 -------
 
@@ -444,9 +588,11 @@ only one of each was merged.
 What is not run yet
 -------------------
 
-Formal proofs of the block's properties (ordering, exclusive ownership, nothing
-lost, progress) are not written yet. Apart from the lock table's own unit
-testbench, the lock protocol is checked only in the Murphi models of ``make model``.
+The lock table's formal proofs, the barrier gate's included, are bounded (see
+Formal proofs), and no proof covers the admission bound of the rate limiter, or
+the tracker's command table and completion. Beyond these, the lock protocol is
+checked in the lock table's own unit testbench and in the Murphi models of
+``make model``.
 No test checks the fairness of weighted round robin at the top level (the unit test
 ``fetch_hif_s1`` measures it).
 

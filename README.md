@@ -118,6 +118,7 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | `make coverage` | every test on Verilator models with line and branch coverage, merged and summed up per unit in `build/coverage/summary.txt` (outside CI) |
 | `make elab` | the synthesis front end reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each in a copy of the tree against its test |
+| `make formal` | property proofs of single units at small sizes with SymbiYosys, one line a task with its depth or unbounded (outside CI, see `doc/verification.rst`) |
 | `make model` | the Murphi models of the lock protocol (outside CI, needs rumur) |
 | `make synth` | synthesis of the full design at the slow corner (outside CI) |
 | `make pnr UNIT=fxn_rate JOBS=3` | one unit through synthesis, the router, the routed checks at both corners and equivalence (outside CI) |
@@ -279,8 +280,15 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     read hold register, because they take each word in the cycle after its read. The
     buffer's read results keep four entries (see the issue on three read results
     below).
-11. Formal proofs of the block's properties are not written, and coverage is not
-    part of CI yet.
+11. `make formal` proves the command slot pool and the rate limiter's bucket
+    debt without bound, but the lock table and its barrier gate only to a bounded
+    depth (14 cycles for exclusive ownership, 15 for FIFO order, 26 for the grant
+    bound of 16 cycles and 12 for the barrier), because PDR did not close on
+    either in 10 minutes, no inductive invariant of them is written, and a deeper
+    search grows too slow. The admission bound of the rate limiter and nothing
+    lost or duplicated in the tracker's command table and at completion are not
+    proved. The completion unit checks in simulation that every slot is freed
+    exactly once. Neither `make formal` nor coverage is part of CI yet.
 12. Twice, on RTL that was still being changed, `random_2` and `random_3` tripped
     the data mover's chunk ring overrun assertion. It has not been seen since. With
     SGL left out (`+sgl_off`), `random_1`, `random_2` and `random_3` passed on seeds
@@ -320,19 +328,21 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 18. Two mutant rows are waived (m12, m22), with their reasons in
     `dv/mutants/mutants.tsv`. Row m34 of the protection engine survives its test.
     It changes only when the first PI lane of a 32b Guard block is captured, and
-    that lane is read only on the block's last beat, which always follows the PI
-    head directly, so it is thought equivalent for every input that the engine's
-    own assertions allow. A miter of the original and the mutated engine under
-    those assertions is in `formal/mutants/m34` (`formal/mutants/prove.sh m34`),
-    but it does not close: it proves the ready and valid outputs equal, and leaves
-    the output beats open. The engine's four rows are therefore still held out of
-    `make mutants` (`dv/mutants/units.enabled`). Of the Copy and space engine's four rows,
+    it is proved equivalent for every input that the engine's own assertions allow
+    (`formal/mutants/prove.sh m34`, by a property of the original engine: the lane
+    as the mutant would capture it equals the kept lane wherever the check reads
+    it). The engine's four rows are still held out of `make mutants`
+    (`dv/mutants/units.enabled`), because m34 and m46 carry no `equivalent` entry
+    in the table yet, and `dv/mutants/run.sh` accepts only an eqy proof
+    (`proof.eqy`) as the script of one. Of the Copy and space engine's four rows,
     m43 and m44 are killed by `verify`, while m45 (one of the output room checks
     of the Copy engine's event stage, `&&` to `||`) passes `copy_128`,
     `copy_128_f1` and `copy_isolation`, and m46 (the reset value of a register
     that the list lookup sets again before any read) passes `copy_fail_nsze`,
-    `copy_limits` and `copy_fail_pi`. m46 is thought equivalent, with no proof
-    written, and m45 needs a test that fills those output queues. m45 also
+    `copy_limits` and `copy_fail_pi`. m46 is proved equivalent
+    (`formal/mutants/prove.sh m46`, by a property of the original engine: no
+    reader of the register acts before the first lookup clears it), and m45 needs
+    a test that fills those output queues. m45 also
     survived a run of `copy_many` on 200 commands, which kept up to 30 Copies of up
     to 126 ranges alive on four tenants under long media stalls, and a run with
     64 KiB pieces, one-block ranges and the media fully stopped in its stalls. The
