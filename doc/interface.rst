@@ -2369,9 +2369,12 @@ piece is 4 KiB, with these runs:
      - 0.7%
 
 A namespace with RATE_HARD clear (Soft) is admitted while its next piece holds
-tokens, and also when no namespace whose next piece holds tokens is waiting. A
-piece admitted without tokens is not charged, so a Soft namespace that uses spare
-capacity builds no debt. A namespace with RATE_EN clear always holds tokens.
+tokens, and also when no namespace whose next piece holds tokens is waiting. The
+second condition is taken one cycle before the admission, so a Soft namespace
+without tokens can still be admitted in the first cycle in which another waiting
+piece holds tokens. A piece admitted without tokens is not charged, so a Soft
+namespace that uses spare capacity builds no debt. A namespace with RATE_EN clear
+always holds tokens.
 
 Sharing
 ~~~~~~~
