@@ -298,7 +298,8 @@ module fxn_rate
     end
   end
 
-  // The Soft rule looks at tokens one cycle old, which only delays a spare-capacity admission
+  // The registered eligibility sees the Soft rule one cycle late, so a Soft namespace without
+  // tokens can still be selected in the first cycle in which another waiting piece holds them
   assign any_tokens = ((pending & tokens) != '0);
 
   always_comb begin
@@ -371,8 +372,10 @@ module fxn_rate
   // Top up every admissible or lingering namespace once none has credit left.
   // Back-to-back top-ups double the amount, so a namespace deep in debt from a costly piece
   // is reached in a few cycles. The cap keeps a cheap namespace from banking many rounds.
+  // An eligible namespace holds off the top-up as well. In the late Soft cycle above it can be
+  // selected after it stops being admissible, and others must not be topped up while it has credit.
   assign refill = !charge_pending && (admissible != '0)
-      && (((admissible | lingering) & credit) == '0);
+      && (((admissible | lingering | eligible) & credit) == '0);
   assign refill_amount = QUANTUM <<< refill_level;
 
   always_ff @(posedge clk or negedge rst_n) begin

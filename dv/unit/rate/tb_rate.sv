@@ -187,6 +187,18 @@ module tb_rate;
     end
   endtask
 
+  // Count cycles in which a namespace made eligible by the Soft rule is no longer admissible
+  // because another bucket has just turned positive, and nothing else holds credit
+  bit race_watch;
+  int race_count;
+
+  always @(posedge clk) begin
+    if (rst_n && race_watch && ((dut.eligible & ~dut.admissible) != '0) && !dut.charge_pending
+        && (dut.admissible != '0) && (((dut.admissible | dut.lingering) & dut.credit) == '0)) begin
+      race_count++;
+    end
+  end
+
   // Count cycles
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -480,6 +492,7 @@ module tb_rate;
     in_progress = 0;
     drive_enable = 1'b0;
     measure = 1'b0;
+    race_watch = 1'b0;
     ready_pct = 100;
     adm_req_valid = 1'b0;
     adm_req = '0;
@@ -748,6 +761,29 @@ module tb_rate;
     measure_span = 200000;
     check_share("soft commands", weight, 1'b1);
     drain("soft commands");
+
+    // Soft namespaces on spare capacity while Hard buckets turn positive one at a time
+    $display("[%0d] soft race: 4 Soft namespaces without tokens, 8 slow Hard namespaces", cycle);
+    active_ns = {4, 5, 10, 11, 17, 18, 19, 22, 23, 24, 25, 26};
+    for (int i = 0; i < 4; i++) set_limits(active_ns[i], 1'b1, 1'b0, 2000, 0, 16, 16);
+    for (int i = 4; i < 12; i++) set_limits(active_ns[i], 1'b1, 1'b1, 60 + 7 * i, 0, 16, 16);
+    io_cfg.admit_window = 32'hFFFF_FFFF;
+    piece_min = 512;
+    piece_max = 512;
+    write_pct = 0;
+    command_pieces = 1;
+    latency_min = 1;
+    latency_max = 4;
+    ready_pct = 40;
+    race_count = 0;
+    race_watch = 1'b1;
+    drive_enable = 1'b1;
+    wait_cycles(100000);
+    race_watch = 1'b0;
+    drain("soft race");
+    $display("[%0d] soft race: %0d cycles in which an eligible Soft namespace lost its turn to tokens",
+             cycle, race_count);
+    if (race_count == 0) fail("soft race: tokens never turned on beside an eligible Soft namespace");
 
     if (errors == 0) begin
       $display("TEST PASSED");
