@@ -13,8 +13,11 @@ ASAP7_MACRO_LIBS := $(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
                     $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
 ASAP7_DONT_USE := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
 
-# Simulator, one thread a test because tests run side by side
-SIM_TEST := poppy sim --threads 1
+# Simulator, one thread a test because tests run side by side. The tests share one cache of
+# compiled code, which is keyed by the sources, so only the first test to reach a part of the
+# design pays for compiling it.
+SIM_CACHE := $(abspath $(BUILD))/sim_cache
+SIM_TEST := poppy sim --threads 1 --cache $(SIM_CACHE)
 SIM_ELAB := poppy elab
 TEST_RUNNER := tools/run_tests.sh
 
