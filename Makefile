@@ -17,6 +17,7 @@ LINT_WAIVERS := rtl/lint.vlt
 
 # Tests
 TEST_LIST := dv/tests.list
+TEST_TIMES := dv/test_times.list
 KNOWN_FAILING := dv/known_failing.list
 TEST ?=
 
@@ -73,11 +74,12 @@ lint-slang: check-design
 	@echo "lint: slang, $(REDUCED_TOP)"
 	@slang --quiet -f $(DESIGN_F) $(LINT_REDUCED_EXTRA) --top $(REDUCED_TOP)
 
-# Simulate every listed test, or TEST=name
+# Simulate every listed test, the longest first, or TEST=name
 test:
 	@TEST_COMMAND='$(SIM_TEST)' ELAB_COMMAND='$(SIM_ELAB)' $(TEST_RUNNER) --list $(TEST_LIST) \
 	  --known $(KNOWN_FAILING) --out $(BUILD)/test --jobs $(JOBS) \
-	  $(if $(TEST_TIMEOUT),--timeout $(TEST_TIMEOUT)) $(if $(TEST_ELAB_FIRST),--elab-first) $(TEST)
+	  $(if $(TEST_TIMEOUT),--timeout $(TEST_TIMEOUT)) $(if $(TEST_ELAB_FIRST),--elab-first) \
+	  $(or $(TEST),$$(dv/order_tests.sh $(TEST_LIST) $(TEST_TIMES)))
 
 # Verilator models, one a file list of the test list, built side by side
 VERILATOR_DIR := $(BUILD)/verilator
