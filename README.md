@@ -355,13 +355,16 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 29. No run puts a 256 MiB Verify or a 64 MiB Copy beside a small command of
     another tenant under a backend shortage, and Copy or the space commands are not
     run under a controller reset.
-30. On its Verilator model, `soft_share_commands` trips the rate limiter's
-    assertion `fxn_rate: refill while selecting` at cycle 229,839, after the
-    measured window, and passes in the simulator with its listed seed and with
-    seeds 1 to 9. Verilator draws other random ready patterns, so the two runs
-    differ in timing. The limiter can reach this state whatever the simulator,
-    because a Soft namespace made eligible while no waiting namespace held tokens
-    can still be selected in the cycle in which another namespace's bucket turns
-    positive, and that cycle can start a refill. This reading has not been
-    checked in a waveform, and the test is not on the known-failing list because
-    it passes in the simulator.
+30. The rate limiter registers eligibility, and the Soft rule in that register
+    looks at tokens one cycle old. A Soft namespace made eligible while no waiting
+    namespace held tokens could therefore be selected in the cycle in which another
+    namespace's bucket turned positive. In that cycle it was no longer admissible,
+    so the deficit round robin found no admissible namespace with credit and topped
+    up the others beside the selection, which tripped the assertion
+    `fxn_rate: refill while selecting` in `soft_share_commands` on its Verilator
+    model. An eligible namespace now holds off the top-up as well. Before the
+    change, the `soft race` phase of `rate_unit` tripped the assertion 21 times in
+    the simulator. After it, the phase reaches the same state 13 times without a
+    failure, and `soft_share_commands` passes on its Verilator model. The Soft rule is still taken one cycle before the admission, as
+    `doc/interface.rst` states, because taking it from the next cycle's tokens
+    would lengthen the selection path.
