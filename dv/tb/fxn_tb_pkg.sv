@@ -488,6 +488,7 @@ package fxn_tb_pkg;
     int host_write_latency;
     int host_ready_percent;
     bit check_host_access;
+    bit release_buffers;
     addr_t next_free;
 
     // Media
@@ -589,6 +590,23 @@ package fxn_tb_pkg;
 
     function void host_write_byte(addr_t address, byte_t value);
       host_mem[address] = value;
+    endfunction
+
+    // Drop the PRP buffers of a finished command from the host memory model. The model keeps
+    // a byte an entry, and a long random run otherwise fills the simulator's heap.
+    function void release_host_buffers(fxn_tb_cmd cmd);
+      if (cmd.psdt != 2'b00) return;
+      foreach (cmd.pages[i])
+      for (addr_t address = cmd.pages[i]; address < cmd.pages[i] + PageBytes; address++)
+      host_mem.delete(address);
+      foreach (cmd.list_pages[i])
+      for (addr_t address = cmd.list_pages[i] & ~addr_t'(PageBytes - 1);
+           address < (cmd.list_pages[i] & ~addr_t'(PageBytes - 1)) + PageBytes; address++)
+      host_mem.delete(address);
+      if (cmd.md_bytes > 0 && !cmd.extended)
+      for (addr_t address = cmd.mptr; address < cmd.mptr + longint'(cmd.nlb + 1) * cmd.md_bytes;
+           address++)
+      host_mem.delete(address);
     endfunction
 
     function bit [31:0] host_dword(addr_t address);
@@ -1617,6 +1635,7 @@ package fxn_tb_pkg;
       end
 
       check_effects(cmd, status);
+      if (release_buffers) release_host_buffers(cmd);
       remove_owner(allowed_writes, cmd.id);
       remove_owner(allowed_reads, cmd.id);
       finished.push_back(cmd);

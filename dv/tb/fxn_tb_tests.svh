@@ -2247,6 +2247,7 @@
     end
     env.host_ready_percent = 80;
     env.media_ready_percent = 80;
+    env.release_buffers = 1;
     env.note($sformatf("%0d rounds of 16 overlapping commands on four namespaces", rounds));
 
     for (int round = 0; round < rounds; round++) begin
