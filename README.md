@@ -248,11 +248,13 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     failing. The landing assertion of the next issue was in the design for all of
     these runs except those of `random_2`, seeds 1 to 17 of `random_3` and seed 1
     of `random_1`, and it never failed. In the search, seeds 10, 17 and 35 of
-    `random_atomic` ran out of the simulator's memory near the end of the run. Seed
-    10 passed in the final full run (in 354 s on a loaded machine) and is a normal
-    test. Seed 35 passed in CI and is a normal test too. Seed 17 is listed as a
-    known-failing test. It ran past the 600 s limit in the final full run and in
-    CI, so it holds a test slot for 10 minutes. The runs of `random_1` from
+    `random_atomic` ran out of the simulator's memory near the end of the run. The
+    testbench's host memory model keeps one entry a byte and kept the buffers of
+    every finished command. The simulator's heap holds about 28 million such
+    entries (measured in a separate run), and when it filled, the simulator started
+    the run again from the beginning on one core, so seed 17 ran past the 600 s
+    limit. `random_atomic` now drops each command's PRP buffers once its completion
+    has been checked, and seeds 10, 17 and 35 are normal tests. The runs of `random_1` from
     seed 2, of `random_3` from seed 18 and of the other three tests up to seed 27
     were made with three buffer read results (see the issue on three read results
     below).
