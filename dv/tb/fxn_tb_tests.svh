@@ -7,7 +7,7 @@
       "random_pi", "random_atomic", "random_compare": return 1000000;
       "perf_random_read": return 400000;
       "perf_seq_4k", "perf_seq_512": return 600000;
-      "hard_bytes", "hard_commands": return 4000000;
+      "hard_bytes", "hard_commands": return 2000000;
       "coalescing", "cq_wrap_full", "sq_delete", "ctrl_disable", "admin": return 200000;
       default: begin
         longint unsigned budget;
@@ -2562,6 +2562,11 @@
              env.cycle, name, read_bytes, write_bytes, charged, ceiling);
     figure(name, error_pct, "percent", "within 3", error_pct <= HardTolerancePct &&
            error_pct >= -HardTolerancePct);
+
+    // Lift the limit for the drain, which is not measured. A Soft namespace with both limits at
+    // zero takes its queued pieces at once, where the Hard ceiling would hold them for up to
+    // 575,000 cycles.
+    set_rate(0, 0, 16, 16, 0, 0);
     wait_idle(1000000);
   endtask
 
