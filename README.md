@@ -128,7 +128,7 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 93.9% | `make test TEST=perf_seq_4k` |
 | 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 94.2% | `make test TEST=perf_seq_512` |
 | 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 92.0% | `make test TEST=perf_seq_512` |
-| Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, 0.05%, 0.05% | `make test TEST=hard_bytes` |
+| Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, -0.00%, -0.12% | `make test TEST=hard_bytes` |
 | Hard command limit, error of the charged commands over 200,000 cycles (1 GB/s 4 KiB mix, 8 GB/s 4 KiB Writes, 8 GB/s 128 KiB Reads, WRIOPSR 2) | within 3% | 0.43%, 0.00%, 0.03% | `make test TEST=hard_commands` |
 | Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.20%, -1.21%, -1.20% | `make test TEST=soft_share_bytes` |
 | Soft sharing under a backend shortage, the same error for RATE_IOPS 2:1 on 4 KiB commands (review case D10 scaled by six) | within 5% | -1.38%, 2.75% | `make test TEST=soft_share_commands` |
@@ -225,7 +225,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    test, seed and plusargs. `decode_unit` failed because its bench gave the
    Compare of a fused pair the Write's byte counts, and it passes on its coverage
    model since the bench was corrected. The two Hard limit runs carry a limit of
-   1,800 s, which is a guess, because their coverage model has not been timed.
+   900 s, which is a guess for their coverage models, which have not been timed.
    The whole `make coverage` has not been run again.
 10. `make pnr` has not been run, so no unit has been routed or proved equal to its
     RTL, and no netlist has been simulated from X. The synthesis figures above
@@ -351,9 +351,10 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     line only if it carries the same metacomment and is not called from an always
     block, and nothing but the longest-function line of the build log would show a
     task that does not.
-28. `hard_bytes` and `hard_commands` each simulate about 4 million cycles and can
-    take over 10 minutes on a loaded machine, so their test lines carry a time
-    limit of 1,800 s.
+28. After each measured window, `hard_bytes` and `hard_commands` drain their
+    queued commands with the limit lifted, so they simulate about 1.0 and 0.75
+    million cycles. They took 170 s and 237 s in the simulator at a load average of
+    about 25, and their test lines carry a time limit of 900 s.
 29. No run puts a 256 MiB Verify or a 64 MiB Copy beside a small command of
     another tenant under a backend shortage, and Copy or the space commands are not
     run under a controller reset.
