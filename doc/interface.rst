@@ -2213,8 +2213,12 @@ Completion and interrupts
 A CQE is written only after every data and metadata write of its command has
 had its write response. Its fields are DW0 command specific (0 unless stated), DW1
 zero, DW2 SQ head (bits 15:0) and SQ number (bits 31:16), DW3 command identifier
-(bits 15:0), phase (bit 16) and status (bits 31:17). The SQ head is the fetch head
-of the SQ when the CQE is assembled.
+(bits 15:0), phase (bit 16) and status (bits 31:17). The SQ head is the index
+past the last entry of the SQ whose fetch data has arrived, when the CQE is
+assembled. A fetch burst moves it once all of the burst's entries are held in the
+fetch unit, in the order the bursts were granted, so a CQE never shows an entry as
+consumed while its read is still in flight and the host can refill every entry
+that the head has passed.
 
 A CQ with N entries is full when its tail plus one equals its head, modulo N. While
 a CQ is full, completions for it wait in the order they arrived and completions for
