@@ -42,6 +42,10 @@ module fxn_fetch
     output logic                         sqe_valid,
     input  logic                         sqe_ready,
     output SQE_T                         sqe,
+    // SQ head past the entries held here, for the CQEs
+    output logic                         head_valid,
+    output qid_t                         head_qid,
+    output qidx_t                        head_index,
     // Slot release from completion
     input  logic                         slot_free_valid,
     input  SLOT_FREE_T                   slot_free,
@@ -98,6 +102,7 @@ module fxn_fetch
   qid_t buf_qid[NB];
   burst_t buf_count[NB];
   qidx_t buf_first[NB];
+  qidx_t buf_next[NB];
   logic [NB-1:0] buf_to_tail;
   tenant_t buf_tenant[NB];
   qid_t buf_cqid[NB];
@@ -152,6 +157,7 @@ module fxn_fetch
   logic event_needed;
   logic drop_fire;
   logic drop_error;
+  logic load_fire;
   logic issue;
   logic issue_last;
   logic [NB-1:0] free_mask;
@@ -396,6 +402,7 @@ module fxn_fetch
       .event_ready(event_in_ready),
       .drop_fire(drop_fire),
       .drop_error(drop_error),
+      .load_fire(load_fire),
       .free_mask(free_mask),
       .issue(issue),
       .issue_last(issue_last),
@@ -425,6 +432,7 @@ module fxn_fetch
         buf_qid[b] <= '0;
         buf_count[b] <= '0;
         buf_first[b] <= '0;
+        buf_next[b] <= '0;
         buf_tenant[b] <= '0;
         buf_cqid[b] <= '0;
         buf_beat[b] <= '0;
@@ -474,6 +482,7 @@ module fxn_fetch
           buf_qid[request_head.buffer] <= fetch_gnt.qid;
           buf_count[request_head.buffer] <= fetch_gnt.count;
           buf_first[request_head.buffer] <= fetch_gnt.first_index;
+          buf_next[request_head.buffer] <= fetch_gnt.next_index;
           buf_to_tail[request_head.buffer] <= fetch_gnt.to_tail;
           buf_cqid[request_head.buffer] <= fetch_gnt.cqid;
           buf_beat[request_head.buffer] <= '0;
@@ -489,6 +498,24 @@ module fxn_fetch
         buf_busy[select_buffer] <= 1'b0;
         buf_granted[select_buffer] <= 1'b0;
       end
+    end
+  end
+
+  // Move the SQ head past a burst once its entries sit in the buffer RAM. The host may refill
+  // an entry as soon as a CQE shows the head past it, so the head can't move at the grant,
+  // while the entry's read is still in flight. Bursts of one SQ start delivery in grant order.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+    end else begin
+      head_valid <= load_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_fire) begin
+      head_qid   <= buf_qid[select_buffer];
+      head_index <= buf_next[select_buffer];
     end
   end
 

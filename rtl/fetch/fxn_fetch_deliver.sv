@@ -27,6 +27,7 @@ module fxn_fetch_deliver
     input  logic                                                  event_ready,
     output logic                                                  drop_fire,
     output logic                                                  drop_error,
+    output logic                                                  load_fire,
     output logic    [                        CFG.fetch_slots-1:0] free_mask,
     // Entry reads from the buffer RAM
     output logic                                                  issue,
@@ -67,7 +68,6 @@ module fxn_fetch_deliver
   logic [NB-1:0] ready_vector;
   logic select_any;
   logic select_drop;
-  logic load_fire;
   logic out_space;
   logic slot_valid;
 

@@ -326,6 +326,7 @@ package fxn_pkg;
     logic to_tail;
     tenant_t tenant;
     qid_t cqid;
+    qidx_t next_index;
   } fetch_gnt_t;
 
   // CQ entry reservation between completion and queue context

@@ -41,6 +41,10 @@ module fxn_qctx
     input  logic                        sq_stop_valid,
     input  qid_t                        sq_stop_qid,
     input  logic       [   BURST_W-1:0] sq_stop_count,
+    // SQ heads past the fetched entries that have arrived
+    input  logic                        sq_head_valid,
+    input  qid_t                        sq_head_qid,
+    input  qidx_t                       sq_head_index,
     // CQ entry reservation
     input  logic                        cq_req_valid,
     output logic                        cq_req_ready,
@@ -125,7 +129,6 @@ module fxn_qctx
   logic cq_op_valid;
   logic sq_pointer_valid;
   qid_t sq_pointer_qid;
-  qidx_t sq_pointer_head;
   logic sq_pointer_nonempty;
   logic taken_valid;
   qid_t taken_qid;
@@ -205,7 +208,6 @@ module fxn_qctx
       .fetch_gnt(fetch_gnt),
       .pointer_valid(sq_pointer_valid),
       .pointer_qid(sq_pointer_qid),
-      .pointer_head(sq_pointer_head),
       .pointer_nonempty(sq_pointer_nonempty),
       .taken_valid(taken_valid),
       .taken_qid(taken_qid),
@@ -234,9 +236,9 @@ module fxn_qctx
       .op_vector(command.vector),
       .op_irq_en(command.irq_en),
       .cq_exists(cq_exists),
-      .head_write_valid(sq_pointer_valid),
-      .head_write_qid(sq_pointer_qid),
-      .head_write_value(sq_pointer_head),
+      .head_write_valid(sq_head_valid),
+      .head_write_qid(sq_head_qid),
+      .head_write_value(sq_head_index),
       .cq_gnt_valid(cq_gnt_valid),
       .cq_gnt(cq_gnt),
       .full_valid(full_valid),

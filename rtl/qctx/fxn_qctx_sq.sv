@@ -30,7 +30,6 @@ module fxn_qctx_sq
     output FETCH_GNT_T               fetch_gnt,
     output logic                     pointer_valid,
     output qid_t                     pointer_qid,
-    output qidx_t                    pointer_head,
     output logic                     pointer_nonempty,
     output logic                     taken_valid,
     output qid_t                     taken_qid,
@@ -280,12 +279,12 @@ module fxn_qctx_sq
       fetch_gnt.to_tail <= c_at_tail;
       fetch_gnt.tenant <= c_tenant;
       fetch_gnt.cqid <= c_cqid;
+      fetch_gnt.next_index <= c_head_next;
     end
   end
 
   assign pointer_valid = c_pointer;
   assign pointer_qid = c_qid;
-  assign pointer_head = c_head_next;
   assign pointer_nonempty = c_nonempty;
   assign taken_valid = c_fetch && (c_count != '0);
   assign taken_qid = c_qid;

@@ -156,6 +156,9 @@ module fxn_top
   logic sq_stop_valid;
   qid_t sq_stop_qid;
   logic [BURST_W-1:0] sq_stop_count;
+  logic sq_head_valid;
+  qid_t sq_head_qid;
+  qidx_t sq_head_index;
 
   // Host read clients
   logic fetch_ar_valid;
@@ -445,6 +448,9 @@ module fxn_top
       .sq_stop_valid(sq_stop_valid),
       .sq_stop_qid(sq_stop_qid),
       .sq_stop_count(sq_stop_count),
+      .sq_head_valid(sq_head_valid),
+      .sq_head_qid(sq_head_qid),
+      .sq_head_index(sq_head_index),
       .cq_req_valid(cq_req_valid),
       .cq_req_ready(cq_req_ready),
       .cq_req(cq_req),
@@ -487,6 +493,9 @@ module fxn_top
       .sqe_valid(sqe_valid),
       .sqe_ready(sqe_ready),
       .sqe(sqe),
+      .head_valid(sq_head_valid),
+      .head_qid(sq_head_qid),
+      .head_index(sq_head_index),
       .slot_free_valid(slot_free_valid),
       .slot_free(slot_free),
       .idle(fetch_idle),

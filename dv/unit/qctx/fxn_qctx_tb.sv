@@ -75,6 +75,9 @@ module fxn_qctx_tb;
       .sq_stop_valid(sq_stop_valid),
       .sq_stop_qid(sq_stop_qid),
       .sq_stop_count(sq_stop_count),
+      .sq_head_valid(sq_head_valid),
+      .sq_head_qid(sq_head_qid),
+      .sq_head_index(sq_head_index),
       .cq_req_valid(cq_req_valid),
       .cq_req_ready(cq_req_ready),
       .cq_req(cq_req),
@@ -90,9 +93,22 @@ module fxn_qctx_tb;
 
   always #1 clk = !clk;
 
+  // Stand in for the fetch unit, whose bursts land at once
+  logic sq_head_valid = 1'b0;
+  qid_t sq_head_qid;
+  qidx_t sq_head_index;
+
+  always @(posedge clk) begin
+    sq_head_valid <= rst_n && fetch_gnt_valid && (fetch_gnt.count != '0);
+    sq_head_qid <= fetch_gnt.qid;
+    sq_head_index <= fetch_gnt.next_index;
+  end
+
   // Reference model of the queue contexts
   bit m_sq_exists[NUM_QP];
   bit m_sq_deleting[NUM_QP];
+  // The CQE head of an SQ is known once a burst of it has been fetched
+  bit m_sq_head_known[NUM_QP];
   bit m_sq_stopped[NUM_QP];
   int m_sq_size[NUM_QP];
   longint unsigned m_sq_base[NUM_QP];
@@ -179,6 +195,8 @@ module fxn_qctx_tb;
       g.count = BURST_W'(count);
       g.first_index = 16'(m_sq_head[q]);
       m_sq_head[q] = (m_sq_head[q] + count) % entries;
+      g.next_index = 16'(m_sq_head[q]);
+      if (count > 0) m_sq_head_known[q] = 1;
       g.to_tail = (m_sq_head[q] == m_sq_tail[q]);
       g.tenant = tenant_t'(m_sq_tenant[q]);
       g.cqid = qid_t'(m_sq_cqid[q]);
@@ -208,7 +226,8 @@ module fxn_qctx_tb;
       end
     end
     expected_cq.push_back(g);
-    expected_cq_head_exact.push_back(!(fetch_req_valid && fetch_req_ready) && fetch_quiet > 8);
+    expected_cq_head_exact.push_back(!(fetch_req_valid && fetch_req_ready) && fetch_quiet > 8 &&
+                                     r.sqid < NUM_QP && m_sq_head_known[r.sqid]);
   endfunction
 
   function automatic qcmd_status_e model_qcmd(input qcmd_t c);
@@ -227,6 +246,7 @@ module fxn_qctx_tb;
         m_sq_size[q] = c.size;
         m_sq_base[q] = c.base;
         m_sq_head[q] = 0;
+        m_sq_head_known[q] = 0;
         m_sq_tail[q] = 0;
         m_sq_cqid[q] = c.cqid;
         m_sq_tenant[q] = c.tenant;
@@ -330,7 +350,7 @@ module fxn_qctx_tb;
         if (fetch_gnt.qid != g.qid || fetch_gnt.count != g.count ||
             (open && (fetch_gnt.addr != g.addr || fetch_gnt.first_index != g.first_index ||
                       fetch_gnt.to_tail != g.to_tail || fetch_gnt.tenant != g.tenant ||
-                      fetch_gnt.cqid != g.cqid))) begin
+                      fetch_gnt.cqid != g.cqid || fetch_gnt.next_index != g.next_index))) begin
           $error(
               "fetch grant mismatch: got qid %0d count %0d addr %h first %0d to_tail %0d tenant %0d cqid %0d, expected qid %0d count %0d addr %h first %0d to_tail %0d tenant %0d cqid %0d",
               fetch_gnt.qid, fetch_gnt.count, fetch_gnt.addr, fetch_gnt.first_index,
