@@ -29,7 +29,8 @@ CID, SQ number, DW0) and its effects on media and host memory, and accepts any
 outcome that the specification leaves free, such as the block order of
 overlapping commands. Protection information is predicted with the bitwise CRC
 and PI model of ``fxn_tb_pi_ref.sv``. The scoreboard checks that every fetched
-command completes exactly once and that the SQ head in CQEs never goes backwards.
+command completes exactly once and that the SQ head in CQEs never goes backwards
+and never passes an entry whose fetch read has not yet returned its data.
 A cycle watchdog ends a test that does not finish within its budget.
 
 The media model records which Write left each version of every block. At the end

@@ -43,6 +43,7 @@ module fxn_tb_host_mem
   int read_len[IdCount][$];
   longint unsigned read_ready_at[IdCount][$];
   bit [63:0] read_error_beats[IdCount][$];
+  int read_fetch_key[IdCount][$];
   int read_beat[IdCount];
   int current_id;
 
@@ -88,6 +89,16 @@ module fxn_tb_host_mem
       if (sq.exists && address >= sq.base && address < sq.base + 64 * sq.entries) return 1;
     end
     return 0;
+  endfunction
+
+  // SQ entry that an address falls in, as the key of the fetch counts, or -1
+  function automatic int sq_entry_key(addr_t address);
+    for (int q = 0; q < QueueCount; q++) begin
+      fxn_tb_sq sq = env.sqs[q];
+      if (sq.exists && address >= sq.base && address < sq.base + 64 * sq.entries)
+        return env.fetch_key(q, (address - sq.base) / 64);
+    end
+    return -1;
   endfunction
 
   function automatic int owner_of(addr_t address);
@@ -229,8 +240,10 @@ module fxn_tb_host_mem
         read_len[i].delete();
         read_ready_at[i].delete();
         read_error_beats[i].delete();
+        read_fetch_key[i].delete();
         read_beat[i] = 0;
       end
+      env.fetch_pending.delete();
       write_addr.delete();
       write_len.delete();
       write_owner.delete();
@@ -249,11 +262,14 @@ module fxn_tb_host_mem
       if (arvalid && arready) begin
         automatic bit [63:0] error_beats = 0;
         automatic int id = arid;
+        automatic int fetch_key = sq_entry_key(araddr & ~addr_t'(63));
         check_read(id, araddr, arlen);
         for (int b = 0; b <= arlen; b++) begin
           automatic addr_t beat = (araddr & ~addr_t'(63)) + 64 * b;
           if (env.take_error(env.host_read_errors, beat, beat + 64)) error_beats[b] = 1;
         end
+        if (fetch_key >= 0) for (int b = 0; b <= arlen; b++) env.fetch_pending[fetch_key+b]++;
+        read_fetch_key[id].push_back(fetch_key);
         read_addr[id].push_back(araddr);
         read_len[id].push_back(arlen);
         read_ready_at[id].push_back(env.cycle + env.host_read_latency);
@@ -269,6 +285,7 @@ module fxn_tb_host_mem
           read_len[current_id].pop_front();
           read_ready_at[current_id].pop_front();
           read_error_beats[current_id].pop_front();
+          void'(read_fetch_key[current_id].pop_front());
           read_beat[current_id] = 0;
         end
       end
@@ -281,7 +298,9 @@ module fxn_tb_host_mem
           automatic int id = ready_ids[$urandom_range(0, ready_ids.size() - 1)];
           automatic addr_t beat = (read_addr[id][0] & ~addr_t'(63)) + 64 * read_beat[id];
           automatic logic [511:0] data;
+          automatic int key = read_fetch_key[id][0];
           for (int i = 0; i < 64; i++) data[8*i+:8] = env.host_byte(beat + i);
+          if (key >= 0) env.fetch_pending[key+read_beat[id]]--;
           current_id <= id;
           rid <= id;
           rdata <= data;

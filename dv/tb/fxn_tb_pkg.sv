@@ -489,6 +489,8 @@ package fxn_tb_pkg;
     int host_ready_percent;
     bit check_host_access;
     bit release_buffers;
+    // SQ entries whose fetch read has not yet returned their data, by fetch_key
+    int fetch_pending[int];
     addr_t next_free;
 
     // Media
@@ -590,6 +592,10 @@ package fxn_tb_pkg;
 
     function void host_write_byte(addr_t address, byte_t value);
       host_mem[address] = value;
+    endfunction
+
+    function int fetch_key(int qid, int unsigned entry);
+      return qid * 65536 + int'(entry);
     endfunction
 
     // Drop the PRP buffers of a finished command from the host memory model. The model keeps
@@ -1626,6 +1632,13 @@ package fxn_tb_pkg;
           fail($sformatf("%s: SQ head %0d is not between the last head %0d and the tail %0d",
                          cmd.describe(), head, sq.head, sq.tail));
         else begin
+          // The host may reuse an entry once the head has passed it, so its fetch must be done
+          for (int unsigned k = 0; k < moved; k++) begin
+            int unsigned entry = (sq.head + k) % sq.entries;
+            if (fetch_pending.exists(fetch_key(sqid, entry)) && fetch_pending[fetch_key(sqid, entry)] > 0)
+              fail($sformatf("%s: SQ head %0d passes entry %0d, whose fetch has not returned",
+                             cmd.describe(), head, entry));
+          end
           sq.head = head;
           sq.head_count += moved;
           if (sq.head_count <= cmd.sq_position)
