@@ -82,7 +82,9 @@ A doorbell write reaches the queue context, which checks it and moves the SQ tai
 The fetch arbiter picks an eligible SQ and asks the queue context for a grant of up
 to 8 entries. The grant stops at the tail, at the queue end and at every 64-entry
 boundary, so no SQ burst crosses a 4 KiB page. Each fetched entry takes a command
-slot, which it keeps until its CQE has been written.
+slot, which it keeps until its CQE has been written. The SQ head that CQEs carry
+moves past a burst only once all of its entries have arrived, in grant order, so
+the host never refills an entry that is still being read.
 
 Decode writes the command's fields once into the per-slot tables of the units that
 need them (the context broadcast) and then sends the command to exactly one place:

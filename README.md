@@ -106,7 +106,7 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build, waivers in `rtl/lint.vlt` and `rtl/lint_reduced.vlt` with their reasons |
-| `make test` | every test of `dv/tests.list` (top-level and unit), ending with `N passed, N failed`. Tests in `dv/known_failing.list` are reported apart |
+| `make test` | every test of `dv/tests.list` (top-level and unit), the longest first by the times in `dv/test_times.list`, ending with `N passed, N failed`. Tests in `dv/known_failing.list` are reported apart |
 | `make test-verilator TEST=smoke` | one test of `dv/tests.list` on its Verilator model, built first if needed (outside CI) |
 | `make test-verilator-all` | every test of `dv/tests.list` on Verilator models, with the same pass rule and known-failing list as `make test` (outside CI) |
 | `make coverage` | every test on Verilator models with line and branch coverage, merged and summed up per unit in `build/coverage/summary.txt` (outside CI) |
@@ -318,12 +318,18 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     (`fxn_track`, 86,961 cells) and 51 ps (`fxn_dmov`, 352,256 cells) to spare.
     The full design was last synthesized before Copy, the space engine, SGL and
     the host-out round robin were merged, with 2 ps to spare.
-24. With three buffer read results, which are enough for one read a cycle, seed 19
-    of `random_pi` (with `+sgl_off`) completed a Read with a CQE whose SQ head did
-    not cover the command, before the command's media read was sent. The buffer
-    keeps four results, with which the seed passes, and it is listed as the test
-    `random_pi_s19`. The cause has not been found, so a timing-dependent fault may
-    remain elsewhere.
+24. The SQ head in a CQE was the fetch head, which moved when a fetch burst was
+    granted, while the burst's read was still in flight. A host that refills an
+    entry as soon as a CQE shows the head past it could then have its new command
+    read in place of the old one. With three buffer read results, seed 19 of
+    `random_pi` (with `+sgl_off`) met this: a CQE showed the head of SQ 2 past
+    entry 29 while the read of that entry still waited in the host memory model,
+    the testbench wrote the next command into the entry, and that command ran and
+    completed twice. The head now moves once all of a burst's entries have arrived,
+    and the testbench checks on every CQE that the head passes no entry whose fetch
+    read has not returned. On the design before the change, that check failed
+    `random_pi_s19` at cycle 2,811 with four buffer read results. The buffer still
+    keeps four results, and three have not been run again since the change.
 25. Verify's protection settings are written into the media port's table in cycles
     that the data mover leaves free, so under an unbroken stream of read grants a
     Verify piece can wait, and no bound for that wait is stated.
