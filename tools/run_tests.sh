@@ -153,6 +153,7 @@ if [ ${#names[@]} -eq 0 ]; then
 fi
 
 echo "running ${#names[@]} tests, $jobs at a time, logs in $out"
+run_start=$(date +%s)
 
 passed=0
 failed=0
@@ -202,6 +203,7 @@ while [ $running -gt 0 ]; do
 done
 
 # Summarize
+echo "all tests ended after $(( $(date +%s) - run_start )) s"
 if [ $known_failed -gt 0 ]; then
   echo ", $known_failed known-failing"
 fi
