@@ -4,6 +4,7 @@ set -euo pipefail
 
 table=dv/mutants/mutants.tsv
 enabled=dv/mutants/units.enabled
+times=dv/test_times.list
 out=${MUTANT_BUILD:-build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
 timeout_s=${MUTANT_TIMEOUT:-300}
@@ -25,12 +26,24 @@ if [ ! -f "$table" ]; then
   exit 1
 fi
 
+# Recorded test times, so that the rows with the longest tests start first
+declare -A seconds=()
+if [ -f "$times" ]; then
+  while read -r name value _; do
+    case "$name" in ''|'#'*) continue ;; esac
+    seconds[$name]=$value
+  done < "$times"
+fi
+
 rows=()
 while IFS= read -r row; do
   case "$row" in ''|'#'*|id$'\t'*) continue ;; esac
-  IFS=$'\t' read -r id unit _ <<< "$row"
-  [ -n "${unit_on[$unit]+set}" ] && rows+=("$row")
+  IFS=$'\t' read -r id unit _ _ _ _ _ _ test _ <<< "$row"
+  [ -n "${unit_on[$unit]+set}" ] && rows+=("${seconds[$test]:-0}"$'\t'"$row")
 done < "$table"
+if [ ${#rows[@]} -gt 0 ]; then
+  mapfile -t rows < <(printf '%s\n' "${rows[@]}" | sort -s -t $'\t' -k1,1 -g -r | cut -f2-)
+fi
 echo "mutants: ${#rows[@]} rows of units ${!unit_on[*]}, $jobs at a time, in $out"
 mkdir -p "$out"
 
