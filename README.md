@@ -134,8 +134,8 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | Soft sharing under a backend shortage, the same error for RATE_IOPS 2:1 on 4 KiB commands (review case D10 scaled by six) | within 5% | -1.38%, 2.75% | `make test TEST=soft_share_commands` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 3,088 against 2,490 cycles, 1.24 times, with the flood at 61.7 bytes a cycle | `make test TEST=victim_read_flood` |
 | The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 3,090 against 2,490 cycles, 1.24 times | `make test TEST=victim_read_flood_caps` |
-| Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,013 against 2,490 cycles, 1.21 times | `make test TEST=victim_write_flood` |
-| Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.24% | `make test TEST=hard_caw` |
+| Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,947 against 2,490 cycles, 1.18 times | `make test TEST=victim_write_flood` |
+| Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.18% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.6% of branches, from a run with 3 failures, before this release's features (see known issue 9) | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 88,557 cells, 18,536 registers, 2,222 ps met with 12 ps to spare by the synthesis estimate | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 17,030 cells, 3,829 registers, 2,222 ps met with 120 ps to spare by the synthesis estimate | `make synth TOP=fxn_dmov_hsched` |
@@ -149,7 +149,10 @@ on a namespace with one-block lock granules that holds all 1024 lock buckets
 sequential figure counts host beats between the completions of the second and the
 eleventh of twelve commands, so it moves by a few points with how much landed
 data the buffer holds when that window opens. The figures above are from the
-full `make test` run of the final tree.
+full `make test` run of the final tree, except those of `hard_bytes`, `hard_caw`
+and `victim_write_flood`, which are from single runs after the Hard runs' drain
+and the SQ head change. The other rate and isolation runs gave the same figures
+after those changes.
 
 The Hard limit runs use one namespace of 4 KiB blocks without metadata whose lock
 granule is one block, so every piece is 4 KiB, and whose locks spread over 32
