@@ -112,7 +112,7 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build, waivers in `rtl/lint.vlt` and `rtl/lint_reduced.vlt` with their reasons |
-| `make test` | every test of `dv/tests.list` (top-level and unit), ending with `N passed, N failed`. Tests in `dv/known_failing.list` are reported apart |
+| `make test` | every test of `dv/tests.list` (top-level and unit), the longest first by the times in `dv/test_times.list`, ending with `N passed, N failed`. Tests in `dv/known_failing.list` are reported apart |
 | `make test-verilator TEST=smoke` | one test of `dv/tests.list` on its Verilator model, built first if needed (outside CI) |
 | `make test-verilator-all` | every test of `dv/tests.list` on Verilator models, with the same pass rule and known-failing list as `make test` (outside CI) |
 | `make coverage` | every test on Verilator models with line and branch coverage, merged and summed up per unit in `build/coverage/summary.txt` (outside CI) |
@@ -139,18 +139,18 @@ cells. The flow, its constraints and its results are described in
 | 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 93.9% | `make test TEST=perf_seq_4k` |
 | 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 94.2% | `make test TEST=perf_seq_512` |
 | 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 92.0% | `make test TEST=perf_seq_512` |
-| Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, 0.05%, 0.05% | `make test TEST=hard_bytes` |
+| Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, -0.00%, -0.12% | `make test TEST=hard_bytes` |
 | Hard command limit, error of the charged commands over 200,000 cycles (1 GB/s 4 KiB mix, 8 GB/s 4 KiB Writes, 8 GB/s 128 KiB Reads, WRIOPSR 2) | within 3% | 0.43%, 0.00%, 0.03% | `make test TEST=hard_commands` |
 | Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.20%, -1.21%, -1.20% | `make test TEST=soft_share_bytes` |
 | Soft sharing under a backend shortage, the same error for RATE_IOPS 2:1 on 4 KiB commands (review case D10 scaled by six) | within 5% | -1.38%, 2.75% | `make test TEST=soft_share_commands` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 3,088 against 2,490 cycles, 1.24 times, with the flood at 61.7 bytes a cycle | `make test TEST=victim_read_flood` |
 | The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 3,090 against 2,490 cycles, 1.24 times | `make test TEST=victim_read_flood_caps` |
-| Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,013 against 2,490 cycles, 1.21 times | `make test TEST=victim_write_flood` |
+| Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,947 against 2,490 cycles, 1.18 times | `make test TEST=victim_write_flood` |
 | Queue-depth-1 victim latency beside a flood of 64 KiB Reads, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 8,359 against 2,490 cycles, 3.36 times, not met | `make test TEST=victim_read_flood_64k` |
 | The same beside a flood of 64 KiB Writes | under 2 times | 7,173 against 2,490 cycles, 2.88 times, not met | `make test TEST=victim_write_flood_64k` |
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,055 against 2,066 cycles, 1.48 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_zeroes_flood` |
-| Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.24% | `make test TEST=hard_caw` |
+| Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.18% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.6% of branches, from a run with 3 failures, before this release's features (see known issue 9) | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 88,557 cells, 18,536 registers, 2,222 ps met with 12 ps to spare by the synthesis estimate | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 17,030 cells, 3,829 registers, 2,222 ps met with 120 ps to spare by the synthesis estimate | `make synth TOP=fxn_dmov_hsched` |
@@ -171,7 +171,10 @@ on a namespace with one-block lock granules that holds all 1024 lock buckets
 sequential figure counts host beats between the completions of the second and the
 eleventh of twelve commands, so it moves by a few points with how much landed
 data the buffer holds when that window opens. The figures above are from the
-full `make test` run of the final tree.
+full `make test` run of the final tree, except those of `hard_bytes`, `hard_caw`
+and `victim_write_flood`, which are from single runs after the Hard runs' drain
+and the SQ head change. The other rate and isolation runs gave the same figures
+after those changes.
 
 The Hard limit runs use one namespace of 4 KiB blocks without metadata whose lock
 granule is one block, so every piece is 4 KiB, and whose locks spread over 32
@@ -261,7 +264,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    test, seed and plusargs. `decode_unit` failed because its bench gave the
    Compare of a fused pair the Write's byte counts, and it passes on its coverage
    model since the bench was corrected. The two Hard limit runs carry a limit of
-   1,800 s, which is a guess, because their coverage model has not been timed.
+   900 s, which is a guess for their coverage models, which have not been timed.
    The whole `make coverage` has not been run again.
 10. `make pnr` has been run on eight units (see `doc/implementation.rst`).
     `fxn_hif`, `fxn_decode`, `fxn_pi` and `fxn_rate` route with every net wired, no
@@ -297,11 +300,13 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     failing. The landing assertion of the next issue was in the design for all of
     these runs except those of `random_2`, seeds 1 to 17 of `random_3` and seed 1
     of `random_1`, and it never failed. In the search, seeds 10, 17 and 35 of
-    `random_atomic` ran out of the simulator's memory near the end of the run. Seed
-    10 passed in the final full run (in 354 s on a loaded machine) and is a normal
-    test. Seed 35 passed in CI and is a normal test too. Seed 17 is listed as a
-    known-failing test. It ran past the 600 s limit in the final full run and in
-    CI, so it holds a test slot for 10 minutes. The runs of `random_1` from
+    `random_atomic` ran out of the simulator's memory near the end of the run. The
+    testbench's host memory model keeps one entry a byte and kept the buffers of
+    every finished command. The simulator's heap holds about 28 million such
+    entries (measured in a separate run), and when it filled, the simulator started
+    the run again from the beginning on one core, so seed 17 ran past the 600 s
+    limit. `random_atomic` now drops each command's PRP buffers once its completion
+    has been checked, and seeds 10, 17 and 35 are normal tests. The runs of `random_1` from
     seed 2, of `random_3` from seed 18 and of the other three tests up to seed 27
     were made with three buffer read results (see the issue on three read results
     below).
@@ -387,12 +392,18 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     stage's 8 Kib of open lines, an array over the RAM threshold written at a
     computed index, until its write was split by entry so that it is built as
     registers.
-24. With three buffer read results, which are enough for one read a cycle, seed 19
-    of `random_pi` (with `+sgl_off`) completed a Read with a CQE whose SQ head did
-    not cover the command, before the command's media read was sent. The buffer
-    keeps four results, with which the seed passes, and it is listed as the test
-    `random_pi_s19`. The cause has not been found, so a timing-dependent fault may
-    remain elsewhere.
+24. The SQ head in a CQE was the fetch head, which moved when a fetch burst was
+    granted, while the burst's read was still in flight. A host that refills an
+    entry as soon as a CQE shows the head past it could then have its new command
+    read in place of the old one. With three buffer read results, seed 19 of
+    `random_pi` (with `+sgl_off`) met this: a CQE showed the head of SQ 2 past
+    entry 29 while the read of that entry still waited in the host memory model,
+    the testbench wrote the next command into the entry, and that command ran and
+    completed twice. The head now moves once all of a burst's entries have arrived,
+    and the testbench checks on every CQE that the head passes no entry whose fetch
+    read has not returned. On the design before the change, that check failed
+    `random_pi_s19` at cycle 2,811 with four buffer read results. The buffer still
+    keeps four results, and three have not been run again since the change.
 25. Verify's protection settings are written into the media port's table in cycles
     that the data mover leaves free, so under an unbroken stream of read grants a
     Verify piece can wait, and no bound for that wait is stated.
@@ -420,22 +431,26 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     line only if it carries the same metacomment and is not called from an always
     block, and nothing but the longest-function line of the build log would show a
     task that does not.
-28. `hard_bytes` and `hard_commands` each simulate about 4 million cycles and can
-    take over 10 minutes on a loaded machine, so their test lines carry a time
-    limit of 1,800 s.
+28. After each measured window, `hard_bytes` and `hard_commands` drain their
+    queued commands with the limit lifted, so they simulate about 1.0 and 0.75
+    million cycles. They took 170 s and 237 s in the simulator at a load average of
+    about 25, and their test lines carry a time limit of 900 s.
 29. No run puts a 256 MiB Verify or a 64 MiB Copy beside a small command of
     another tenant under a backend shortage, and Copy or the space commands are not
     run under a controller reset.
-30. On its Verilator model, `soft_share_commands` trips the rate limiter's
-    assertion `fxn_rate: refill while selecting` at cycle 229,839, after the
-    measured window, and passes in the simulator with its listed seed and with
-    seeds 1 to 9. Verilator draws other random ready patterns, so the two runs
-    differ in timing. The limiter can reach this state whatever the simulator,
-    because a Soft namespace made eligible while no waiting namespace held tokens
-    can still be selected in the cycle in which another namespace's bucket turns
-    positive, and that cycle can start a refill. This reading has not been
-    checked in a waveform, and the test is not on the known-failing list because
-    it passes in the simulator.
+30. The rate limiter registers eligibility, and the Soft rule in that register
+    looks at tokens one cycle old. A Soft namespace made eligible while no waiting
+    namespace held tokens could therefore be selected in the cycle in which another
+    namespace's bucket turned positive. In that cycle it was no longer admissible,
+    so the deficit round robin found no admissible namespace with credit and topped
+    up the others beside the selection, which tripped the assertion
+    `fxn_rate: refill while selecting` in `soft_share_commands` on its Verilator
+    model. An eligible namespace now holds off the top-up as well. Before the
+    change, the `soft race` phase of `rate_unit` tripped the assertion 21 times in
+    the simulator. After it, the phase reaches the same state 13 times without a
+    failure, and `soft_share_commands` passes on its Verilator model. The Soft rule is still taken one cycle before the admission, as
+    `doc/interface.rst` states, because taking it from the next cycle's tokens
+    would lengthen the selection path.
 31. A tenant runs its Write Zeroes with PRACT pieces one at a time, each
     requested after the data of the one before has left on the media write
     stream. Beside the victim in `victim_zeroes_flood` such a flood moved 58.5
