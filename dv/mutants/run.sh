@@ -120,7 +120,7 @@ report() {
       printf 'KILLED     %-5s %-8s %s:%s by %s\n' "$id" "$unit" "$file" "$line" "$test" ;;
     SURVIVED|TIMEOUT)
       # A proof of equivalence is no waiver, but its script must be there
-      if [[ "$waiver" == equivalent,* ]] && [ -f "formal/mutants/$id/proof.eqy" ]; then
+      if [[ "$waiver" == equivalent,* ]] && { [ -f "formal/mutants/$id/proof.eqy" ] || [ -f "formal/mutants/$id/proof.sby" ]; }; then
         equivalent=$((equivalent + 1))
         printf 'EQUIVALENT %-5s %-8s %s:%s (%s)\n' "$id" "$unit" "$file" "$line" "$waiver"
       elif [ -n "$waiver" ]; then
