@@ -107,10 +107,12 @@ COVERAGE_MODELS := $(foreach bench,$(VERILATOR_BENCHES),$(call verilator_model,$
 $(foreach bench,$(VERILATOR_BENCHES),$(eval $(call verilator_model_rule,$(VERILATOR_DIR)/models,$(bench),)))
 $(foreach bench,$(VERILATOR_BENCHES),$(eval $(call verilator_model_rule,$(COVERAGE_DIR)/models,$(bench),$(COVERAGE_FLAGS))))
 
+# Keep building past a model that fails, so that the tests of the others still run
 verilator-models:
-	@start=$$(date +%s); \
-	$(MAKE) -s --no-print-directory -j$(JOBS) $(VERILATOR_MODELS); \
-	echo "verilator: $(words $(VERILATOR_MODELS)) models ready in $$(( $$(date +%s) - start )) s"
+	@start=$$(date +%s); status=0; \
+	$(MAKE) -k -s --no-print-directory -j$(JOBS) $(VERILATOR_MODELS) || status=$$?; \
+	echo "verilator: $(words $(VERILATOR_MODELS)) models in $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 # One test of the list in Verilator, TEST=name (smoke by default)
 test-verilator:
@@ -120,10 +122,13 @@ test-verilator:
 	  --known $(KNOWN_FAILING) --out $(VERILATOR_DIR)/test --jobs 1 --timeout $(VERILATOR_TIMEOUT) $(VERILATOR_TEST)
 
 # Every test of the list in Verilator, the longest of the last run first
-test-verilator-all: verilator-models
-	@TEST_COMMAND='$(VERILATOR_RUN) $(VERILATOR_DIR)/models' $(TEST_RUNNER) --list $(TEST_LIST) \
+test-verilator-all:
+	@status=0; \
+	$(MAKE) -s --no-print-directory verilator-models || status=$$?; \
+	TEST_COMMAND='$(VERILATOR_RUN) $(VERILATOR_DIR)/models' $(TEST_RUNNER) --list $(TEST_LIST) \
 	  --known $(KNOWN_FAILING) --out $(VERILATOR_DIR)/test --jobs $(JOBS) --timeout $(VERILATOR_TIMEOUT) \
-	  $$(dv/verilator/order_tests.sh $(TEST_LIST) $(VERILATOR_DIR)/test)
+	  $$(dv/verilator/order_tests.sh $(TEST_LIST) $(VERILATOR_DIR)/test) || status=$$?; \
+	exit $$status
 
 # Line and branch coverage of every test of the list, merged and summed up per unit
 coverage:

@@ -9,3 +9,8 @@
 lint_off -rule IMPURE -file "*dv/tb/fxn_tb_*.svh"
 lint_off -rule IMPURE -file "*dv/unit/track/tb_track_lock*"
 lint_off -rule IMPURE -file "*dv/unit/pi/tb_pi.sv"
+
+// Let the SGL walker model read the bench's host tables
+// The model_walk function stays out of line because of its ref arguments. It only reads bad_line
+// and host_desc, which the bench fills before it asks, so no write needs scheduling.
+lint_off -rule IMPURE -file "*dv/unit/walk/tb_walk_sgl.sv"
