@@ -409,6 +409,7 @@ module fxn_tb;
   task automatic finish_test();
     if (finished) return;
     finished = 1;
+    env.cover_report(test_name);
     if (env.errors == 0) $display("TEST PASSED");
     else begin
       $display("%0d mismatches", env.errors);

@@ -1505,6 +1505,7 @@ package fxn_tb_pkg;
     endfunction
 
     `include "fxn_tb_sgl_model.svh"
+    `include "fxn_tb_cover.svh"
 
     // Register a submitted command
     function void add_command(fxn_tb_cmd cmd);
@@ -1571,6 +1572,7 @@ package fxn_tb_pkg;
                        cq.head_rung));
       cq.expected_index = (index + 1) % cq.entries;
       if (cq.expected_index == 0) cq.phase = !cq.phase;
+      cover_cqe(cqid, index);
 
       if (discard_completions) begin
         fail($sformatf("CQ %0d: CQE for SQ %0d CID %0d written after controller disable", cqid, sqid,
@@ -1617,6 +1619,7 @@ package fxn_tb_pkg;
       end
 
       check_effects(cmd, status);
+      cover_command(cmd, status, dw);
       remove_owner(allowed_writes, cmd.id);
       remove_owner(allowed_reads, cmd.id);
       finished.push_back(cmd);
