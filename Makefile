@@ -130,21 +130,25 @@ test-verilator-all:
 	  $$(dv/verilator/order_tests.sh $(TEST_LIST) $(VERILATOR_DIR)/test) || status=$$?; \
 	exit $$status
 
-# Line and branch coverage of every test of the list, merged and summed up per unit
+# Line and branch coverage of every test of the list, merged and summed up per unit, with the
+# requirement's cover points that the tests print
+COVERAGE_MINIMUM := 90
+
 coverage:
-	@start=$$(date +%s); \
-	$(MAKE) -s --no-print-directory -j$(JOBS) $(COVERAGE_MODELS); \
-	echo "coverage: $(words $(COVERAGE_MODELS)) models ready in $$(( $$(date +%s) - start )) s"
-	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/annotated
-	@status=0; \
+	@start=$$(date +%s); status=0; \
+	$(MAKE) -k -s --no-print-directory -j$(JOBS) $(COVERAGE_MODELS) || status=$$?; \
+	echo "coverage: $(words $(COVERAGE_MODELS)) models in $$(( $$(date +%s) - start )) s"; \
+	rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/annotated; \
 	VERILATOR_COVERAGE_DIR=$(COVERAGE_DIR)/data TEST_COMMAND='$(VERILATOR_RUN) $(COVERAGE_DIR)/models' \
 	  $(TEST_RUNNER) --list $(TEST_LIST) --known $(KNOWN_FAILING) --out $(COVERAGE_DIR)/test \
-	  --jobs $(JOBS) --timeout $(VERILATOR_TIMEOUT) || status=$$?; \
+	  --jobs $(JOBS) --timeout $(VERILATOR_TIMEOUT) \
+	  $$(dv/verilator/order_tests.sh $(TEST_LIST) $(VERILATOR_DIR)/test) || status=$$?; \
 	echo "coverage: merging $$(ls $(COVERAGE_DIR)/data | wc -l) coverage files"; \
-	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat; \
-	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat || status=$$?; \
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null || status=$$?; \
 	dv/verilator/coverage_summary.py --exclusions dv/verilator/coverage_exclusions.txt \
-	  $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/summary.txt; \
+	  --tests $(COVERAGE_DIR)/test --minimum $(COVERAGE_MINIMUM) \
+	  $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/summary.txt || status=$$?; \
 	cat $(COVERAGE_DIR)/summary.txt; \
 	echo "coverage: summary in $(COVERAGE_DIR)/summary.txt, annotated sources in $(COVERAGE_DIR)/annotated"; \
 	exit $$status

@@ -10,6 +10,7 @@ import sys
 
 CHECKER_START = re.compile(r"^\s*`ifndef\s+SYNTHESIS\b")
 CHECKER_END = re.compile(r"^\s*`endif\b")
+COVER_LINE = re.compile(r"^COVER (\S+) (\d+)\s*$")
 
 
 def read_points(path):
@@ -65,10 +66,33 @@ def checker_lines(path, cache={}):
     return lines
 
 
+def read_cover_points(folder):
+    """Hits of every cover point that the tests print, summed, with the tests that hit each."""
+    hits = {}
+    tests = collections.defaultdict(list)
+    for name in sorted(os.listdir(folder)):
+        log = os.path.join(folder, name, "sim.log")
+        if not os.path.isfile(log):
+            continue
+        with open(log, encoding="utf-8", errors="replace") as handle:
+            for line in handle:
+                match = COVER_LINE.match(line)
+                if not match:
+                    continue
+                point, count = match.group(1), int(match.group(2))
+                hits[point] = hits.get(point, 0) + count
+                if count > 0:
+                    tests[point].append(name)
+    return hits, tests
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("coverage", help="merged coverage file")
     parser.add_argument("--exclusions", required=True, help="exclusion list")
+    parser.add_argument("--tests", help="folder of test logs that print COVER lines")
+    parser.add_argument("--minimum", type=float, default=0.0,
+                        help="least line and branch coverage of all units together, in percent")
     args = parser.parse_args()
 
     # Read the exclusions
@@ -137,7 +161,35 @@ def main():
     print("Exclusions")
     for pattern, reason in reasons:
         print(f"  {pattern}: {reason} ({excluded[pattern]} points)")
-    return 0
+
+    # Fail below the minimum or on a cover point that no test hit
+    status = 0
+    if total["line"][1] == 0:
+        print("error: the coverage file holds no line of the RTL")
+        status = 1
+    for kind in total:
+        hit, count = total[kind]
+        if count and 100.0 * hit / count < args.minimum:
+            print(f"error: {kind} coverage {100.0 * hit / count:.1f}% is below {args.minimum:g}%")
+            status = 1
+    if args.tests:
+        hits, tests = read_cover_points(args.tests)
+        print()
+        print("Cover points, hits summed over all tests")
+        print()
+        print(f"{'point':<36} {'hits':>7}  tests")
+        for point, count in hits.items():
+            names = tests[point]
+            shown = ", ".join(names[:4]) + (f" and {len(names) - 4} more" if len(names) > 4 else "")
+            print(f"{point:<36} {count:>7}  {shown}")
+        if not hits:
+            print("error: no test printed a cover point")
+            status = 1
+        for point, count in hits.items():
+            if count == 0:
+                print(f"error: cover point {point} was never hit")
+                status = 1
+    return status
 
 
 if __name__ == "__main__":
