@@ -84,9 +84,14 @@ VERILATOR_DIR := $(BUILD)/verilator
 VERILATOR_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE \
   dv/verilator/bench.vlt
 VERILATOR_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-VERILATOR_TIMEOUT ?= 600
+# A test's model stops after 600 CPU seconds, or its +timeout, and the runner's limit of
+# 5,400 s of wall time only stops one that waits without running
+VERILATOR_CPU_LIMIT ?= 600
+VERILATOR_TIMEOUT ?= 5400
 VERILATOR_TEST = $(or $(TEST),smoke)
 VERILATOR_RUN := dv/verilator/run_model.sh
+VERILATOR_KNOWN_FAILING := $(VERILATOR_DIR)/known_failing.list
+VERILATOR_TIMES := dv/verilator/test_times.list
 VERILATOR_SOURCES := $(shell find rtl dv/tb dv/unit dv/verilator -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \))
 VERILATOR_BENCHES := $(sort $(shell awk '!/^[[:space:]]*(\#|$$)/ && NF >= 4 { print $$2 ":" $$3 }' $(TEST_LIST)))
 VERILATOR_TEST_BENCH = $(shell awk -v name=$(VERILATOR_TEST) '$$1 == name { print $$2 ":" $$3 }' $(TEST_LIST))
@@ -107,6 +112,11 @@ COVERAGE_MODELS := $(foreach bench,$(VERILATOR_BENCHES),$(call verilator_model,$
 $(foreach bench,$(VERILATOR_BENCHES),$(eval $(call verilator_model_rule,$(VERILATOR_DIR)/models,$(bench),)))
 $(foreach bench,$(VERILATOR_BENCHES),$(eval $(call verilator_model_rule,$(COVERAGE_DIR)/models,$(bench),$(COVERAGE_FLAGS))))
 
+# Known failures of the Verilator runs: those of every simulator, then those of Verilator alone
+$(VERILATOR_KNOWN_FAILING): $(KNOWN_FAILING) dv/verilator/known_failing.list
+	@mkdir -p $(@D)
+	@cat $^ > $@
+
 # Keep building past a model that fails, so that the tests of the others still run
 verilator-models:
 	@start=$$(date +%s); status=0; \
@@ -115,34 +125,34 @@ verilator-models:
 	exit $$status
 
 # One test of the list in Verilator, TEST=name (smoke by default)
-test-verilator:
+test-verilator: $(VERILATOR_KNOWN_FAILING)
 	@test -n "$(VERILATOR_TEST_BENCH)" || { echo "error: $(VERILATOR_TEST) is not a test in $(TEST_LIST)" >&2; exit 1; }
 	@$(MAKE) -s --no-print-directory -j$(JOBS) $(call verilator_model,$(VERILATOR_DIR)/models,$(VERILATOR_TEST_BENCH))
-	@TEST_COMMAND='$(VERILATOR_RUN) $(VERILATOR_DIR)/models' $(TEST_RUNNER) --list $(TEST_LIST) \
-	  --known $(KNOWN_FAILING) --out $(VERILATOR_DIR)/test --jobs 1 --timeout $(VERILATOR_TIMEOUT) $(VERILATOR_TEST)
+	@VERILATOR_CPU_LIMIT=$(VERILATOR_CPU_LIMIT) TEST_COMMAND='$(VERILATOR_RUN) $(VERILATOR_DIR)/models' $(TEST_RUNNER) --list $(TEST_LIST) \
+	  --known $(VERILATOR_KNOWN_FAILING) --out $(VERILATOR_DIR)/test --jobs 1 --timeout $(VERILATOR_TIMEOUT) $(VERILATOR_TEST)
 
 # Every test of the list in Verilator, the longest of the last run first
-test-verilator-all:
+test-verilator-all: $(VERILATOR_KNOWN_FAILING)
 	@status=0; \
 	$(MAKE) -s --no-print-directory verilator-models || status=$$?; \
-	TEST_COMMAND='$(VERILATOR_RUN) $(VERILATOR_DIR)/models' $(TEST_RUNNER) --list $(TEST_LIST) \
-	  --known $(KNOWN_FAILING) --out $(VERILATOR_DIR)/test --jobs $(JOBS) --timeout $(VERILATOR_TIMEOUT) \
-	  $$(dv/verilator/order_tests.sh $(TEST_LIST) $(VERILATOR_DIR)/test) || status=$$?; \
+	VERILATOR_CPU_LIMIT=$(VERILATOR_CPU_LIMIT) TEST_COMMAND='$(VERILATOR_RUN) $(VERILATOR_DIR)/models' $(TEST_RUNNER) --list $(TEST_LIST) \
+	  --known $(VERILATOR_KNOWN_FAILING) --out $(VERILATOR_DIR)/test --jobs $(JOBS) --timeout $(VERILATOR_TIMEOUT) \
+	  $$(dv/verilator/order_tests.sh $(TEST_LIST) $(VERILATOR_DIR)/test $(VERILATOR_TIMES)) || status=$$?; \
 	exit $$status
 
 # Line and branch coverage of every test of the list, merged and summed up per unit, with the
 # requirement's cover points that the tests print
 COVERAGE_MINIMUM := 90
 
-coverage:
+coverage: $(VERILATOR_KNOWN_FAILING)
 	@start=$$(date +%s); status=0; \
 	$(MAKE) -k -s --no-print-directory -j$(JOBS) $(COVERAGE_MODELS) || status=$$?; \
 	echo "coverage: $(words $(COVERAGE_MODELS)) models in $$(( $$(date +%s) - start )) s"; \
 	rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/annotated; \
-	VERILATOR_COVERAGE_DIR=$(COVERAGE_DIR)/data TEST_COMMAND='$(VERILATOR_RUN) $(COVERAGE_DIR)/models' \
-	  $(TEST_RUNNER) --list $(TEST_LIST) --known $(KNOWN_FAILING) --out $(COVERAGE_DIR)/test \
+	VERILATOR_CPU_LIMIT=$(VERILATOR_CPU_LIMIT) VERILATOR_COVERAGE_DIR=$(COVERAGE_DIR)/data TEST_COMMAND='$(VERILATOR_RUN) $(COVERAGE_DIR)/models' \
+	  $(TEST_RUNNER) --list $(TEST_LIST) --known $(VERILATOR_KNOWN_FAILING) --out $(COVERAGE_DIR)/test \
 	  --jobs $(JOBS) --timeout $(VERILATOR_TIMEOUT) \
-	  $$(dv/verilator/order_tests.sh $(TEST_LIST) $(VERILATOR_DIR)/test) || status=$$?; \
+	  $$(dv/verilator/order_tests.sh $(TEST_LIST) $(VERILATOR_DIR)/test $(VERILATOR_TIMES)) || status=$$?; \
 	echo "coverage: merging $$(ls $(COVERAGE_DIR)/data | wc -l) coverage files"; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat || status=$$?; \
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null || status=$$?; \

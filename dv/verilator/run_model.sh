@@ -55,11 +55,26 @@ if [ -n "${VERILATOR_COVERAGE_DIR:-}" ]; then
   runtime+=(+verilator+coverage+file+"$VERILATOR_COVERAGE_DIR/$name.dat")
 fi
 
+# Limit the model's CPU time to the test's limit, 600 s or its +timeout. The runner's own limit
+# counts wall time, which a loaded machine can stretch several times over.
+cpu_limit=${VERILATOR_CPU_LIMIT:-600}
+for word in "${plusargs[@]}"; do
+  case "$word" in
+    +timeout=*) [ "${word#+timeout=}" -le "$cpu_limit" ] || cpu_limit=${word#+timeout=} ;;
+  esac
+done
+
 # Report Verilator's own errors and failed assertions as the simulator does
 output=$(mktemp)
 trap 'rm -f "$output"' EXIT
 status=0
-"$model" "${runtime[@]}" "${plusargs[@]}" 2>&1 | tee "$output" || status=$?
+(
+  ulimit -t "$cpu_limit"
+  exec "$model" "${runtime[@]}" "${plusargs[@]}"
+) 2>&1 | tee "$output" || status=$?
+if [ $status -eq 152 ] || [ $status -eq 137 ]; then
+  echo "ERROR: the model ran past its limit of $cpu_limit CPU seconds"
+fi
 if grep -q '%Error' "$output"; then
   echo "ERROR: the model reported an error or a failed assertion"
   [ $status -ne 0 ] || status=1
