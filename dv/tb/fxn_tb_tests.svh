@@ -1530,7 +1530,7 @@
       longint unsigned beats;
       fxn_tb_cmd batch[$];
       real utilization;
-      string name = $sformatf("seq_%s_%s_128k_port_utilization", direction ? "write" : "read",
+      string name = $sformatf("seq_%s_%s_128k_port_utilization", direction ? string'("write") : string'("read"),
                               format);
       $display("%0d sequential 128 KiB %s with Type 1 PI checked", count, direction ? "Writes" : "Reads");
       for (int i = 0; i < count; i++) begin
