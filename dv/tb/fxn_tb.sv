@@ -422,6 +422,20 @@ module fxn_tb;
     if (!finished) $display("TEST FAILED");
   end
 
+  // Quiet the design's assertions at the first edge of a random start
+  // A variable that starts low gets no falling edge in Verilator. When the reset synchronizer
+  // starts low, the design's flops keep their random values up to the first edge, which resets
+  // them, and the assertions at that edge would check the values from before the reset.
+`ifdef VERILATOR
+  initial begin
+    if ($test$plusargs("random_init")) begin
+      $assertoff(0, dut);
+      @(posedge clk);
+      #0.1 $asserton(0, dut);
+    end
+  end
+`endif
+
   // Select and run the test
   // Give the reset a falling edge, which a two-state start would not have
   initial begin
