@@ -157,10 +157,10 @@ coverage: $(VERILATOR_KNOWN_FAILING)
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat || status=$$?; \
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null || status=$$?; \
 	dv/verilator/coverage_summary.py --exclusions dv/verilator/coverage_exclusions.txt \
-	  --tests $(COVERAGE_DIR)/test --minimum $(COVERAGE_MINIMUM) \
+	  --tests $(COVERAGE_DIR)/test --missed $(COVERAGE_DIR)/missed.txt --minimum $(COVERAGE_MINIMUM) \
 	  $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/summary.txt || status=$$?; \
 	cat $(COVERAGE_DIR)/summary.txt; \
-	echo "coverage: summary in $(COVERAGE_DIR)/summary.txt, annotated sources in $(COVERAGE_DIR)/annotated"; \
+	echo "coverage: summary in $(COVERAGE_DIR)/summary.txt, lines and branches not hit in $(COVERAGE_DIR)/missed.txt, annotated sources in $(COVERAGE_DIR)/annotated"; \
 	exit $$status
 
 # Structural checks of the whole design in the synthesis front end

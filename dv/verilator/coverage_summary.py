@@ -91,6 +91,7 @@ def main():
     parser.add_argument("coverage", help="merged coverage file")
     parser.add_argument("--exclusions", required=True, help="exclusion list")
     parser.add_argument("--tests", help="folder of test logs that print COVER lines")
+    parser.add_argument("--missed", help="file to list every line and branch that no test hit")
     parser.add_argument("--minimum", type=float, default=0.0,
                         help="least line and branch coverage of all units together, in percent")
     args = parser.parse_args()
@@ -129,6 +130,13 @@ def main():
         if kind == "branch":
             key = (kind, path, fields.get("l"), fields.get("n"), fields.get("o"))
             hits[key] = hits.get(key, 0) + count
+
+    # List what no test hit, by file and line
+    if args.missed:
+        with open(args.missed, "w", encoding="utf-8") as handle:
+            for key in sorted(hits, key=lambda key: (key[1], int(key[2]), key[0])):
+                if hits[key] == 0:
+                    handle.write(f"{key[1]}:{key[2]} {key[0]}\n")
 
     # Sum up per unit
     units = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
