@@ -25,7 +25,7 @@ UNIT ?=
 
 include tools/tools.mk
 
-.PHONY: ci lint lint-verilator lint-slang test test-verilator test-verilator-all verilator-models coverage elab mutants \
+.PHONY: ci lint lint-verilator lint-slang test test-verilator test-verilator-all verilator-models coverage-models coverage elab mutants \
   model synth pnr clean check-design check-tools
 
 ci: lint test elab mutants
@@ -132,9 +132,12 @@ test-verilator: $(VERILATOR_KNOWN_FAILING)
 	  --known $(VERILATOR_KNOWN_FAILING) --out $(VERILATOR_DIR)/test --jobs 1 --timeout $(VERILATOR_TIMEOUT) $(VERILATOR_TEST)
 
 # Every test of the list in Verilator, the longest of the last run first
+# Keep the model build apart from the runs, because make -n still runs a line that calls make
 test-verilator-all: $(VERILATOR_KNOWN_FAILING)
+	@rm -f $(VERILATOR_DIR)/models.failed
+	@$(MAKE) -s --no-print-directory verilator-models || touch $(VERILATOR_DIR)/models.failed
 	@status=0; \
-	$(MAKE) -s --no-print-directory verilator-models || status=$$?; \
+	[ ! -f $(VERILATOR_DIR)/models.failed ] || status=1; \
 	VERILATOR_CPU_LIMIT=$(VERILATOR_CPU_LIMIT) TEST_COMMAND='$(VERILATOR_RUN) $(VERILATOR_DIR)/models' $(TEST_RUNNER) --list $(TEST_LIST) \
 	  --known $(VERILATOR_KNOWN_FAILING) --out $(VERILATOR_DIR)/test --jobs $(JOBS) --timeout $(VERILATOR_TIMEOUT) \
 	  $$(dv/verilator/order_tests.sh $(TEST_LIST) $(VERILATOR_DIR)/test $(VERILATOR_TIMES)) || status=$$?; \
@@ -144,10 +147,18 @@ test-verilator-all: $(VERILATOR_KNOWN_FAILING)
 # requirement's cover points that the tests print
 COVERAGE_MINIMUM := 90
 
-coverage: $(VERILATOR_KNOWN_FAILING)
+coverage-models:
 	@start=$$(date +%s); status=0; \
 	$(MAKE) -k -s --no-print-directory -j$(JOBS) $(COVERAGE_MODELS) || status=$$?; \
 	echo "coverage: $(words $(COVERAGE_MODELS)) models in $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+coverage: $(VERILATOR_KNOWN_FAILING)
+	@mkdir -p $(COVERAGE_DIR)
+	@rm -f $(COVERAGE_DIR)/models.failed
+	@$(MAKE) -s --no-print-directory coverage-models || touch $(COVERAGE_DIR)/models.failed
+	@status=0; \
+	[ ! -f $(COVERAGE_DIR)/models.failed ] || status=1; \
 	rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/annotated; \
 	VERILATOR_CPU_LIMIT=$(VERILATOR_CPU_LIMIT) VERILATOR_COVERAGE_DIR=$(COVERAGE_DIR)/data TEST_COMMAND='$(VERILATOR_RUN) $(COVERAGE_DIR)/models' \
 	  $(TEST_RUNNER) --list $(TEST_LIST) --known $(VERILATOR_KNOWN_FAILING) --out $(COVERAGE_DIR)/test \
