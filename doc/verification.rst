@@ -144,25 +144,42 @@ traffic in a form where the reference model knows which blocks a command can see
 Requirement corner cases
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
+The reference model counts each corner case of the requirements when a command
+completes, from the command, its namespace and the CQE, and every test prints the
+counts as ``COVER name hits`` lines before its verdict. A test named in the table
+fails if it does not hit its own points, and ``make coverage`` sums the points
+over all tests and fails if one is never hit.
+
 .. list-table::
    :header-rows: 1
 
    * - Case
-     - Tests
-   * - NLB = 0, and a range ending at NSZE - 1 next to one block past it
-     - ``nlb_zero``, ``lba_range``, and ``pi_edges`` with Type 1 and Type 2 PI
-   * - A Type 1 reference mismatch on a later block
-     - ``pi_type1`` (block 5 of 8, on a Write and on a Read), ``random_pi``
-   * - Application Tag FFFFh disabling checks
-     - ``pi_type1`` (a wrong Guard under FFFFh), ``pi_types`` (Type 3 with an all-ones Reference Tag), ``random_pi``
-   * - PRACT = 1 with metadata larger than the PI
-     - ``pi_pract`` (16 bytes with an 8-byte PI, 64 bytes with a 16-byte PI, media contents checked), ``random_pi``
-   * - A miscomparing Compare-and-Write
-     - ``caw``, ``random_compare``
-   * - A CQ wrapping while full
-     - ``cq_wrap_full`` (a CQ of 4 entries takes 10 CQEs, one freed entry at a time)
+     - Cover point, counted when
+     - Tests that must hit it
+   * - NLB = 0
+     - ``nlb_zero``: a Read, Write or Compare with NLB 0 completes with Success
+     - ``nlb_zero``
+   * - A range ending at NSZE - 1 next to one block past it
+     - ``range_ends_at_nsze_minus_1``: a command whose last block is NSZE - 1 completes with Success. ``range_one_past_nsze``: a command whose last block is NSZE completes with LBA Out of Range
+     - ``lba_range``
    * - A Copy failing at range 3 of 8
+     - ``copy_fails_at_range_3_of_8``: a Copy of 8 ranges fails with 3 in DW0
      - ``copy_fail_pi``, ``copy_fail_read``, ``copy_fail_nsze``, ``copy_fail_write``
+   * - A Type 1 reference mismatch on a later block
+     - ``type1_ref_mismatch_later_block``: a command on a Type 1 namespace ends with Reference Tag Check Error, and its first failing block is not block 0
+     - ``pi_type1`` (block 5 of 8, on a Write and on a Read)
+   * - Application Tag FFFFh disabling checks
+     - ``app_tag_ffff_skips_failing_check``: a checked Read or Write completes with Success, and one of its blocks carries the escape Application Tag and would fail a check with the command's own tag in its place
+     - ``pi_type1`` (a wrong Guard under FFFFh)
+   * - PRACT = 1 with metadata larger than the PI
+     - ``pract_metadata_larger_than_pi``: a Read or Write with PRACT set completes with Success on a namespace whose metadata is larger than its PI
+     - ``pi_pract`` (16 bytes with an 8-byte PI, 64 bytes with a 16-byte PI, media contents checked)
+   * - A miscomparing Compare-and-Write
+     - ``caw_miscompare``: the Compare of a fused pair ends with Compare Failure
+     - ``caw``
+   * - A CQ wrapping while full
+     - ``cq_wraps_while_full``: a CQE is written at entry 0 of a CQ that the CQE before it left full, by the head that the host had rung when it arrived
+     - ``cq_wrap_full`` (a CQ of 4 entries takes 10 CQEs, one freed entry at a time)
 
 Isolation runs
 ~~~~~~~~~~~~~~
@@ -272,11 +289,9 @@ held until the lower.
    * - ``track_lock_random_*``
      - Random traffic at fixed seeds with back-to-back operations, random hold times and random barriers, also narrowed to one namespace or one bucket, with 120 tags, and at the reduced size.
 
-In Verilator, ``track_directed`` and four random runs at the full size give the
-same results as in the simulator, where only the two-replay case fails. Their line
-coverage (``--coverage-line``, merged with ``verilator_coverage``) is:
+The lock table tests run on Verilator models with the rest of the list (see
+Verilator runs and coverage).
 
-============================ ============== ========
 Mutants
 -------
 
@@ -293,69 +308,133 @@ Verilator runs and coverage
 
 Every test of ``dv/tests.list`` also runs on Verilator models, and line and branch
 coverage is measured on them. ``make test-verilator-all`` builds one model for
-each file list of the test list (20 models) under one make, so that translation
+each file list of the test list (23 models) under one make, so that translation
 and C++ compilation share the ``JOBS`` slots, and then runs the tests through the
-same runner as ``make test``. The pass rule, the 600 s limit of a test and the
-known-failing list are the same, and ``dv/verilator/run_model.sh`` also fails a
-test on any ``%Error`` line of the model, such as a failed assertion.
+same runner as ``make test``. A model that fails to build fails only its own tests.
+The pass rule is the same, and ``dv/verilator/run_model.sh`` also fails a test on
+any ``%Error`` line of the model, such as a failed assertion.
 ``make test-verilator TEST=name`` builds only the model that the test needs. The
 C++ is compiled at -O1, and the code that runs once at -O0. Each model runs on one
-thread, because the runner runs the tests side by side. For ``random_init`` the
-model is started with ``+verilator+rand+reset+2``, which randomizes the whole
-model and not only ``fxn_top``.
+thread, because the runner runs the tests side by side.
 
-Note that Verilator copies the body of a module task into every call site unless
-the task carries ``/*verilator no_inline_task*/``. Without it, the main process of
-the top-level testbench had grown into one coroutine of 527,712 lines (42 MB of the
-94 MB of C++), which the C++ compiler had not finished after 21 CPU minutes. Every
-task of the files that ``fxn_tb.sv`` includes (``fxn_tb_host.svh``,
-``fxn_tb_mbox.svh``, the ``fxn_tb_tests*.svh`` files and the files they include)
-now carries it, and so do the most used command builders of those files. The
-tasks of ``fxn_tb.sv`` itself stay inline, because its watchdog, an ``always``
-block, calls ``finish_test``. The test tasks of ``tb_track_lock`` and ``tb_pi``
-carry it too. ``dv/verilator/bench.vlt`` waives Verilator's IMPURE error for these
-files.
-This is safe only for a task that is called from processes that wait on time
-(initial blocks and their forks), because Verilator schedules the writes of such a
-process through a call but not those of an ``always`` block. You should give a new
-test task the same metacomment and keep such a task out of ``always`` blocks. The
-AXI-Lite driver also runs in one process that ``lite_write`` and ``lite_read``
-queue transfers to through a class. The build log of each model gives its size
-and its longest generated function, so a new copy of this kind shows up there.
+The time limit of a test is counted in CPU seconds of its model: 600, or the
+test's ``+timeout``. The runner's own limit is raised to 5,400 s of wall time for
+these runs, so it stops only a model that waits without running. On a shared
+machine the wall time of a test can be several times its CPU time, and a wall
+clock limit then fails long tests that are not stuck. The tests are started
+longest first, by the times of the last run in the build folder, or of
+``dv/verilator/test_times.list`` in a clean build.
 
-The top-level model is now 27 MB of C++ whose longest function is 22,394 lines of
-the design's own clocked logic, and it builds in 285 CPU seconds. The design did not
-change, so the other 67 MB that the model used to hold were copies of test code.
-Most of the remaining C++ is the design, and a profile of ``hard_bytes`` spends
-most of its time in the design's clocked logic.
+The known failures of these runs are those of ``dv/known_failing.list`` and those
+of ``dv/verilator/known_failing.list``, which holds the tests that fail on their
+Verilator models alone, each with its reason.
 
-An earlier release measured the whole top-level model at -O0 against -O1. Its
-compile fell from about 450 to 154 CPU seconds, but its tests ran about eight times
-slower (``perf_seq_4k`` took 70 CPU seconds instead of 8.4), so -O1 is kept.
+Keeping the testbench portable
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A clean build of the 20 models and a run of all 147 tests, with ``JOBS=2``, took
-2,538 s of wall time on the shared 8-core machine while the load average was 25 to
-47 from other jobs. It used 3,002 CPU seconds, 1,808 of them for the models. The
-largest builds were ``tb_track_lock`` (359 CPU seconds), ``tb_track_lock_reduced``
-(293), the top-level testbench (285), ``tb_decode`` (214) and ``tb_pi`` (122). The
-benches of the lock table and the protection engine were changed after that run,
-and ``tb_track_lock``, ``tb_track_lock_reduced`` and ``tb_pi`` now build in 65, 51
-and 34 CPU seconds. The tests took 2,391 s of wall time in all. The longest were ``victim_read_flood``,
-``hard_bytes`` and ``hard_commands``, which the 300 s limit of that run stopped,
-then ``victim_read_flood_caps`` (237 s) and ``victim_write_flood`` (177 s). Every
-other test ended within 113 s.
+Verilator copies the body of a module task into every call site unless the task
+carries ``/*verilator no_inline_task*/``. Without it, the main process of the
+top-level testbench had grown into one coroutine of 527,712 lines, which the C++
+compiler had not finished after 21 CPU minutes. Every task of the files that
+``fxn_tb.sv`` includes now carries it, and so do the test tasks of
+``tb_track_lock`` and ``tb_pi``. The tasks of ``fxn_tb.sv`` itself stay inline,
+because its watchdog, an ``always`` block, calls ``finish_test``.
+``dv/verilator/bench.vlt`` waives Verilator's IMPURE error for these files. This is
+safe only for a task that is called from processes that wait on time (initial
+blocks and their forks), because Verilator schedules the writes of such a process
+through a call but not those of an ``always`` block. You should give a new test
+task the same metacomment and keep such a task out of ``always`` blocks. The build
+log of each model gives its size and its longest generated function, so a task
+that is copied again shows up there.
+
+The same waiver covers ``model_walk`` of the SGL walker bench, which Verilator
+keeps out of line because of its ``ref`` arguments. It only reads the bench's host
+tables.
+
+For ``random_init`` the model is started with ``+verilator+rand+reset+2``, which
+randomizes the whole model and not only ``fxn_top``. Verilator gives a variable
+that starts at 0 no falling edge, so when the output flop of the reset synchronizer
+starts low, the flops behind it keep their random values up to the first clock
+edge, where their reset branch runs. The design's assertions at that edge would
+check values from before any reset, so the testbench turns them off for that one
+edge in Verilator builds (``$assertoff`` on ``dut``). The design is not at fault,
+because an asynchronous reset acts on its level.
+
+A string literal in a conditional (``direction ? "write" : "read"``) is a packed
+vector in Verilator, padded with spaces to the longer arm. Cast both arms to
+``string`` where the result names a figure or a file.
+
+Last full run
+~~~~~~~~~~~~~
+
+The last ``make test-verilator-all JOBS=4`` started from a clean build folder, on
+the 8-core machine while other jobs held its load average between 30 and 70. It
+took 4,555 s of wall time and 2,836 CPU seconds, and it still used a wall clock
+limit of 600 s a test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Result
+   * - Models
+     - 23 built, in 1,423 CPU seconds. The largest are the top-level testbench (336), ``tb_decode`` (236), ``tb_dmov`` (102) and ``tb_track`` (75).
+   * - Tests
+     - 148 passed and 9 failed. The 150 tests that ran to their end used 1,388 CPU seconds, and the longest were ``random_atomic_s35`` (126), ``random_atomic_s17`` (114), ``random_atomic_s10`` (109), ``random_atomic`` (105) and ``copy_bringup_mix`` (80).
+   * - ``random_init``
+     - Failed on the RAM wrappers' address assertions at the first clock edge, from the random start described above. It passes with the assertions turned off for that edge.
+   * - ``perf_seq_512``
+     - The Writes reached 89.80% of the host port against the target of 90%, and the Reads 91.61%. In the simulator the same test gives 94.17% and 91.98%. Both runs are deterministic, but the host and media models pick the order of their read responses with the simulator's own random numbers, so the two simulators measure different traffic. The test is listed in ``dv/verilator/known_failing.list``.
+   * - Timed out
+     - ``hard_bytes`` and ``hard_commands`` (after 1,800 s), ``victim_read_flood``, ``victim_write_flood``, ``victim_read_flood_caps``, ``hard_caw`` and ``caw_acwu_writer`` (after 600 s) were stopped by the wall clock while the machine ran several times more jobs than it has cores. This is why the limit now counts CPU seconds. Run again under the CPU limit, all seven passed: ``hard_bytes`` in 386 CPU seconds, ``hard_commands`` in 307, ``victim_read_flood`` in 200 (ratio 1.48), ``victim_read_flood_caps`` in 188 (ratio 1.24), ``victim_write_flood`` in 144 (ratio 1.19), ``caw_acwu_writer`` in 102 and ``hard_caw`` in 90.
+   * - Known failures
+     - ``random_atomic_s17``, which runs out of time in the simulator, passed on its model in 114 CPU seconds. ``soft_share_commands`` passed, so the rate limiter assertion of the README's known issues was not seen in this run.
+
+With those seven, the whole list takes 2,805 CPU seconds of tests and 1,423 of
+builds, 4,228 in all, which is 529 s on 8 cores if they are kept busy. The run is
+at least as long as the top-level model's build followed by ``hard_bytes`` (386
+CPU seconds). That model built in 138 s of wall time in a run at a lower load,
+because its C++ files compile side by side. A clean build with ``JOBS=8`` on an
+idle machine has not been measured, so it is not known whether it ends within ten
+minutes.
+
+Coverage
+~~~~~~~~
 
 ``make coverage`` builds the models again with ``--coverage-line`` (toggle
 coverage stays off), runs every test, merges the results with
 ``verilator_coverage`` into ``build/coverage/merged.dat``, annotates the sources in
 ``build/coverage/annotated/`` and writes the summary per unit to
-``build/coverage/summary.txt``. A line counts when a line or branch point of
+``build/coverage/summary.txt``. Each run writes its own coverage file, named by
+bench, test, seed and plusargs. A line counts when a line or branch point of
 Verilator covers it, which leaves out declarations and continuous assignments,
 and it is hit when any instance hits it. Branches are the arms of ``if`` and
-``else``. The target fails when a model does not build or a test does not pass,
-and the figures are not a gate. The exclusions and their reasons are listed in
-``dv/verilator/coverage_exclusions.txt``: the simulation models of the PDK
-macros, and checker code between ```ifndef SYNTHESIS`` and its ```endif``.
+``else``. The summary also sums the ``COVER`` lines of every test log.
+
+The target fails when a model does not build, a test does not pass, a cover point
+is never hit, or the lines or branches of all units together fall below 90%. The
+exclusions and their reasons are listed in
+``dv/verilator/coverage_exclusions.txt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded
+     - Reason
+   * - ``rtl/lib/macro/*``
+     - Simulation models of the PDK memory macros, which are not taped out from this source.
+   * - Code between ```ifndef SYNTHESIS`` and its ```endif``
+     - Checker code that only feeds assertions.
+
+The last coverage run reached 99.0% of the lines and 98.7% of the branches, and
+every unit is above 90%. It merges 156 of the 157 tests. The models were built by
+``make coverage`` on the tree before the random-start and figure name fixes above,
+so ``random_init`` failed its first-edge assertion there (its coverage file is
+merged, because the run reached its end) and ``perf_seq_512`` failed as listed.
+The tests ran through the same runner in three parts, because the first run was
+stopped to drop its wall clock limit, and the coverage files of its first 16 tests
+were deleted by a ``make -n coverage`` of the old recipe and written again.
+``hard_bytes`` had not ended when the figures were taken and is left out.
 
 .. list-table:: Coverage of all tests of ``dv/tests.list``, merged
    :header-rows: 1
@@ -364,60 +443,92 @@ macros, and checker code between ```ifndef SYNTHESIS`` and its ```endif``.
      - Lines hit
      - Branches hit
    * - ``rtl/cpl/``
-     - 286 of 293 (97.6%)
-     - 100 of 102 (98.0%)
+     - 292 of 299 (97.7%)
+     - 98 of 100 (98.0%)
+   * - ``rtl/cvs/``
+     - 732 of 736 (99.5%)
+     - 225 of 232 (97.0%)
    * - ``rtl/decode/``
-     - 296 of 296 (100%)
-     - 77 of 78 (98.7%)
+     - 315 of 315 (100.0%)
+     - 79 of 80 (98.8%)
    * - ``rtl/dmov/``
-     - 1,384 of 1,391 (99.5%)
-     - 463 of 468 (98.9%)
+     - 1,841 of 1,848 (99.6%)
+     - 654 of 658 (99.4%)
    * - ``rtl/fetch/``
      - 447 of 450 (99.3%)
      - 172 of 176 (97.7%)
    * - ``rtl/hif/``
-     - 166 of 166 (100%)
-     - 50 of 50 (100%)
+     - 203 of 203 (100.0%)
+     - 66 of 66 (100.0%)
    * - ``rtl/lib/``
-     - 114 of 114 (100%)
-     - 70 of 70 (100%)
+     - 117 of 117 (100.0%)
+     - 70 of 70 (100.0%)
    * - ``rtl/media/``
-     - 125 of 128 (97.7%)
-     - 54 of 54 (100%)
+     - 170 of 172 (98.8%)
+     - 64 of 64 (100.0%)
    * - ``rtl/pi/``
-     - 116 of 116 (100%)
-     - 60 of 60 (100%)
+     - 116 of 116 (100.0%)
+     - 60 of 60 (100.0%)
    * - ``rtl/qctx/``
      - 408 of 412 (99.0%)
      - 133 of 136 (97.8%)
    * - ``rtl/rate/``
-     - 391 of 391 (100%)
-     - 107 of 108 (99.1%)
+     - 413 of 420 (98.3%)
+     - 114 of 116 (98.3%)
    * - ``rtl/regs/``
-     - 490 of 506 (96.8%)
-     - 173 of 182 (95.1%)
+     - 676 of 697 (97.0%)
+     - 236 of 246 (95.9%)
+   * - ``rtl/top/``
+     - 3 of 3 (100.0%)
+     - 6 of 6 (100.0%)
    * - ``rtl/track/``
-     - 837 of 850 (98.5%)
-     - 255 of 256 (99.6%)
+     - 1,064 of 1,077 (98.8%)
+     - 339 of 340 (99.7%)
    * - ``rtl/walk/``
-     - 325 of 325 (100%)
-     - 90 of 90 (100%)
+     - 581 of 587 (99.0%)
+     - 170 of 170 (100.0%)
    * - All
-     - 5,385 of 5,438 (99.0%)
-     - 1,804 of 1,830 (98.6%)
+     - 7,378 of 7,452 (99.0%)
+     - 2,486 of 2,520 (98.7%)
 
-In the last run of ``make test-verilator-all``, every test that passes in the
-simulator passed on its Verilator model except ``soft_share_commands``, which
-trips the rate limiter's ``refill while selecting`` assertion there (see the
-README's known issues). ``validation`` fails in both simulators, because the
-reference model now predicts an SGL status for its two PSDT commands where the
-test expects Invalid Field in Command. ``hard_bytes`` passed in 369 s once the
-limit was 600 s. The coverage models draw other random values: in the run that measured the table above, ``decode_unit`` failed (see the
-README's known issues), and ``hard_bytes`` and ``hard_commands`` ran past the
-300 s limit, so ``make coverage`` reported failure. The eight ``track_random`` runs
-and the two ``pi_random`` runs write their coverage files under one name each, so
-only one of each was merged.
+.. list-table:: Cover points, hits summed over all tests
+   :header-rows: 1
 
+   * - Point
+     - Hits
+     - Tests that hit it
+   * - ``nlb_zero``
+     - 24,001
+     - ``atomic_boundary_mam``, ``atomic_boundary_single``, ``atomic_unit1``, ``atomic_unit16`` and 43 more
+   * - ``range_ends_at_nsze_minus_1``
+     - 16
+     - ``lba_range``, ``pi_edges``, ``space_charges``, ``verify``
+   * - ``range_one_past_nsze``
+     - 236
+     - ``lba_range``, ``pi_edges``, ``random_1``, ``random_2`` and 8 more
+   * - ``copy_fails_at_range_3_of_8``
+     - 7
+     - ``copy_fail_nsze``, ``copy_fail_pi``, ``copy_fail_read``, ``copy_fail_write``
+   * - ``type1_ref_mismatch_later_block``
+     - 9
+     - ``pi_type1``, ``random_pi``, ``random_pi_s19``, ``verify``
+   * - ``app_tag_ffff_skips_failing_check``
+     - 48
+     - ``pi_type1``, ``pi_types``, ``random_pi``, ``random_pi_s19``
+   * - ``pract_metadata_larger_than_pi``
+     - 641
+     - ``compare``, ``pi_edges``, ``pi_pract``, ``pi_types`` and 3 more
+   * - ``caw_miscompare``
+     - 101
+     - ``caw``, ``caw_acwu_writer``, ``fused``, ``random_compare`` and 2 more
+   * - ``cq_wraps_while_full``
+     - 2
+     - ``cq_wrap_full``
+
+Nothing is excluded beyond the two rules above. The lines and branches that no
+test hit are listed in ``build/coverage/missed.txt`` after a run. They have not
+been sorted into unreachable and untested ones, and no directed test was added for
+them.
 
 What is not run yet
 -------------------

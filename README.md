@@ -108,8 +108,8 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build, waivers in `rtl/lint.vlt` and `rtl/lint_reduced.vlt` with their reasons |
 | `make test` | every test of `dv/tests.list` (top-level and unit), ending with `N passed, N failed`. Tests in `dv/known_failing.list` are reported apart |
 | `make test-verilator TEST=smoke` | one test of `dv/tests.list` on its Verilator model, built first if needed (outside CI) |
-| `make test-verilator-all` | every test of `dv/tests.list` on Verilator models, with the same pass rule and known-failing list as `make test` (outside CI) |
-| `make coverage` | every test on Verilator models with line and branch coverage, merged and summed up per unit in `build/coverage/summary.txt` (outside CI) |
+| `make test-verilator-all` | every test of `dv/tests.list` on Verilator models, with the pass rule of `make test`, a limit in CPU seconds, and the known failures of `dv/known_failing.list` and `dv/verilator/known_failing.list` (outside CI) |
+| `make coverage` | every test on Verilator models with line and branch coverage, merged and summed up per unit in `build/coverage/summary.txt` with the hits of the requirement's cover points. It fails below 90% or on a cover point never hit (outside CI) |
 | `make elab` | the synthesis front end reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each in a copy of the tree against its test |
 | `make model` | the Murphi models of the lock protocol (outside CI, needs rumur) |
@@ -136,7 +136,7 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 3,090 against 2,490 cycles, 1.24 times | `make test TEST=victim_read_flood_caps` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,013 against 2,490 cycles, 1.21 times | `make test TEST=victim_write_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.24% | `make test TEST=hard_caw` |
-| Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.6% of branches, from a run with 3 failures, before this release's features (see known issue 9) | `make coverage` |
+| Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.7% of branches, every unit above 90%, from 156 of the 157 tests (see known issue 9) | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 88,557 cells, 18,536 registers, 2,222 ps met with 12 ps to spare by the synthesis estimate | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 17,030 cells, 3,829 registers, 2,222 ps met with 120 ps to spare by the synthesis estimate | `make synth TOP=fxn_dmov_hsched` |
 | Full design synthesis at the slow corner | 450 MHz | 905,326 cells, 198,068 registers, 2,222 ps met with 2 ps to spare by the synthesis estimate, measured before the Copy and space engines, the SGL walker with its packing stage and the host-out round robin were merged | `make synth` |
@@ -216,17 +216,16 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    command its own byte counts, and `decode_unit` checks them, but no top-level
    test sends such a pair. When more than about 10 pairs are
    in their compare phase at once, lock grants pause until some finish.
-9. Line and branch coverage (`make coverage`) is not yet a CI gate, and the test
-   plan's cover points are not written. The figure above comes from a run in
-   which `decode_unit` failed on its coverage model, `hard_bytes` and
-   `hard_commands` ran past the 300 s limit, and only one of the eight
-   `track_random` runs and one of the two `pi_random` runs were merged, because
-   their coverage files shared a name. Each coverage file is now named by bench,
-   test, seed and plusargs. `decode_unit` failed because its bench gave the
-   Compare of a fused pair the Write's byte counts, and it passes on its coverage
-   model since the bench was corrected. The two Hard limit runs carry a limit of
-   1,800 s, which is a guess, because their coverage model has not been timed.
-   The whole `make coverage` has not been run again.
+9. Line and branch coverage (`make coverage`) is not yet a CI gate. Its last run
+   merged 156 of the 157 tests, on models built before the testbench's fix for
+   Verilator's random start, so `random_init` failed there after it had written its
+   coverage. The tests ran in three parts through the same runner, because the
+   first run was stopped to drop its wall clock limit, and `hard_bytes` had not
+   ended when the figures were taken. Every cover point of the requirement's
+   corner cases was hit (`doc/verification.rst` gives the counts). The lines and
+   branches that no test hit have not been sorted into unreachable and untested
+   ones. The whole `make coverage` has not been run from start to end in one go
+   on the final tree.
 10. `make pnr` has not been run, so no unit has been routed or proved equal to its
     RTL, and no netlist has been simulated from X. The synthesis figures above
     are the synthesis tool's estimates, and the full design was not synthesized
@@ -329,26 +328,22 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     each other one cycle at a time, but the window in which the barrier is raised
     while the Write holds only its first lock can't be seen at the ports, so the
     test can't show that it hit it.
-27. The Verilator flow (`make test-verilator-all`) was slow to build because
-    Verilator copies a module task into every call site. The top-level
-    testbench had become 94 MB of C++ with one coroutine of 527,712 lines, which
-    the C++ compiler had not finished after 21 CPU minutes. With the test tasks
-    kept out of line (see `dv/verilator/bench.vlt`) it is 27 MB whose longest
-    function is 22,394 lines, and it builds in 285 CPU seconds. The lock table
-    and protection benches fell from 359, 293 and 122 CPU seconds to 65, 51 and
-    34. A clean build of all 20 models and a run of the 147 tests took 3,002 CPU
-    seconds (1,808 of them to build, before the unit benches were changed) and
-    2,538 s of wall time with `JOBS=2` at a load average of 25 to 47. A run with
-    `JOBS=8` on an idle machine has not been measured. The longest tests are
-    `hard_bytes` (369 s), `victim_read_flood`, `hard_commands` (280 s) and
-    `victim_read_flood_caps` (237 s), so they set the run's length.
-    That run was made on the design before Copy, SGL and the host-out round robin
-    were merged, so their tests have not run on Verilator models, and
-    `make coverage` has not been run again. `make test-verilator-all` starts the
-    tests that took longest in its last run first. A new test task stays out of
-    line only if it carries the same metacomment and is not called from an always
-    block, and nothing but the longest-function line of the build log would show a
-    task that does not.
+27. A clean build and a run of the whole list on Verilator models
+    (`make test-verilator-all JOBS=4`) took 4,555 s of wall time and 2,836 CPU
+    seconds, on the shared 8-core machine at a load average of 30 to 70 from other
+    jobs. The 23 models took 1,423 CPU seconds to build (the top-level testbench
+    336) and the 150 tests that ran to their end 1,388. Of 157 tests, 148 passed.
+    `random_init` failed on an artifact of Verilator's random start, which the
+    testbench now avoids (see `doc/verification.rst`). `perf_seq_512` measured
+    89.80% for its Writes, because Verilator draws other response orders than the
+    simulator, and it is listed in `dv/verilator/known_failing.list`. Seven long
+    tests were stopped by the wall clock limit of that run, which now counts CPU
+    seconds instead. Run again under that limit, all seven passed, and together
+    they took 1,417 CPU seconds, so the whole list takes 4,228 CPU seconds, or
+    529 s on 8 cores if they are kept busy. `random_atomic_s17`, a known failure of
+    the simulator, passed on its model in 114 CPU seconds, and `soft_share_commands`
+    passed too (see issue 30). A run with `JOBS=8` on an idle machine, which the
+    ten-minute aim is about, has not been measured.
 28. `hard_bytes` and `hard_commands` each simulate about 4 million cycles and can
     take over 10 minutes on a loaded machine, so their test lines carry a time
     limit of 1,800 s.
