@@ -427,14 +427,13 @@ exclusions and their reasons are listed in
      - Checker code that only feeds assertions.
 
 The last coverage run reached 99.0% of the lines and 98.7% of the branches, and
-every unit is above 90%. It merges 156 of the 157 tests. The models were built by
+every unit is above 90%. It merges all 157 tests. The models were built by
 ``make coverage`` on the tree before the random-start and figure name fixes above,
 so ``random_init`` failed its first-edge assertion there (its coverage file is
 merged, because the run reached its end) and ``perf_seq_512`` failed as listed.
 The tests ran through the same runner in three parts, because the first run was
 stopped to drop its wall clock limit, and the coverage files of its first 16 tests
 were deleted by a ``make -n coverage`` of the old recipe and written again.
-``hard_bytes`` had not ended when the figures were taken and is left out.
 
 .. list-table:: Coverage of all tests of ``dv/tests.list``, merged
    :header-rows: 1
@@ -498,11 +497,11 @@ were deleted by a ``make -n coverage`` of the old recipe and written again.
      - Hits
      - Tests that hit it
    * - ``nlb_zero``
-     - 24,001
-     - ``atomic_boundary_mam``, ``atomic_boundary_single``, ``atomic_unit1``, ``atomic_unit16`` and 43 more
+     - 24,977
+     - ``atomic_boundary_mam``, ``atomic_boundary_single``, ``atomic_unit1``, ``atomic_unit16`` and 44 more
    * - ``range_ends_at_nsze_minus_1``
-     - 16
-     - ``lba_range``, ``pi_edges``, ``space_charges``, ``verify``
+     - 17
+     - ``hard_bytes``, ``lba_range``, ``pi_edges``, ``space_charges`` and 1 more
    * - ``range_one_past_nsze``
      - 236
      - ``lba_range``, ``pi_edges``, ``random_1``, ``random_2`` and 8 more
