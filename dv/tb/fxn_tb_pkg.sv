@@ -1529,6 +1529,7 @@ package fxn_tb_pkg;
     endfunction
 
     `include "fxn_tb_sgl_model.svh"
+    `include "fxn_tb_cover.svh"
 
     // Register a submitted command
     function void add_command(fxn_tb_cmd cmd);
@@ -1595,6 +1596,7 @@ package fxn_tb_pkg;
                        cq.head_rung));
       cq.expected_index = (index + 1) % cq.entries;
       if (cq.expected_index == 0) cq.phase = !cq.phase;
+      cover_cqe(cqid, index);
 
       if (discard_completions) begin
         fail($sformatf("CQ %0d: CQE for SQ %0d CID %0d written after controller disable", cqid, sqid,
@@ -1648,6 +1650,7 @@ package fxn_tb_pkg;
       end
 
       check_effects(cmd, status);
+      cover_command(cmd, status, dw);
       if (release_buffers) release_host_buffers(cmd);
       remove_owner(allowed_writes, cmd.id);
       remove_owner(allowed_reads, cmd.id);
