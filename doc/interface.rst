@@ -2423,13 +2423,30 @@ when its cap is smaller.
 Host writes of Read data
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Read data reaches the host write port one piece at a time, and tenants take turns
-at piece boundaries. A Read piece may start once the first block of its media data
-has landed in the buffer. Among the tenants that have such a piece, the port takes
-one piece from each in round robin, and the pieces of one tenant go in the order
-they were granted buffer credit. A piece that has started keeps the port until its
-last byte, so a tenant with a landed piece waits behind at most one piece of every
-other tenant, plus the blocks that the port had already started.
+Read data reaches the host write port in turns. A turn is the next 4 KiB of one
+piece's data with the metadata of those blocks: one block of 4 KiB, or eight
+blocks of 512 bytes, counted from the piece's first block. The last turn of a
+piece may be shorter.
+
+A piece becomes ready once the first block of its media data has landed in the
+buffer, and it stays ready from its first turn until its last. Each tenant offers
+its oldest unfinished piece, so the pieces of one tenant go whole, one after the
+other, in the order they were granted buffer credit. Among the tenants that offer a
+ready piece, the port takes one turn from each in round robin. When a turn ends and
+no other tenant offers a ready piece, the same piece goes on with its next turn
+without a break.
+
+The host writes of one piece are issued in transfer order. A turn's writes end at
+its last byte, so a 64-byte host line that holds bytes of two turns is written
+twice, each time with the strobes of one turn's bytes, and writes of other tenants
+may come between the two. Host writes of separate metadata follow the same turns.
+A piece whose host segments failed, or whose media data failed on a block, is not
+paused after that point, because it makes no further host writes.
+
+A tenant with a ready piece therefore waits behind at most one turn of every other
+tenant, plus the blocks that the port had already started, which are at most four
+blocks. The CQE of a Read is still written only after the write response of every
+data and metadata write of the command.
 
 Ordering where requests meet
 ----------------------------
@@ -2450,7 +2467,7 @@ Ordering where requests meet
    * - Two Compares, or a Compare and a Read, that overlap
      - Order free, and they may run at the same time.
    * - Read data of pieces of different tenants
-     - Tenants take turns one piece at a time once a piece's first block has landed. The order of pieces of one tenant is the order of their buffer credit grants.
+     - Tenants take turns of 4 KiB of data once a piece's first block has landed. The pieces of one tenant go whole in the order of their buffer credit grants, and the writes of one piece go in transfer order.
    * - Completions of commands from one SQ
      - Order free
    * - CQEs for one CQ
