@@ -793,6 +793,18 @@ module fxn_dmov
   status_t served_status;
   logic served_summary_take;
   logic first_landed;
+  logic [DMOV_NBLK_W-1:0] served_start_block;
+  logic served_hold;
+  logic others_waiting;
+  logic turn_valid;
+  tenant_t turn_tenant;
+  logic turn_finished;
+  logic [DMOV_NBLK_W-1:0] turn_next_block;
+  logic turn_hold_next;
+  logic [1:0] builder_turn_end_valid;
+  logic [1:0] builder_turn_end_pause;
+  logic [1:0] builder_rest_valid;
+  seg_t [1:0] builder_rest_seg;
 
   // Serve landed read pieces by tenant in turn, with their host segments
   assign first_landed = mbeat_valid && mbeat_ready && mbeat.last && (mbeat.blk_idx == '0);
@@ -825,12 +837,28 @@ module fxn_dmov
       .out_piece(served_piece),
       .out_err(served_err),
       .out_status(served_status),
+      .out_start_block(served_start_block),
+      .out_hold(served_hold),
+      .others_waiting(others_waiting),
+      .turn_valid(turn_valid),
+      .turn_tenant(turn_tenant),
+      .turn_finished(turn_finished),
+      .turn_next_block(turn_next_block),
+      .turn_hold_next(turn_hold_next),
       .out_data_seg_valid(read_seg_valid[0]),
       .out_data_seg_ready(read_seg_take[0]),
       .out_data_seg(read_data_seg),
       .out_meta_seg_valid(read_seg_valid[1]),
       .out_meta_seg_ready(read_seg_take[1]),
-      .out_meta_seg(read_meta_seg)
+      .out_meta_seg(read_meta_seg),
+      .data_turn_end_valid(builder_turn_end_valid[0]),
+      .data_turn_end_pause(builder_turn_end_pause[0]),
+      .data_rest_valid(builder_rest_valid[0]),
+      .data_rest_seg(builder_rest_seg[0]),
+      .meta_turn_end_valid(builder_turn_end_valid[1]),
+      .meta_turn_end_pause(builder_turn_end_pause[1]),
+      .meta_rest_valid(builder_rest_valid[1]),
+      .meta_rest_seg(builder_rest_seg[1])
   );
 
   fxn_dmov_hout #(
@@ -846,6 +874,14 @@ module fxn_dmov
       .summary_ready(served_summary_take),
       .summary_err(served_err),
       .summary_status(served_status),
+      .piece_start_block(served_start_block),
+      .piece_hold(served_hold),
+      .others_waiting(others_waiting),
+      .turn_valid(turn_valid),
+      .turn_tenant(turn_tenant),
+      .turn_finished(turn_finished),
+      .turn_next_block(turn_next_block),
+      .turn_hold_next(turn_hold_next),
       .map_write_en(map_write_en),
       .map_write_addr(map_write_addr),
       .map_write_data(map_write_data),
@@ -1045,7 +1081,11 @@ module fxn_dmov
       .burst(burst[0]),
       .line_valid(line_valid[0]),
       .line_ready(line_ready[0]),
-      .line(line[0])
+      .line(line[0]),
+      .turn_end_valid(builder_turn_end_valid[0]),
+      .turn_end_pause(builder_turn_end_pause[0]),
+      .rest_valid(builder_rest_valid[0]),
+      .rest_seg(builder_rest_seg[0])
   );
 
   fxn_dmov_hwb u_meta_builder (
@@ -1062,7 +1102,11 @@ module fxn_dmov
       .burst(burst[1]),
       .line_valid(line_valid[1]),
       .line_ready(line_ready[1]),
-      .line(line[1])
+      .line(line[1]),
+      .turn_end_valid(builder_turn_end_valid[1]),
+      .turn_end_pause(builder_turn_end_pause[1]),
+      .rest_valid(builder_rest_valid[1]),
+      .rest_seg(builder_rest_seg[1])
   );
 
   fxn_dmov_hwr u_hwr (

@@ -20,6 +20,15 @@ module fxn_dmov_hout
     output logic                            summary_ready,
     input  logic                            summary_err,
     input  status_t                         summary_status,
+    // Turn of the piece, and its end
+    input  logic        [  DMOV_NBLK_W-1:0] piece_start_block,
+    input  logic                            piece_hold,
+    input  logic                            others_waiting,
+    output logic                            turn_valid,
+    output tenant_t                         turn_tenant,
+    output logic                            turn_finished,
+    output logic        [  DMOV_NBLK_W-1:0] turn_next_block,
+    output logic                            turn_hold_next,
     // Chunk map
     input  logic                            map_write_en,
     input  logic        [     VCHUNK_W-1:0] map_write_addr,
@@ -66,7 +75,8 @@ module fxn_dmov_hout
   typedef enum logic [1:0] {
     TOKEN_BLOCK,
     TOKEN_DRAIN,
-    TOKEN_END
+    TOKEN_END,
+    TOKEN_PAUSE
   } token_kind_e;
 
   typedef enum logic [1:0] {
@@ -85,6 +95,7 @@ module fxn_dmov_hout
 
   typedef struct packed {
     step_kind_e kind;
+    logic pause;
     logic meta_lane_valid;
     logic [2:0] meta_lane;
     logic last_of_block;
@@ -105,11 +116,12 @@ module fxn_dmov_hout
     tenant_t tenant;
   } free_entry_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     GATE_IDLE,
     GATE_LOOK,
     GATE_CHECK,
-    GATE_END
+    GATE_END,
+    GATE_PAUSE
   } gate_state_e;
 
   // Landed blocks, marked on the chunk of their last line
@@ -141,7 +153,11 @@ module fxn_dmov_hout
   dmov_piece_t gate_piece;
   status_t gate_status;
   logic gate_stopped;
+  logic gate_hold;
   logic [DMOV_NBLK_W-1:0] gate_block;
+  logic [DMOV_NBLK_W-1:0] gate_next_block;
+  logic gate_last;
+  logic gate_pause;
   logic [VLINE_W-1:0] gate_vline;
   logic [VCHUNK_W-1:0] gate_distance;
   logic gate_filled;
@@ -162,6 +178,12 @@ module fxn_dmov_hout
   assign gate_filled = {1'b0, gate_distance} < map_filled;
   assign gate_lookup = (gate_state == GATE_LOOK) && gate_filled;
   assign gate_landed = chunk_done[gate_chunk];
+
+  // End a held piece's turn after each 4 KiB when another tenant waits, unless it has stopped
+  assign gate_next_block = gate_block + 1'b1;
+  assign gate_last = (gate_next_block == gate_piece.blocks);
+  assign gate_pause = gate_hold && others_waiting && !gate_stopped && !chunk_err[gate_chunk] &&
+      (gate_piece.lba_4k || (gate_next_block[2:0] == 3'd0));
   assign piece_ready = (gate_state == GATE_IDLE) && piece_valid && summary_valid;
   assign summary_ready = piece_ready;
 
@@ -190,8 +212,21 @@ module fxn_dmov_hout
     end else if (gate_state == GATE_END) begin
       token_valid   = 1'b1;
       token_in.kind = TOKEN_END;
+    end else if (gate_state == GATE_PAUSE) begin
+      token_valid   = 1'b1;
+      token_in.kind = TOKEN_PAUSE;
     end
   end
+
+  // Report a held piece's turn as its end token goes out
+  assign turn_valid = token_valid && token_ready &&
+      ((gate_state == GATE_PAUSE) || (gate_state == GATE_END && gate_hold));
+  assign turn_tenant = gate_piece.tenant;
+  assign turn_finished = (gate_state == GATE_END);
+  assign turn_next_block = gate_block;
+  assign turn_hold_next = gate_piece.lba_4k ?
+      ((gate_piece.blocks - gate_block) > DMOV_NBLK_W'(1)) :
+      ((gate_piece.blocks - gate_block) > DMOV_NBLK_W'(8));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,7 +250,13 @@ module fxn_dmov_hout
             if (chunk_err[gate_chunk]) begin
               gate_stopped <= 1'b1;
             end
-            gate_state <= (gate_block == gate_piece.blocks - 1'b1) ? GATE_END : GATE_LOOK;
+            if (gate_last) begin
+              gate_state <= GATE_END;
+            end else if (gate_pause) begin
+              gate_state <= GATE_PAUSE;
+            end else begin
+              gate_state <= GATE_LOOK;
+            end
           end
         end
         default: begin
@@ -231,7 +272,8 @@ module fxn_dmov_hout
     if (piece_ready) begin
       gate_piece  <= piece;
       gate_status <= summary_err ? summary_status : STATUS_SUCCESS;
-      gate_block  <= '0;
+      gate_block  <= piece_start_block;
+      gate_hold   <= piece_hold;
     end else if (gate_state == GATE_CHECK && token_valid && token_ready) begin
       gate_block <= gate_block + 1'b1;
     end
@@ -304,6 +346,10 @@ module fxn_dmov_hout
       TOKEN_DRAIN: begin
         step_in.kind = STEP_FREE;
         step_in.free_valid = 1'b1;
+      end
+      TOKEN_PAUSE: begin
+        step_in.kind  = STEP_END;
+        step_in.pause = 1'b1;
       end
       default: begin
         step_in.kind = STEP_END;
@@ -397,7 +443,7 @@ module fxn_dmov_hout
     need_data = (step.kind == STEP_LINE) || (step.kind == STEP_META) || (step.kind == STEP_END);
     need_meta = step.has_meta && ((step.kind == STEP_LINE && step.last_of_block) ||
                                   (step.kind == STEP_END));
-    need_done = (step.kind == STEP_END);
+    need_done = (step.kind == STEP_END) && !step.pause;
   end
 
   assign fire = step_head_valid && (!need_read || rd_data_valid) && (!need_data || data_ready) &&
@@ -417,12 +463,14 @@ module fxn_dmov_hout
   assign data_chunk.data = (step.kind == STEP_META) ? meta_lanes : rd_data;
   assign data_chunk.length = (step.kind == STEP_META) ? meta_bytes : 7'd64;
   assign data_chunk.slot = step.slot;
+  assign data_chunk.pause = step.pause;
 
   assign meta_valid = fire && need_meta;
   assign meta_chunk.is_end = (step.kind == STEP_END);
   assign meta_chunk.data = meta_now;
   assign meta_chunk.length = meta_bytes;
   assign meta_chunk.slot = step.slot;
+  assign meta_chunk.pause = step.pause;
 
   assign done_valid = fire && need_done;
   assign done_tag = step.tag;
@@ -460,6 +508,12 @@ module fxn_dmov_hout
   else $error("fxn_dmov_hout: read result taken without data");
   assert property (@(posedge clk) disable iff (!rst_n) piece_ready |-> piece.blocks != '0)
   else $error("fxn_dmov_hout: read piece without blocks");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      piece_ready |-> piece_start_block < piece.blocks)
+  else $error("fxn_dmov_hout: turn starts past the piece");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      piece_ready && piece_start_block != '0 |-> !summary_err)
+  else $error("fxn_dmov_hout: failed piece resumed");
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid && commit_side[1] |-> !chunk_done[commit_chunk])
   else $error("fxn_dmov_hout: block landed twice on one chunk");

@@ -23,7 +23,12 @@ module fxn_dmov_hwb
     output dmov_burst_t burst,
     output logic        line_valid,
     input  logic        line_ready,
-    output dmov_hline_t line
+    output dmov_hline_t line,
+    // Turn ends, with the rest of the loaded segment at a pause
+    output logic        turn_end_valid,
+    output logic        turn_end_pause,
+    output logic        rest_valid,
+    output seg_t        rest_seg
 );
 
   localparam int unsigned COUNT_W = $clog2(BURST_MAX + 1);
@@ -122,9 +127,11 @@ module fxn_dmov_hwb
   end
 
   // Load segments of the current piece, drop the rest of a stopped one. The first segment of the
-  // next piece loads in the cycle that ends a finished piece, which saves a bubble per piece.
+  // next piece loads in the cycle that ends a finished piece, which saves a bubble per piece. A
+  // pause loads nothing in its own cycle, because the ring still holds the paused turn's segments.
   assign load_seg = seg_valid && !discard &&
-      ((!seg_loaded && !seen_last && !(chunk_valid && chunk.is_end)) || (take_end && seen_last));
+      ((!seg_loaded && !seen_last && !(chunk_valid && chunk.is_end)) ||
+       (take_end && seen_last && !chunk.pause));
   assign seg_ready = load_seg || (discard && seg_valid);
 
   // Ready must not look at in_valid, because the source's valid waits on it
@@ -178,16 +185,29 @@ module fxn_dmov_hwb
     end
   end
 
-  // Close bursts at segment ends, at the size limit and at the piece end
+  // Close bursts at segment ends, at the size limit, at a pause and at the piece end
   assign close = emit && (seg_end || open_count == COUNT_W'(BURST_MAX - 1));
-  assign push_burst = close || take_end;
+  assign push_burst = close || (take_end && (!chunk.pause || emit || open_count != '0));
 
   always_comb begin
     burst_in.addr = (open_count == '0) ? line_addr : open_addr;
     burst_in.len = AXI_LEN_W'(open_count) - AXI_LEN_W'(!emit);
     burst_in.slot = flush_pending ? flush_slot : chunk.slot;
     burst_in.has_burst = emit || (open_count != '0);
-    burst_in.piece_end = take_end;
+    burst_in.piece_end = take_end && !chunk.pause;
+  end
+
+  // Hand the segment's rest to the ring at a pause, from the next byte on
+  assign turn_end_valid = take_end;
+  assign turn_end_pause = chunk.pause;
+  assign rest_valid = seg_loaded;
+
+  always_comb begin
+    rest_seg = '0;
+    rest_seg.addr = {line_addr[ADDR_W-1:6], pos};
+    rest_seg.length = seg_left;
+    rest_seg.last = seen_last;
+    rest_seg.bucket = bucket;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -233,7 +253,7 @@ module fxn_dmov_hwb
         seen_last <= 1'b0;
         seg_loaded <= 1'b0;
         chunk_used <= '0;
-        discard <= !seen_last;
+        discard <= !seen_last && !chunk.pause;
       end
       if (load_seg) begin
         seg_loaded <= !seg.err;

@@ -206,12 +206,13 @@ package fxn_dmov_pkg;
     logic raw;
   } dmov_mstep_t;
 
-  // Bytes handed to a host write builder
+  // Bytes handed to a host write builder. An end with pause set ends a turn, not the piece.
   typedef struct packed {
     logic is_end;
     logic [HDATA_W-1:0] data;
     logic [6:0] length;
     slot_t slot;
+    logic pause;
   } dmov_chunk_t;
 
   // Host write burst, or the end of a piece

@@ -5,9 +5,11 @@ module fxn_dmov_sring
 #(
     parameter int unsigned DEPTH = 512,
     parameter int unsigned NUM_TAG = 512,
+    parameter int unsigned NUM_TENANT = 32,
     parameter int unsigned ORDER_DEPTH = 8,
     localparam int unsigned PTR_W = $clog2(DEPTH),
-    localparam int unsigned TAG_AW = $clog2(NUM_TAG)
+    localparam int unsigned TAG_AW = $clog2(NUM_TAG),
+    localparam int unsigned TENANT_AW = (NUM_TENANT > 1) ? $clog2(NUM_TENANT) : 1
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -15,19 +17,55 @@ module fxn_dmov_sring
     input  logic                             in_valid,
     output logic                             in_ready,
     input  seg_t                             in_seg,
-    // Answers to send, by tag, in service order
+    // Turns to serve, by tag, in service order
     input  logic                             order_valid,
     output logic                             order_ready,
     input  logic [               TAG_AW-1:0] order_tag,
+    input  logic [            TENANT_AW-1:0] order_tenant,
+    input  logic                             order_resume,
     output logic [$clog2(ORDER_DEPTH+1)-1:0] order_count,
     // Segments in service order
     output logic                             out_valid,
     input  logic                             out_ready,
-    output seg_t                             out_seg
+    output seg_t                             out_seg,
+    // Turn ends from the builder, with what is left of its segment at a pause
+    input  logic                             turn_end_valid,
+    input  logic                             turn_end_pause,
+    input  logic                             rest_valid,
+    input  seg_t                             rest_seg
 );
 
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned COUNT_W = $clog2(ORDER_DEPTH + 1);
+
+  typedef struct packed {
+    logic [TAG_AW-1:0] tag;
+    logic [TENANT_AW-1:0] tenant;
+    logic resume;
+  } order_t;
+
+  typedef struct packed {
+    logic [TAG_AW-1:0] tag;
+    logic [TENANT_AW-1:0] tenant;
+  } turn_t;
+
+  // A start of empty means the answer has no entries left in the ring
+  typedef struct packed {
+    logic empty;
+    logic [PTR_W-1:0] ptr;
+  } start_t;
+
+  typedef struct packed {
+    logic valid;
+    seg_t seg;
+  } rest_t;
+
+  typedef struct packed {
+    seg_t seg;
+    logic owned;
+    logic [PTR_W-1:0] ptr;
+  } out_entry_t;
 
   logic [PTR_W:0] write_ptr;
   logic [PTR_W:0] tail_ptr;
@@ -35,24 +73,38 @@ module fxn_dmov_sring
   logic push;
   logic in_first;
   logic tail_advance;
+  order_t order_in;
+  order_t order_head;
   logic order_head_valid;
-  logic [TAG_AW-1:0] order_head;
   logic lookup;
   logic lookup_q;
-  logic [PTR_W-1:0] start_read;
+  logic [TAG_AW-1:0] lookup_tag_q;
+  logic lookup_resume_q;
+  start_t start_read;
+  rest_t rest_read;
   logic cursor_valid;
   logic [PTR_W-1:0] cursor_ptr;
+  logic [TAG_AW-1:0] cursor_tag;
+  logic inject_valid;
+  seg_t inject_seg;
+  logic inject;
   logic read_issue;
   logic read_stop;
   logic read_q;
   logic [PTR_W-1:0] read_ptr_q;
   seg_t read_data;
+  out_entry_t out_in;
+  out_entry_t out_head;
+  logic out_head_valid;
+  logic out_pop;
   logic out_in_ready;
   logic [OUT_COUNT_W-1:0] out_count;
+  logic out_room;
 
-  // Write answers behind the oldest entry still unread
+  // Write answers behind the oldest entry still unconsumed
+  logic rewind_pending;
 
-  assign in_ready = (write_ptr - tail_ptr) != (PTR_W + 1)'(DEPTH);
+  assign in_ready = ((write_ptr - tail_ptr) != (PTR_W + 1)'(DEPTH)) && !rewind_pending;
   assign push = in_valid && in_ready;
   assign tail_advance = (tail_ptr != write_ptr) && released[tail_ptr[PTR_W-1:0]];
 
@@ -69,42 +121,133 @@ module fxn_dmov_sring
       .read_data(read_data)
   );
 
-  // Note where each answer starts
+  // Note where each answer starts, and move the start on at every pause
+  logic start_write_en;
+  logic [TAG_AW-1:0] start_write_tag;
+  start_t start_write;
+  logic [TAG_AW-1:0] rewind_tag;
+  start_t rewind_start;
+  logic rewind_moves;
+  logic [TENANT_AW-1:0] rewind_tenant;
+  rest_t rewind_rest;
+
+  always_comb begin
+    start_write_en = push && in_first;
+    start_write_tag = in_seg.tag[TAG_AW-1:0];
+    start_write.empty = 1'b0;
+    start_write.ptr = write_ptr[PTR_W-1:0];
+    if (rewind_pending) begin
+      start_write_en  = rewind_moves;
+      start_write_tag = rewind_tag;
+      start_write     = rewind_start;
+    end
+  end
+
   fxn_lib_ram_1r1w #(
       .DEPTH(NUM_TAG),
-      .WIDTH(PTR_W)
+      .WIDTH($bits(start_t))
   ) u_starts (
       .clk(clk),
-      .write_en(push && in_first),
-      .write_addr(in_seg.tag[TAG_AW-1:0]),
-      .write_data(write_ptr[PTR_W-1:0]),
+      .write_en(start_write_en),
+      .write_addr(start_write_tag),
+      .write_data(start_write),
       .read_en(lookup),
-      .read_addr(order_head),
+      .read_addr(order_head.tag),
       .read_data(start_read)
   );
 
-  // Look up the start of the next answer in service order
+  // Keep each tenant's part-used segment until its piece's next turn
+  fxn_lib_ram_1r1w #(
+      .DEPTH(NUM_TENANT),
+      .WIDTH($bits(rest_t))
+  ) u_rests (
+      .clk(clk),
+      .write_en(rewind_pending),
+      .write_addr(rewind_tenant),
+      .write_data(rewind_rest),
+      .read_en(lookup),
+      .read_addr(order_head.tenant),
+      .read_data(rest_read)
+  );
+
+  // Queue turns in service order
+  assign order_in.tag = order_tag;
+  assign order_in.tenant = order_tenant;
+  assign order_in.resume = order_resume;
+
+  logic order_in_ready;
+  logic [COUNT_W-1:0] lookup_count;
 
   fxn_lib_fifo #(
-      .T(logic [TAG_AW-1:0]),
+      .T(order_t),
       .DEPTH(ORDER_DEPTH)
   ) u_order (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(order_valid),
-      .in_ready(order_ready),
-      .in_data(order_tag),
+      .in_valid(order_valid && order_ready),
+      .in_ready(order_in_ready),
+      .in_data(order_in),
       .out_valid(order_head_valid),
       .out_ready(lookup),
       .out_data(order_head),
-      .count(order_count)
+      .count(lookup_count)
   );
 
+  // Keep every turn until the builder ends it, looked up or not
+  logic turn_in_ready;
+  logic turn_head_valid;
+  turn_t turn_in;
+  turn_t turn_head;
+  logic [COUNT_W-1:0] turn_count;
+
+  assign turn_in.tag = order_tag;
+  assign turn_in.tenant = order_tenant;
+  assign order_ready = order_in_ready && turn_in_ready;
+  assign order_count = turn_count;
+
+  fxn_lib_fifo #(
+      .T(turn_t),
+      .DEPTH(ORDER_DEPTH)
+  ) u_turns (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(order_valid && order_ready),
+      .in_ready(turn_in_ready),
+      .in_data(turn_in),
+      .out_valid(turn_head_valid),
+      .out_ready(turn_end_valid),
+      .out_data(turn_head),
+      .count(turn_count)
+  );
+
+  // Look up a resumed turn only once every turn looked up before it has ended, so that its start
+  // and its rest are current. A turn of a failed piece can end before its lookup, which leaves
+  // fewer turns than lookups waiting.
+  logic drop_active;
+  logic resume_wait;
+
+  assign resume_wait = order_head.resume &&
+      ((turn_count > lookup_count) || turn_end_valid);
+  assign lookup = order_head_valid && !cursor_valid && !lookup_q && !inject_valid &&
+      !drop_active && !rewind_pending && !resume_wait;
+
   // Read the answer's segments back to back, and stop as its last one comes out
-  assign lookup = order_head_valid && !cursor_valid && !lookup_q;
+  assign out_room = ((OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(read_q)) <
+      (OUT_COUNT_W + 1)'(OUT_DEPTH);
   assign read_stop = read_q && read_data.last;
-  assign read_issue = cursor_valid && !read_stop &&
-      (((OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(read_q)) < (OUT_COUNT_W + 1)'(OUT_DEPTH));
+  assign read_issue = cursor_valid && !read_stop && !inject_valid && out_room;
+  assign inject = inject_valid && out_room;
+
+  // Stop a paused turn's reads, and drop what it has queued
+  logic pause_now;
+  logic [TAG_AW-1:0] drop_tag;
+  logic drop_pop;
+  logic drop_done;
+
+  assign pause_now = turn_end_valid && turn_end_pause;
+  assign drop_pop = drop_active && out_head_valid && (out_head.seg.tag[TAG_AW-1:0] == drop_tag);
+  assign drop_done = drop_active && !drop_pop && !read_q &&
+      !(cursor_valid && cursor_tag == drop_tag);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,7 +256,10 @@ module fxn_dmov_sring
       in_first <= 1'b1;
       lookup_q <= 1'b0;
       cursor_valid <= 1'b0;
+      inject_valid <= 1'b0;
       read_q <= 1'b0;
+      drop_active <= 1'b0;
+      rewind_pending <= 1'b0;
     end else begin
       if (push) begin
         write_ptr <= write_ptr + 1'b1;
@@ -125,31 +271,86 @@ module fxn_dmov_sring
       lookup_q <= lookup;
       read_q   <= read_issue;
       if (lookup_q) begin
-        cursor_valid <= 1'b1;
-      end else if (read_stop) begin
-        cursor_valid <= 1'b0;
+        cursor_valid <= !lookup_resume_q || !start_read.empty;
+        inject_valid <= lookup_resume_q && rest_read.valid;
+      end else begin
+        if (read_stop || (pause_now && cursor_tag == turn_head.tag)) begin
+          cursor_valid <= 1'b0;
+        end
+        if (inject) begin
+          inject_valid <= 1'b0;
+        end
+      end
+      rewind_pending <= pause_now;
+      if (pause_now) begin
+        drop_active <= 1'b1;
+      end else if (drop_done) begin
+        drop_active <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
+    if (lookup) begin
+      lookup_tag_q <= order_head.tag;
+      lookup_resume_q <= order_head.resume;
+    end
     if (lookup_q) begin
-      cursor_ptr <= start_read;
+      cursor_ptr <= start_read.ptr;
+      cursor_tag <= lookup_tag_q;
+      inject_seg <= rest_read.seg;
+      inject_seg.tag <= TAG_W'(lookup_tag_q);
     end else if (read_issue) begin
       cursor_ptr <= cursor_ptr + 1'b1;
     end
     if (read_issue) begin
       read_ptr_q <= cursor_ptr;
     end
+    if (pause_now) begin
+      drop_tag <= turn_head.tag;
+    end
   end
 
-  // Free each entry once it is read
+  // Follow the builder's place in the ring, so a pause knows where its answer goes on
+  logic popped_owned;
+  logic [PTR_W-1:0] popped_next;
+  logic popped_last;
+
+  assign out_pop = out_valid && out_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped_owned <= 1'b0;
+    end else if (out_pop && out_head.owned) begin
+      popped_owned <= 1'b1;
+    end else if (turn_end_valid) begin
+      popped_owned <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_pop && out_head.owned) begin
+      popped_next <= out_head.ptr + 1'b1;
+      popped_last <= out_head.seg.last;
+    end
+    if (pause_now) begin
+      rewind_tag <= turn_head.tag;
+      rewind_tenant <= turn_head.tenant;
+      rewind_moves <= popped_owned;
+      rewind_start.empty <= popped_last;
+      rewind_start.ptr <= popped_next;
+      rewind_rest.valid <= rest_valid;
+      rewind_rest.seg <= rest_seg;
+    end
+  end
+
+  // Free each entry once the builder takes it. Dropped entries stay for the next turn.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       released <= '0;
     end else begin
       for (int entry = 0; entry < DEPTH; entry++) begin
-        if (read_q && read_ptr_q == PTR_W'(entry)) begin
+        if (out_pop && out_head.owned && out_head.ptr == PTR_W'(entry)) begin
           released[entry] <= 1'b1;
         end else if (tail_advance && tail_ptr[PTR_W-1:0] == PTR_W'(entry)) begin
           released[entry] <= 1'b0;
@@ -158,29 +359,45 @@ module fxn_dmov_sring
     end
   end
 
+  always_comb begin
+    out_in.seg = read_data;
+    out_in.owned = 1'b1;
+    out_in.ptr = read_ptr_q;
+    if (inject) begin
+      out_in.seg = inject_seg;
+      out_in.owned = 1'b0;
+      out_in.ptr = '0;
+    end
+  end
+
   fxn_lib_fifo #(
-      .T(seg_t),
+      .T(out_entry_t),
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(read_q),
+      .in_valid(read_q || inject),
       .in_ready(out_in_ready),
-      .in_data(read_data),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
-      .out_data(out_seg),
+      .in_data(out_in),
+      .out_valid(out_head_valid),
+      .out_ready(out_ready || drop_pop),
+      .out_data(out_head),
       .count(out_count)
   );
+
+  assign out_valid = out_head_valid && !drop_active;
+  assign out_seg = out_head.seg;
 
   logic unused_status;
   assign unused_status = out_in_ready;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) read_q |-> out_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) (read_q || inject) |-> out_in_ready)
   else $error("fxn_dmov_sring: segment read with no room to keep it");
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_q && inject))
+  else $error("fxn_dmov_sring: rest and read in one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) read_q |-> !released[read_ptr_q])
-  else $error("fxn_dmov_sring: segment read twice");
+  else $error("fxn_dmov_sring: segment read after it was freed");
   assert property (@(posedge clk) disable iff (!rst_n)
       read_q |-> (PTR_W + 1)'(PTR_W'(read_ptr_q - tail_ptr[PTR_W-1:0])) < (write_ptr - tail_ptr))
   else $error("fxn_dmov_sring: segment read outside the ring");
@@ -188,6 +405,15 @@ module fxn_dmov_sring
   else $error("fxn_dmov_sring: error segment not last");
   assert property (@(posedge clk) disable iff (!rst_n) order_valid && !order_ready |=> order_valid)
   else $error("fxn_dmov_sring: answer order withdrawn");
+  assert property (@(posedge clk) disable iff (!rst_n) turn_end_valid |-> turn_head_valid)
+  else $error("fxn_dmov_sring: turn end without a turn");
+  assert property (@(posedge clk) disable iff (!rst_n) pause_now |-> !drop_active && !rewind_pending)
+  else $error("fxn_dmov_sring: pause while the last one is still dropped");
+  assert property (@(posedge clk) disable iff (!rst_n) out_pop |-> !drop_pop)
+  else $error("fxn_dmov_sring: segment taken while dropped");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pause_now && rest_valid |-> rest_seg.length != '0 && !rest_seg.err)
+  else $error("fxn_dmov_sring: empty or failed rest kept");
 `endif
 
 endmodule
