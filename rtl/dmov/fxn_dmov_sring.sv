@@ -380,7 +380,7 @@ module fxn_dmov_sring
       .in_ready(out_in_ready),
       .in_data(out_in),
       .out_valid(out_head_valid),
-      .out_ready(out_ready || drop_pop),
+      .out_ready(out_pop || drop_pop),
       .out_data(out_head),
       .count(out_count)
   );
