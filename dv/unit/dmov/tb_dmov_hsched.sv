@@ -25,7 +25,19 @@ module tb_dmov_hsched;
     bit segs_in;
     bit out;
     int segs_left;
+    int progress;
+    longint ready_at;
+    int streams_open;
   } piece_model_t;
+
+  // One turn handed out, as host-out and the builders see it
+  typedef struct {
+    int id;
+    int tenant;
+    int blocks;
+    bit pause;
+    int next_block;
+  } turn_model_t;
 
   logic clk;
   logic rst_n;
@@ -57,6 +69,18 @@ module tb_dmov_hsched;
   logic out_meta_seg_valid;
   logic out_meta_seg_ready;
   seg_t out_meta_seg;
+  logic [DMOV_NBLK_W-1:0] out_start_block;
+  logic out_hold;
+  logic others_waiting;
+  logic turn_valid;
+  tenant_t turn_tenant;
+  logic turn_finished;
+  logic [DMOV_NBLK_W-1:0] turn_next_block;
+  logic turn_hold_next;
+  logic [1:0] end_valid;
+  logic [1:0] end_pause;
+  logic [1:0] rest_valid;
+  seg_t rest_seg[2];
 
   fxn_dmov_hsched #(
       .CFG(CFG),
@@ -91,7 +115,23 @@ module tb_dmov_hsched;
       .out_data_seg(out_data_seg),
       .out_meta_seg_valid(out_meta_seg_valid),
       .out_meta_seg_ready(out_meta_seg_ready),
-      .out_meta_seg(out_meta_seg)
+      .out_meta_seg(out_meta_seg),
+      .out_start_block(out_start_block),
+      .out_hold(out_hold),
+      .others_waiting(others_waiting),
+      .turn_valid(turn_valid),
+      .turn_tenant(turn_tenant),
+      .turn_finished(turn_finished),
+      .turn_next_block(turn_next_block),
+      .turn_hold_next(turn_hold_next),
+      .data_turn_end_valid(end_valid[0]),
+      .data_turn_end_pause(end_pause[0]),
+      .data_rest_valid(rest_valid[0]),
+      .data_rest_seg(rest_seg[0]),
+      .meta_turn_end_valid(end_valid[1]),
+      .meta_turn_end_pause(end_pause[1]),
+      .meta_rest_valid(rest_valid[1]),
+      .meta_rest_seg(rest_seg[1])
   );
 
   initial begin
@@ -103,6 +143,7 @@ module tb_dmov_hsched;
   int tenants_used = 6;
   int land_spread = 400;
   int errors = 0;
+  bit trace = 0;
   longint cycle = 0;
 
   piece_model_t pieces[int];
@@ -118,6 +159,13 @@ module tb_dmov_hsched;
   int passes[NUM_TENANT][NUM_TENANT];
   int next_id = 0;
   int served = 0;
+  int turns = 0;
+  int pauses = 0;
+  int rests = 0;
+  bit tenant_busy[NUM_TENANT];
+  turn_model_t stream_turns[2][$];
+  turn_model_t report_queue[$];
+  longint report_at[$];
   int max_passes = 0;
   longint land_queue_at[$];
   int land_queue_id[$];
@@ -171,6 +219,9 @@ module tb_dmov_hsched;
     model.landed = -1;
     model.entered = -1;
     model.segs_left = model.data.size() + model.meta.size();
+    model.progress = 0;
+    model.ready_at = -1;
+    model.streams_open = model.piece.has_meta ? 2 : 1;
     pieces[id] = model;
     return id;
   endfunction
@@ -269,22 +320,31 @@ module tb_dmov_hsched;
     end
   end
 
-  // Take pieces and segments with random stalls, as host-out does
+  // Take turns with random stalls, as host-out does
   int busy = 0;
   longint previous_out = 0;
-  bit announced = 0;
+
+  // A held piece takes 8-block turns and pauses at random, unless its answer failed
+  function automatic turn_model_t plan_turn(int id, int start, bit hold);
+    turn_model_t turn;
+    turn.id = id;
+    turn.tenant = pieces[id].piece.tenant;
+    turn.blocks = pieces[id].piece.blocks;
+    turn.pause = hold && !pieces[id].err && ($urandom_range(0, 2) != 0);
+    turn.next_block = turn.pause ? start + 8 : pieces[id].piece.blocks;
+    return turn;
+  endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     out_ready <= (busy == 0) && ($urandom_range(0, 3) != 0);
-    out_data_seg_ready <= ($urandom_range(0, 2) != 0);
-    out_meta_seg_ready <= ($urandom_range(0, 2) != 0);
     if (busy != 0) busy <= busy - 1;
 
     // Note each piece entering
     if (piece_valid && piece_ready) begin
       automatic int id = enter_order.pop_front();
       pieces[id].entered = cycle;
+      pieces[id].ready_at = cycle;
       tenant_queue[pieces[id].piece.tenant].push_back(id);
       if (granted_order.size() == 0 || granted_order[0] != id)
         fail($sformatf("piece %0d entered out of grant order", id));
@@ -303,17 +363,7 @@ module tb_dmov_hsched;
       summary_valid <= 1'b0;
     end
 
-    // Expect a piece's segments from the cycle it is offered, since they may run ahead of it
-    if (out_valid && !announced) begin
-      automatic int id = tag_owner[out_piece.tag];
-      if (id >= 0) begin
-        data_expect.push_back(id);
-        if (pieces[id].piece.has_meta) meta_expect.push_back(id);
-      end
-    end
-    announced <= out_valid && !out_ready;
-
-    // Check each piece served
+    // Check each turn served
     if (out_valid && out_ready) begin
       automatic int tag = out_piece.tag;
       automatic int id = tag_owner[tag];
@@ -323,27 +373,48 @@ module tb_dmov_hsched;
       if (id < 0 || pieces[id].out) begin
         fail($sformatf("tag %0d served with no piece waiting", tag));
       end else begin
+        automatic int left = pieces[id].piece.blocks - pieces[id].progress;
+        automatic bit want_hold = left > 8;
+        automatic turn_model_t turn;
         if (out_piece != pieces[id].piece || out_err != pieces[id].err ||
             (out_err && out_status != pieces[id].status))
           fail($sformatf("piece %0d served with other fields", id));
         if (pieces[id].landed < 0) fail($sformatf("piece %0d served before it landed", id));
         if (tenant_queue[tenant].size() == 0 || tenant_queue[tenant][0] != id)
           fail($sformatf("piece %0d of tenant %0d served out of its tenant's order", id, tenant));
-        else void'(tenant_queue[tenant].pop_front());
-        pieces[id].out = 1'b1;
-        if (pieces[id].segs_left == 0) release_tag(id);
-        served_order.push_back(id);
-        served++;
-        if (served % 500 == 0) $display("[%0d] %0d pieces served", cycle, served);
+        if (tenant_busy[tenant]) fail($sformatf("tenant %0d served while its turn is out", tenant));
+        if (int'(out_start_block) != pieces[id].progress)
+          fail($sformatf("piece %0d resumed at block %0d, not %0d", id, out_start_block,
+                         pieces[id].progress));
+        if (out_hold != want_hold) fail($sformatf("piece %0d held %0d with %0d blocks left", id,
+                                                  out_hold, left));
+        turn = plan_turn(id, pieces[id].progress, out_hold);
+        turns++;
+        if (trace) $display("[%0d] turn of piece %0d tag %0d tenant %0d from block %0d of %0d, hold %0d, pause %0d",
+                            cycle, id, tag, tenant, out_start_block, pieces[id].piece.blocks, out_hold, turn.pause);
+        stream_turns[0].push_back(turn);
+        if (pieces[id].piece.has_meta) stream_turns[1].push_back(turn);
+        if (out_hold) begin
+          tenant_busy[tenant] = 1'b1;
+          report_queue.push_back(turn);
+          report_at.push_back(cycle + $urandom_range(1, 30));
+        end
+        pieces[id].progress = turn.next_block;
+        if (!turn.pause) begin
+          void'(tenant_queue[tenant].pop_front());
+          pieces[id].out = 1'b1;
+          served++;
+          if (served % 500 == 0) $display("[%0d] %0d pieces served in %0d turns", cycle, served, turns);
+        end
 
         // Count each tenant passed over while its landed oldest piece waited
         for (int other = 0; other < NUM_TENANT; other++) begin
           if (other == tenant) begin
             for (int waiting = 0; waiting < NUM_TENANT; waiting++) passes[other][waiting] = 0;
-          end else if (tenant_queue[other].size() != 0) begin
+          end else if (tenant_queue[other].size() != 0 && !tenant_busy[other]) begin
             automatic int head = tenant_queue[other][0];
             if (pieces[head].landed >= 0 && pieces[head].landed + LAND_SLACK < previous_out &&
-                pieces[head].entered >= 0 && pieces[head].entered + LAND_SLACK < previous_out) begin
+                pieces[head].ready_at >= 0 && pieces[head].ready_at + LAND_SLACK < previous_out) begin
               passes[other][tenant]++;
               if (passes[other][tenant] > max_passes) max_passes = passes[other][tenant];
               if (passes[other][tenant] > 1)
@@ -353,30 +424,132 @@ module tb_dmov_hsched;
         end
       end
     end
+  end
 
-    // Check segments against the answers of the pieces served, in that order
-    if (out_data_seg_valid && out_data_seg_ready) begin
-      if (data_expect.size() == 0) begin
-        fail("data segment with no piece served");
-      end else begin
-        automatic int   id = data_expect[0];
-        automatic seg_t want = pieces[id].data.pop_front();
-        if (out_data_seg != want) fail($sformatf("data segment of piece %0d differs", id));
-        if (want.last) void'(data_expect.pop_front());
-        pieces[id].segs_left--;
-        if (pieces[id].segs_left == 0 && pieces[id].out) release_tag(id);
+  // Report the ends of held turns in order, one a cycle, some time after they were taken
+  always @(posedge clk) begin
+    turn_valid <= 1'b0;
+    if (rst_n && report_queue.size() != 0 && report_at[0] <= cycle) begin
+      automatic turn_model_t turn = report_queue.pop_front();
+      automatic int id = turn.id;
+      automatic int tenant = turn.tenant;
+      automatic int left = turn.blocks - turn.next_block;
+      void'(report_at.pop_front());
+      if (trace) $display("[%0d] report piece %0d tenant %0d pause %0d next %0d", cycle, id, tenant,
+                          turn.pause, turn.next_block);
+      turn_valid <= 1'b1;
+      turn_tenant <= tenant_t'(tenant);
+      turn_finished <= !turn.pause;
+      turn_next_block <= DMOV_NBLK_W'(turn.next_block);
+      turn_hold_next <= left > 8;
+      tenant_busy[tenant] = 1'b0;
+      if (turn.pause) begin
+        pieces[id].ready_at = cycle + 1;
+        pauses++;
+      end else if (tenant_queue[tenant].size() != 0) begin
+        automatic int head = tenant_queue[tenant][0];
+        if (pieces[head].ready_at < cycle + 1) pieces[head].ready_at = cycle + 1;
       end
     end
-    if (out_meta_seg_valid && out_meta_seg_ready) begin
-      if (meta_expect.size() == 0) begin
-        fail("metadata segment with no piece served");
+  end
+
+  // Take each turn's segments as a builder does. A paused turn takes some of its piece's segments
+  // and may hand back part of the last one. A finished turn takes all that are left.
+  logic [1:0] take_ready;
+
+  assign out_data_seg_ready = take_ready[0];
+  assign out_meta_seg_ready = take_ready[1];
+
+  for (genvar stream = 0; stream < 2; stream++) begin : g_builder
+    int taken_count;
+    int plan_count;
+    bit planned;
+    bit cut;
+    seg_t last_taken;
+
+    always @(posedge clk) begin
+      automatic logic seg_valid_now = (stream == 0) ? out_data_seg_valid : out_meta_seg_valid;
+      automatic seg_t seg_now = (stream == 0) ? out_data_seg : out_meta_seg;
+      automatic logic seg_ready_now = (stream == 0) ? out_data_seg_ready : out_meta_seg_ready;
+      end_valid[stream] <= 1'b0;
+      rest_valid[stream] <= 1'b0;
+      end_pause[stream] <= 1'b0;
+      if (!rst_n) begin
+        planned = 1'b0;
+        take_ready[stream] <= 1'b0;
       end else begin
-        automatic int   id = meta_expect[0];
-        automatic seg_t want = pieces[id].meta.pop_front();
-        if (out_meta_seg != want) fail($sformatf("metadata segment of piece %0d differs", id));
-        if (want.last) void'(meta_expect.pop_front());
-        pieces[id].segs_left--;
-        if (pieces[id].segs_left == 0 && pieces[id].out) release_tag(id);
+        if (seg_valid_now && seg_ready_now) begin
+          if (stream_turns[stream].size() == 0) begin
+            fail($sformatf("segment on stream %0d with no turn served", stream));
+          end else begin
+            automatic int id = stream_turns[stream][0].id;
+            automatic seg_t want = (stream == 0) ? pieces[id].data.pop_front() :
+                pieces[id].meta.pop_front();
+            if (seg_now != want)
+              fail($sformatf("segment %0d of stream %0d of piece %0d differs: %p, not %p", taken_count,
+                             stream, id, seg_now, want));
+            last_taken = want;
+            if (trace) $display("[%0d] stream %0d takes segment of piece %0d, %0d left", cycle, stream, id,
+                                (stream == 0) ? pieces[id].data.size() : pieces[id].meta.size());
+            taken_count++;
+            pieces[id].segs_left--;
+          end
+        end
+
+        if (stream_turns[stream].size() != 0) begin
+          automatic turn_model_t turn = stream_turns[stream][0];
+          automatic int id = turn.id;
+          automatic int left = (stream == 0) ? pieces[id].data.size() : pieces[id].meta.size();
+          if (!planned) begin
+            planned = 1'b1;
+            taken_count = 0;
+            plan_count = turn.pause ? $urandom_range(1, left) : left;
+            cut = turn.pause && ((plan_count == left) || ($urandom_range(0, 1) == 0));
+          end
+          if (taken_count < plan_count) begin
+            take_ready[stream] <= ($urandom_range(0, 2) != 0);
+          end else begin
+            take_ready[stream] <= 1'b0;
+          end
+          // End the turn once its segments are taken and no segment is in flight
+          if (taken_count == plan_count && !(seg_valid_now && seg_ready_now) &&
+              $urandom_range(0, 3) == 0) begin
+            end_valid[stream] <= 1'b1;
+            end_pause[stream] <= turn.pause;
+            if (trace) $display("[%0d] stream %0d ends turn of piece %0d after %0d segments, pause %0d, cut %0d",
+                                cycle, stream, id, taken_count, turn.pause, cut);
+            if (turn.pause && cut) begin
+              automatic seg_t rest = '0;
+              automatic int used = $urandom_range(0, int'(last_taken.length) - 1);
+              rest.tag = last_taken.tag;
+              rest.addr = last_taken.addr + addr_t'(used);
+              rest.length = last_taken.length - SEG_LEN_W'(used);
+              if (rest.length == '0) rest.length = 1;
+              rest.last = last_taken.last;
+              rest.bucket = last_taken.bucket;
+              rest_valid[stream] <= 1'b1;
+              rest_seg[stream] <= rest;
+              if (stream == 0) pieces[id].data.push_front(rest);
+              else pieces[id].meta.push_front(rest);
+              pieces[id].segs_left++;
+              rests++;
+            end
+            void'(stream_turns[stream].pop_front());
+            planned = 1'b0;
+            take_ready[stream] <= 1'b0;
+            // Free the piece once both streams have ended its last turn
+            if (!turn.pause) begin
+              pieces[id].streams_open--;
+              if (pieces[id].streams_open == 0) begin
+                if (pieces[id].segs_left != 0)
+                  fail($sformatf("piece %0d ended with %0d segments left", id, pieces[id].segs_left));
+                release_tag(id);
+              end
+            end
+          end
+        end else begin
+          take_ready[stream] <= 1'b0;
+        end
       end
     end
   end
@@ -392,6 +565,7 @@ module tb_dmov_hsched;
   initial begin
     automatic int limit;
     void'($value$plusargs("pieces=%d", num_pieces));
+    trace = $test$plusargs("trace");
     void'($value$plusargs("tenants=%d", tenants_used));
     void'($value$plusargs("land_spread=%d", land_spread));
     limit = num_pieces * 40 + 20000;
@@ -404,9 +578,14 @@ module tb_dmov_hsched;
     while (served < num_pieces && cycle < limit) @(posedge clk);
     repeat (200) @(posedge clk);
     if (served != num_pieces) fail($sformatf("%0d of %0d pieces served", served, num_pieces));
-    if (pieces.size() != 0) fail($sformatf("%0d pieces still hold segments", pieces.size()));
-    $display("[%0d] %0d pieces served, at most %0d passes of one tenant over another", cycle,
-             served, max_passes);
+    if (pieces.size() != 0) begin
+      automatic int first_id;
+      void'(pieces.first(first_id));
+      fail($sformatf("%0d pieces still hold segments, the first piece %0d with %0d, served %0d",
+                     pieces.size(), first_id, pieces[first_id].segs_left, pieces[first_id].out));
+    end
+    $display("[%0d] %0d pieces served in %0d turns, %0d pauses, %0d rests, at most %0d passes of one tenant over another",
+             cycle, served, turns, pauses, rests, max_passes);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;
