@@ -404,35 +404,65 @@ Compare's settings, and the media write stream gets the Write's.
 Host-out order
 ~~~~~~~~~~~~~~
 
-Read pieces are sent to the host by tenant in turn (``fxn_dmov_hsched``). A read
-piece enters the round robin when its walker summary is in, and is linked by tag
-into its tenant's list in grant order. The list heads and tails are registers, the
-piece record sits in a RAM by tag, and a second RAM holds each tag's successor. A
-pop reads both RAMs at the head tag, so the tenant's new head is known a cycle
-later and the tenant sits out that cycle. A tenant takes part while its head piece
-has its first block in the buffer. The data mover sets a bit per tag when the last
-beat of block 0 is taken from the media and clears it when the tag is granted. A
-piece reads its bit as it becomes a head, and a landing compares its tag with the
-32 heads, so nothing is searched. The round robin hands one piece a turn to
-host-out, which still gates each block on its landing.
+Read pieces are sent to the host in turns of 4 KiB, by tenant in round robin
+(``fxn_dmov_hsched``). A read piece enters the round robin when its walker summary
+is in, and is linked by tag into its tenant's list in grant order. The list heads
+and tails are registers, the piece record sits in a RAM by tag, and a second RAM
+holds each tag's successor. A tenant takes part while its head piece has its first
+block in the buffer. The data mover sets a bit per tag when the last beat of block
+0 is taken from the media and clears it when the tag is granted. A piece reads its
+bit as it becomes a head, and a landing compares its tag with the 32 heads, so
+nothing is searched.
+
+Each pick hands host-out one turn of the head piece: the piece record, the block
+it starts at and whether the piece is held. A piece with at most 4 KiB left is not
+held, so its pick takes it off the list at once, as before, and the tenant's next
+piece can be picked in the following cycles. A piece with more left is held. Its
+tenant sits out until host-out reports the turn's end, and the scheduler keeps the
+next block of every tenant's head in a register.
+
+The host-out gate (``fxn_dmov_hout``) walks a held piece's blocks as before. At
+each 4 KiB boundary it looks at ``others_waiting``, which is set while another
+tenant is eligible or a picked turn waits for the gate. If it is set, the gate
+puts a pause token in place of the next block and reports the next block to the
+scheduler, which makes the tenant eligible again. If not, the piece runs on with
+no gap. The gate never pauses a piece that has stopped on a failed block or whose
+walker summary failed, so a resumed turn always starts with no failure behind it.
+
+A pause reaches both host write builders (``fxn_dmov_hwb``) as an end chunk with
+``pause`` set. The builder writes the line it holds with the strobes of the bytes
+it has, closes the burst, and hands its segment ring the rest of the segment it
+has loaded (the next byte address, the bytes left, and the bucket and last flags).
+It loads nothing more in that cycle. Host writes of one piece therefore stay in
+transfer order, and a line shared by two turns is written twice with disjoint
+strobes.
 
 The host write builders pair each piece's chunks with its walker answer, so the
 host segments must follow the same order. Two segment rings (``fxn_dmov_sring``)
 of 512 entries, one for data and one for metadata, take the place of the read
-segment FIFOs. Each ring notes in a table by tag where every answer starts. A pop
-pushes the tag into the ring's order queue, and the ring reads that answer, one
-segment a cycle, into a four-entry output queue. Entries are freed as they are
-read, and the tail moves over freed entries one a cycle. An answer whose piece has
-not landed therefore holds back the reuse of every entry written after it. A ring
-that fills only stalls the walker, because every answer older than the one being
-written belongs to a piece that will land and be served. One answer must fit in
-its ring, as it had to fit in the FIFOs before, so a read piece can have at most
-512 data segments.
+segment FIFOs. Each ring notes in a table by tag where every answer starts. A pick
+pushes the turn (tag, tenant, and whether it resumes a piece) into the ring's
+order queue and its turn queue. The ring reads that answer, one segment a cycle,
+into a four-entry output queue. Entries are freed when the builder takes them, and
+the tail moves over freed entries one a cycle. An answer whose piece has not landed
+therefore holds back the reuse of every entry written after it. A ring that fills
+only stalls the walker, because every answer older than the one being written
+belongs to a piece that will land and be served. One answer must fit in its ring,
+so a read piece can have at most 512 data segments.
 
-With one tenant the order is the grant order, as before. Under a flood of another
-tenant, a landed victim piece waits for at most one piece of every other tenant and
-for the blocks that host-out has already gated, which its token queue limits to
-four. Pieces are served whole.
+At a pause the ring takes the turn at the head of its turn queue as the paused
+one. It stops reading that answer, drops the segments of it that are still queued
+(they stay in the ring), moves the answer's start to the entry after the last one
+the builder took, and keeps the builder's rest in a table by tenant. A resumed turn
+is looked up only once every turn looked up before it has ended at the builder.
+The lookup then puts the kept rest at the front of the output queue, ahead of the
+answer's next entries. The turn queue holds 16 turns, and the scheduler picks only
+while both rings have room.
+
+With one tenant, a piece is never paused, and the order is the grant order, as
+before. Under a flood of another tenant, a landed victim piece waits for at most
+one turn of every other tenant and for the blocks that host-out has already gated,
+which its token queue limits to four.
 
 Region locks
 ------------
@@ -508,11 +538,11 @@ taken under the command's own tenant cap, so a list never holds a store that oth
 tenants share.
 
 Behind admission, the tenant round robin is built only on the host-out side. The
-tracker still presents pieces for buffer credit in its own order, and host-in
-reads and the media request port serve pieces as they come. A piece is also not
-split between turns. Switching tenants at 4 KiB boundaries inside a 64 KiB piece
-needs host write builders that keep the state of more than one piece, so until
-then such a piece can hold the host write port for about 1,000 cycles.
+tracker still presents pieces for buffer credit in its own order, one at a time,
+and the data mover's ready on that channel is the credit grant, so the allocator
+has no second piece to choose. Host-in takes the walker's answers in grant order
+and issues its reads from one request register, so a read that waits for its
+tenant's READ_CAP holds back the reads of every piece behind it.
 
 An end with ``keep`` set also sends ``PEV_LIST_DONE``, but detaches the region
 instead of freeing it. The allocator walks the region's ring positions as it walks
