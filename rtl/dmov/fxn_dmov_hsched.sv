@@ -247,7 +247,8 @@ module fxn_dmov_hsched
     advance_tag  = '0;
     advance_tail = '0;
     for (int tenant = 0; tenant < NUM_TENANT; tenant++) begin
-      advance_grant[tenant] = advance && (advance_tenant == TENANT_AW'(tenant));
+      advance_grant[tenant] = (pop && !pop_hold && pick_grant[tenant]) ||
+          (turn_valid && turn_finished && report_tenant == TENANT_AW'(tenant));
       advance_tag  = advance_tag | (advance_grant[tenant] ? list_head[tenant] : '0);
       advance_tail = advance_tail | (advance_grant[tenant] ? list_tail[tenant] : '0);
     end
@@ -425,6 +426,11 @@ module fxn_dmov_hsched
   else $error("fxn_dmov_hsched: piece served from another tenant's list");
   assert property (@(posedge clk) disable iff (!rst_n) pop_q |-> !pop)
   else $error("fxn_dmov_hsched: two pops in a row");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      turn_valid |-> list_valid[report_tenant] && list_busy[report_tenant])
+  else $error("fxn_dmov_hsched: turn reported for a tenant with no turn out");
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !list_busy[pick_tenant])
+  else $error("fxn_dmov_hsched: pick while the tenant's turn is out");
 `endif
 
 endmodule
