@@ -93,6 +93,7 @@ module fxn_dmov_hsched
   logic [NUM_TENANT-1:0] list_landed;
   logic [NUM_TENANT-1:0] list_busy;
   logic [NUM_TENANT-1:0] head_hold;
+  logic [NUM_TENANT-1:0] list_single;
   tag_index_t list_head[NUM_TENANT];
   tag_index_t list_tail[NUM_TENANT];
   logic [NBLK_W-1:0] head_progress[NUM_TENANT];
@@ -126,7 +127,6 @@ module fxn_dmov_hsched
   logic [TENANT_AW-1:0] advance_tenant;
   logic [NUM_TENANT-1:0] advance_grant;
   tag_index_t advance_tag;
-  tag_index_t advance_tail;
   logic advance_last;
   logic follow_q;
   logic [TENANT_AW-1:0] follow_tenant_q;
@@ -244,17 +244,16 @@ module fxn_dmov_hsched
   assign advance_tenant = pop ? pick_tenant : report_tenant;
 
   always_comb begin
-    advance_tag  = '0;
-    advance_tail = '0;
+    advance_tag = '0;
     for (int tenant = 0; tenant < NUM_TENANT; tenant++) begin
-      advance_grant[tenant] = (pop && !pop_hold && pick_grant[tenant]) ||
+      advance_grant[tenant] = (pop && pick_grant[tenant] && !head_hold[tenant]) ||
           (turn_valid && turn_finished && report_tenant == TENANT_AW'(tenant));
-      advance_tag  = advance_tag | (advance_grant[tenant] ? list_head[tenant] : '0);
-      advance_tail = advance_tail | (advance_grant[tenant] ? list_tail[tenant] : '0);
+      advance_tag = advance_tag | (advance_grant[tenant] ? list_head[tenant] : '0);
     end
   end
 
-  assign advance_last = (advance_tag == advance_tail);
+  // A registered bit per list tells that its head is its tail, to keep a compare off the pick path
+  assign advance_last = (advance_grant & list_single) != '0;
   assign next_landed = tag_landed[next_read.tag] || (land_q && land_tag_q == next_read.tag);
 
   // Update each list for an enqueue, a pick, a turn report and the head read after an advance
@@ -274,7 +273,7 @@ module fxn_dmov_hsched
             list_head[tenant] == land_tag_q) begin
           list_landed[tenant] <= 1'b1;
         end
-        if (pop && pick_grant[tenant] && pop_hold) begin
+        if (pop && pick_grant[tenant] && head_hold[tenant]) begin
           list_busy[tenant] <= 1'b1;
         end
         if (report_pause && report_tenant == TENANT_AW'(tenant)) begin
@@ -283,7 +282,7 @@ module fxn_dmov_hsched
         if (advance_grant[tenant]) begin
           list_busy[tenant]   <= 1'b0;
           list_landed[tenant] <= 1'b0;
-          if (advance_last) begin
+          if (list_single[tenant]) begin
             list_valid[tenant] <= 1'b0;
           end else begin
             list_pending[tenant] <= 1'b1;
@@ -294,7 +293,7 @@ module fxn_dmov_hsched
           list_landed[tenant]  <= next_landed;
         end
         if (enqueue && enqueue_tenant == TENANT_AW'(tenant) &&
-            (!list_valid[tenant] || (advance_grant[tenant] && advance_last))) begin
+            (!list_valid[tenant] || (advance_grant[tenant] && list_single[tenant]))) begin
           list_valid[tenant]  <= 1'b1;
           list_landed[tenant] <= enqueue_landed;
         end
@@ -310,13 +309,16 @@ module fxn_dmov_hsched
       end
       if (follow_q && follow_tenant_q == TENANT_AW'(tenant)) begin
         list_head[tenant] <= next_read.tag;
+        list_single[tenant] <= (next_read.tag == list_tail[tenant]);
         head_hold[tenant] <= next_read.hold;
         head_progress[tenant] <= '0;
       end
       if (enqueue && enqueue_tenant == TENANT_AW'(tenant)) begin
         list_tail[tenant] <= enqueue_tag;
-        if (!list_valid[tenant] || (advance_grant[tenant] && advance_last)) begin
+        list_single[tenant] <= 1'b0;
+        if (!list_valid[tenant] || (advance_grant[tenant] && list_single[tenant])) begin
           list_head[tenant] <= enqueue_tag;
+          list_single[tenant] <= 1'b1;
           head_hold[tenant] <= enqueue_link.hold;
           head_progress[tenant] <= '0;
         end
@@ -429,6 +431,9 @@ module fxn_dmov_hsched
   assert property (@(posedge clk) disable iff (!rst_n)
       turn_valid |-> list_valid[report_tenant] && list_busy[report_tenant])
   else $error("fxn_dmov_hsched: turn reported for a tenant with no turn out");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      advance |-> advance_last == (advance_tag == list_tail[advance_tenant]))
+  else $error("fxn_dmov_hsched: single-piece mark out of step with the list");
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !list_busy[pick_tenant])
   else $error("fxn_dmov_hsched: pick while the tenant's turn is out");
 `endif

@@ -56,9 +56,13 @@ module fxn_dmov_sring
     logic [PTR_W-1:0] ptr;
   } start_t;
 
+  // Only the fields a builder sets in a rest are kept
   typedef struct packed {
     logic valid;
-    seg_t seg;
+    addr_t addr;
+    logic [SEG_LEN_W-1:0] length;
+    logic last;
+    logic bucket;
   } rest_t;
 
   typedef struct packed {
@@ -298,8 +302,12 @@ module fxn_dmov_sring
     if (lookup_q) begin
       cursor_ptr <= start_read.ptr;
       cursor_tag <= lookup_tag_q;
-      inject_seg <= rest_read.seg;
+      inject_seg <= '0;
       inject_seg.tag <= TAG_W'(lookup_tag_q);
+      inject_seg.addr <= rest_read.addr;
+      inject_seg.length <= rest_read.length;
+      inject_seg.last <= rest_read.last;
+      inject_seg.bucket <= rest_read.bucket;
     end else if (read_issue) begin
       cursor_ptr <= cursor_ptr + 1'b1;
     end
@@ -340,7 +348,10 @@ module fxn_dmov_sring
       rewind_start.empty <= popped_last;
       rewind_start.ptr <= popped_next;
       rewind_rest.valid <= rest_valid;
-      rewind_rest.seg <= rest_seg;
+      rewind_rest.addr <= rest_seg.addr;
+      rewind_rest.length <= rest_seg.length;
+      rewind_rest.last <= rest_seg.last;
+      rewind_rest.bucket <= rest_seg.bucket;
     end
   end
 
@@ -389,7 +400,7 @@ module fxn_dmov_sring
   assign out_seg = out_head.seg;
 
   logic unused_status;
-  assign unused_status = out_in_ready;
+  assign unused_status = ^{out_in_ready, rest_seg.tag, rest_seg.err, rest_seg.status, rest_seg.sgl};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) (read_q || inject) |-> out_in_ready)
