@@ -135,10 +135,11 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 3,088 against 2,490 cycles, 1.24 times, with the flood at 61.7 bytes a cycle | `make test TEST=victim_read_flood` |
 | The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 3,090 against 2,490 cycles, 1.24 times | `make test TEST=victim_read_flood_caps` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,013 against 2,490 cycles, 1.21 times | `make test TEST=victim_write_flood` |
+| Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 7,389 against 2,490 cycles, 2.97 times (8,371 when host-out served whole pieces), see known issue 5 | `make test TEST=victim_read_flood_64k` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.24% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.6% of branches, from a run with 3 failures, before this release's features (see known issue 9) | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 88,557 cells, 18,536 registers, 2,222 ps met with 12 ps to spare by the synthesis estimate | `make synth TOP=fxn_rate` |
-| Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 17,030 cells, 3,829 registers, 2,222 ps met with 120 ps to spare by the synthesis estimate | `make synth TOP=fxn_dmov_hsched` |
+| Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
 | Full design synthesis at the slow corner | 450 MHz | 905,326 cells, 198,068 registers, 2,222 ps met with 2 ps to spare by the synthesis estimate, measured before the Copy and space engines, the SGL walker with its packing stage and the host-out round robin were merged | `make synth` |
 
 The performance runs use a host memory model with 450 cycles (1 µs) of latency
@@ -165,8 +166,10 @@ times alone and 100 times while tenant 1 keeps four one-block commands waiting i
 each of 64 SQs, and a latency runs from the doorbell write to the CQE in host
 memory. The flood tenant has 192 command slots and the reset caps (the whole
 buffer and 40 KiB of host reads), or, in `victim_read_flood_caps`, 256 chunks
-(128 KiB) of buffer and 20 KiB of host reads. `doc/verification.rst` describes
-each run. They take from about 1 to 5 minutes each in the simulator.
+(128 KiB) of buffer and 20 KiB of host reads. The 64 KiB runs give the flood
+namespace lock granules of 16 blocks, so every flood command of 16 blocks is one
+64 KiB piece, and take 50 samples. `doc/verification.rst` describes each run.
+They take from about 1 to 5 minutes each in the simulator.
 
 ## Known issues
 
@@ -189,15 +192,25 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    instance's traffic on the same backend is not run. A command that has issued a
    piece when CC.EN clears runs to its end within its namespace's rate limits, so
    a controller reset can wait for one command's pieces at the Hard rate.
-4. Read data goes to the host by tenant in turn, but only at piece boundaries, so
-   one tenant's 64 KiB read piece can still hold the host write port for about
-   1,000 cycles in front of another tenant's piece. The host-in side and the
-   buffer credit stage serve pieces in the tracker's order. In an instrumented run
-   of the 4 KiB read flood, a victim Read waited about 250 cycles more than alone
-   for buffer credit, behind the flood's pieces, and about 230 more behind the
-   flood blocks that host-out had already started.
-5. The victim runs use 4 KiB pieces, as the specification's isolation runs do, so
-   a flood of larger pieces, which would meet issue 4, is not measured.
+4. Read data goes to the host in 4 KiB turns by tenant, but the buffer credit
+   stage and host-in still serve pieces in the tracker's order. The tracker
+   presents one piece at a time and the data mover's ready on that channel is the
+   credit grant, so the allocator has no other piece to choose, and a tenant
+   round robin there needs a tracker that offers a piece of each waiting tenant.
+   Host-in takes the walker's answers in grant order and issues its reads from one
+   request register, so a read that waits for its tenant's READ_CAP holds back
+   every write piece behind it. In an instrumented run of the 4 KiB read flood,
+   before the turns were built, a victim Read waited about 250 cycles more than
+   alone for buffer credit, behind the flood's pieces, and about 230 more behind
+   the flood blocks that host-out had already started.
+5. Beside a flood of 64 KiB Reads, the victim's 99th percentile is 7,389 cycles,
+   2.97 times its solo figure, against 8,371 cycles (3.36 times) when host-out
+   served whole pieces, so `victim_read_flood_64k` still misses the target of 2
+   times. Its mean fell from 8,264 to 6,460 cycles, with the flood at 62.5 and
+   62.1 bytes a cycle. The flood's pieces fill the 256 KiB buffer four at a time,
+   so the rest of the wait is thought to be admission and buffer credit behind
+   them, which issue 4 leaves in the tracker's order. This has not been
+   instrumented.
 6. The tracker requests two pieces of a namespace ahead of their admission, and
    those pieces still run when their command fails. When an SQ is deleted, the
    pieces already requested for its commands that have issued nothing are still
