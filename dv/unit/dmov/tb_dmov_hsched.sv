@@ -471,9 +471,10 @@ module tb_dmov_hsched;
       automatic logic seg_valid_now = (stream == 0) ? out_data_seg_valid : out_meta_seg_valid;
       automatic seg_t seg_now = (stream == 0) ? out_data_seg : out_meta_seg;
       automatic logic seg_ready_now = (stream == 0) ? out_data_seg_ready : out_meta_seg_ready;
+      // Drive random pause and rest flags while no turn ends, since only end_valid qualifies them
       end_valid[stream] <= 1'b0;
-      rest_valid[stream] <= 1'b0;
-      end_pause[stream] <= 1'b0;
+      rest_valid[stream] <= $urandom_range(0, 1);
+      end_pause[stream] <= $urandom_range(0, 1);
       if (!rst_n) begin
         planned = 1'b0;
         take_ready[stream] <= 1'b0;
@@ -516,6 +517,7 @@ module tb_dmov_hsched;
               $urandom_range(0, 3) == 0) begin
             end_valid[stream] <= 1'b1;
             end_pause[stream] <= turn.pause;
+            rest_valid[stream] <= 1'b0;
             if (trace) $display("[%0d] stream %0d ends turn of piece %0d after %0d segments, pause %0d, cut %0d",
                                 cycle, stream, id, taken_count, turn.pause, cut);
             if (turn.pause && cut) begin
