@@ -136,6 +136,7 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 3,090 against 2,490 cycles, 1.24 times | `make test TEST=victim_read_flood_caps` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,013 against 2,490 cycles, 1.21 times | `make test TEST=victim_write_flood` |
 | Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 7,389 against 2,490 cycles, 2.97 times (8,371 when host-out served whole pieces), see known issue 5 | `make test TEST=victim_read_flood_64k` |
+| The same beside a flood of 64 KiB Writes | under 2 times | 7,202 against 2,490 cycles, 2.89 times, see known issue 5 | `make test TEST=victim_write_flood_64k` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.24% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.6% of branches, from a run with 3 failures, before this release's features (see known issue 9) | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 88,557 cells, 18,536 registers, 2,222 ps met with 12 ps to spare by the synthesis estimate | `make synth TOP=fxn_rate` |
@@ -210,7 +211,9 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    62.1 bytes a cycle. The flood's pieces fill the 256 KiB buffer four at a time,
    so the rest of the wait is thought to be admission and buffer credit behind
    them, which issue 4 leaves in the tracker's order. This has not been
-   instrumented.
+   instrumented, but a flood of 64 KiB Writes, whose data never meets the
+   victim's at the host write port, holds the victim about as long (7,202
+   cycles, 2.89 times, `victim_write_flood_64k`).
 6. The tracker requests two pieces of a namespace ahead of their admission, and
    those pieces still run when their command fails. When an SQ is deleted, the
    pieces already requested for its commands that have issued nothing are still
