@@ -331,11 +331,12 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     (`fxn_cvs`, 54,133 cells), 39 ps (`fxn_media`, 62,412 cells), 58 ps
     (`fxn_track`, 86,961 cells) and 51 ps (`fxn_dmov`, 352,256 cells) to spare.
     The full design was last synthesized before Copy, the space engine, SGL and
-    the host-out round robin were merged, with 2 ps to spare. With the host-out
-    turns, `make synth TOP=fxn_dmov` stops at the host landing packing stage
-    (`fxn_dmov_hpack`), whose entry data of 8,192 bits is over the synthesis
-    memory limit of 4,096 bits, so the data mover with the turns has been
-    synthesized only in its round robin part (`fxn_dmov_hsched`).
+    the host-out round robin were merged, with 2 ps to spare. `make synth
+    TOP=fxn_dmov` now stops at the host landing packing stage
+    (`fxn_dmov_hpack`, which the host-out turns do not touch), because its entry
+    data of 8,192 bits is over the synthesis memory limit of 4,096 bits. The data
+    mover with the turns has therefore been synthesized only in its round robin
+    part (`fxn_dmov_hsched`).
 24. With three buffer read results, which are enough for one read a cycle, seed 19
     of `random_pi` (with `+sgl_off`) completed a Read with a CQE whose SQ head did
     not cover the command, before the command's media read was sent. The buffer
