@@ -208,12 +208,15 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    2.97 times its solo figure, against 8,371 cycles (3.36 times) when host-out
    served whole pieces, so `victim_read_flood_64k` still misses the target of 2
    times. Its mean fell from 8,264 to 6,460 cycles, with the flood at 62.5 and
-   62.1 bytes a cycle. The flood's pieces fill the 256 KiB buffer four at a time,
-   so the rest of the wait is thought to be admission and buffer credit behind
-   them, which issue 4 leaves in the tracker's order. This has not been
-   instrumented, but a flood of 64 KiB Writes, whose data never meets the
-   victim's at the host write port, holds the victim about as long (7,202
-   cycles, 2.89 times, `victim_write_flood_64k`).
+   62.1 bytes a cycle. In an instrumented run of `victim_read_flood_64k` with
+   the turns, the round robin picked every victim piece 2 cycles after its first
+   block landed, and a victim piece waited 64 cycles for credit once the tracker
+   presented it. Each flood piece, though, waited about 1,040 cycles for credit
+   (mean of 330), and the tracker presents pieces one at a time, so a victim piece
+   that reaches the data mover behind a flood piece waits that long first (issue
+   4). A flood of 64 KiB Writes, whose data never meets the victim's at the host
+   write port, holds the victim about as long (7,202 cycles, 2.89 times,
+   `victim_write_flood_64k`).
 6. The tracker requests two pieces of a namespace ahead of their admission, and
    those pieces still run when their command fails. When an SQ is deleted, the
    pieces already requested for its commands that have issued nothing are still
