@@ -180,7 +180,8 @@ The command charge is spread over the pieces by the blocks left before and after
 each piece. A request with ``left_before`` equal to ``command_blocks`` and
 ``left_after`` zero carries the whole command charge. Fused pairs are sent that
 way, and so are Write Zeroes, Write Uncorrectable and Dataset Management, as one
-request with ``is_write`` set and no bytes.
+request with ``is_write`` set and no bytes. A Write Zeroes with PRACT set on a
+namespace with PI is requested piece by piece like a Write.
 
 The request channel has no ready. The tracker's two-request limit per namespace
 bounds what the rate limiter must hold, and the rate limiter keeps exactly two
@@ -342,7 +343,13 @@ base:
 
 A host region holds the data area and, for separate metadata, a metadata area
 that starts at the chunk after the data area. Both host regions of a
-Compare-and-Write have the same size. A media region holds one block per 8 lines
+Compare-and-Write have the same size. When the Write of the pair strips the PI
+(PRACT set and metadata of exactly the PI), the walker request stage
+(``fxn_dmov_wreq``) asks for the write region's data alone, which for extended
+blocks is the compare length less the metadata bytes, and the media write
+stream's table takes that region's landed record as a format without metadata.
+The stage keeps a strip flag per slot from the context broadcast and one per tag
+for the landed record. The write region keeps the size of the compare region. A media region holds one block per 8 lines
 (512-byte blocks) or per 64 lines (4 KiB blocks), by block index. The sizes are
 fixed at grant in ``dmov_layout_t`` (``host_chunks``, ``media_chunks``), and
 ``fxn_dmov_pkg`` gives the first chunk of each region (``dmov_region_first``), its
@@ -489,6 +496,11 @@ other kind's pieces to finish, about one media access (900 cycles for a read and
 behind it. Other namespaces, and namespaces whose commands are all of one kind, are
 not slowed.
 
+A Write Zeroes with PRACT set on a namespace with PI is classed like a Write. The
+queue stage marks one of a single piece that spans two granules as atomic and one
+of several pieces as multi-piece, so the rule keeps it apart from atomic Writes in
+both cases.
+
 Resource order
 --------------
 
@@ -505,8 +517,12 @@ Host lists
 Some commands carry a list in host memory rather than data: the source ranges of a
 Copy, and the ranges of Dataset Management. Such a list is fetched by a list piece
 (``POP_LIST``), which the splitter steps like a Flush, without a rate limiter
-request, when the command starts. Its ``nblk`` field holds the list length in
-bytes. The data mover sizes it as a host region of a Write without metadata, and
+request, when the command starts and ahead of every other piece of the command.
+Both kinds go through the same step, and a command's other pieces are requested
+only once its list piece has been stepped. A Dataset Management list is stepped
+only after the barrier command before it in its namespace has left the space
+engine, because both would use the engine's one context of that namespace. The
+list piece's ``nblk`` field holds the list length in bytes. The data mover sizes it as a host region of a Write without metadata, and
 host landing fills it through the walker's normal segment request, so PRP and SGL
 lists land alike. The tracker records the landing event (``PEV_WR_LANDED``) of a
 list piece and starts nothing. The data mover's list reader (``fxn_dmov_list``)
@@ -545,7 +561,7 @@ and issues its reads from one request register, so a read that waits for its
 tenant's READ_CAP holds back the reads of every piece behind it.
 
 An end with ``keep`` set also sends ``PEV_LIST_DONE``, but detaches the region
-instead of freeing it. The allocator walks the region's ring positions as it walks
+instead of freeing it. Copy and Dataset Management lists are both detached. The allocator walks the region's ring positions as it walks
 a freed range, marks them released so the ring's tail can pass them, and hands
 each physical chunk back to the list reader instead of to the free list, without
 returning its credit. The list reader gathers the chunks and writes them as one
@@ -553,12 +569,18 @@ word of a table by slot (16 chunk numbers a word, of which a list uses at most 1
 and later reads the kept list's
 lines at those chunks, without the chunk map. Reads of a kept list and reads
 through the map wait for each other at the buffer port, so lines come back in
-request order, and a kept read waits while a detach is still being numbered. A
+request order. A kept read, and the give-back of a kept list, wait while any detach
+is still being numbered, because the chunk word of that list may not be written
+yet. The Dataset Management engine detaches a list in the cycle after its landing
+notice and reads it at once, so it meets this wait on every list. A
 detached end with ``is_end`` set gives the chunks back one a cycle through the
 allocator's loose free port, which puts them on the free list and returns their
 credit to the tenant. The allocator counts each tenant's kept chunks, so that a
-tenant holding only kept lists still gets one piece over its cap, while a list
-piece gets that grant only when its tenant holds nothing.
+tenant holding only kept lists still gets one piece over its cap. List pieces get
+that grant too. When a list had to wait for its tenant to hold nothing, a second
+list of a tenant with a small cap stopped the credit channel for good, because the
+first list's Copy needed a piece granted behind it before it could give its list
+back.
 
 The ring's tail moves only over released positions, so a region held for a long
 time would stop every grant once the ring wrapped round to it. Detaching was
@@ -690,24 +712,72 @@ requests no second barrier command of a namespace until the engine reports the
 first one finished, which is why one context per namespace is enough and why the
 issue stage never waits for the engine.
 
-A Dataset Management command with the deallocate attribute has a second piece,
-the list piece of Host lists. The splitter steps it only after the command's own
-piece has gone to the engine, so the list never holds buffer credit while that
-piece is queued behind pieces that wait for credit. The engine sits in front of
-the Copy engine on the data mover's list port. It takes the landing notices of
-Dataset Management slots and passes the others on, and it shares the line reads
-with a record of which engine asked for each line. Its range reader fetches one
-16-byte range at a time, from one line or two when the range crosses a line,
-for any namespace in turn. The engine reads every range once to check it against
-NSZE, raises the barrier, then reads each range again and deallocates it in
-requests of at most 65,536 blocks, one request at a time on the piece's tag. It
-ends the list once the last response is in or a check has failed.
+A Write Zeroes with PRACT set on a namespace with PI is not a barrier command.
+Decode keeps its PRINFO, and the tracker gives it a kind of its own that is split,
+admitted, charged and locked like a Write, with ``POP_ZEROES_PI`` pieces. The data
+mover takes these pieces after the protection settings lookup, which makes them
+PI_INSERT with the command's tags, and hands them to a small intake
+(``fxn_dmov_zero``) instead of the allocator. The intake writes a landed record
+with the ``zero`` flag into the media write stream's table and reports the piece
+as landed, so the tracker takes the exclusive lock and sends a media write as for
+any Write. At write go the stream emits zero beats without a buffer read, and the
+protection engine inserts the PI. The intake delays each piece by the three
+cycles of the settings lookup before it reports it, so the settings are always in
+the table before the write go that reads them.
 
-Synthesized alone at the slow corner, ``fxn_cvs_space`` is 66,766 cells with
-14,034 registers and meets 2,222 ps with 28 ps to spare by the synthesis estimate.
-Its longest path runs from a namespace's step through the request choice into the
-media request register. Most of its registers are the 32 namespace contexts and
-the per-tag and per-slot marks.
+Zero pieces are limited per tenant in the splitter, because nothing behind
+admission holds them back. The splitter keeps one bit per tenant, set when it
+requests a zero piece and cleared when the tracker sees the piece's
+``PEV_WR_SENT``. When the splitter ends a command for SQ deletion while its zero
+piece is still requested, it clears the bit at that end and marks the request so
+that its later dropped grant clears nothing, and a grant dropped before the end
+clears the bit itself. A namespace whose command is a Write Zeroes with PRACT takes
+no part in the request round robin while its tenant's bit is set, so the wait costs
+other namespaces nothing. The tenant is kept per namespace at the request, and a
+per-request flag beside the requested bytes marks which grant of a namespace
+belongs to a zero piece. Clearing the bit at the end of the data rather than at the
+media response keeps the gap between one tenant's zero pieces to the time of the
+request, admission, issue and lock path. In a run of 1 MiB commands in one
+namespace, the write requests of successive 64 KiB zero pieces were accepted 1,082
+cycles apart, 58 cycles more than their 1,024 data beats.
+
+A Dataset Management command with the deallocate attribute has a second piece,
+the list piece of Host lists, which the splitter steps ahead of the command's own
+piece. The engine sits in front of the Copy engine on the data mover's list port.
+It takes the landing notices of Dataset Management slots and passes the others on,
+and it shares the line reads with a record of which engine asked for each line.
+A list that lands is detached at once, so it never holds the allocator's ring, and
+its list piece ends there. A list that failed to land is freed at once, and the
+command's own piece, if it still comes, finishes without a barrier, because the
+tracker already holds the landing status. The engine pairs a list with its piece
+by command slot, because either can arrive first.
+
+The range reader fetches one 16-byte range at a time, from one line or two when
+the range crosses a line, for any namespace in turn. The engine reads every range
+once to check it against NSZE, raises the barrier, then reads each range again and
+deallocates it in requests of at most 65,536 blocks. It fetches the next range
+while earlier requests are out, and keeps up to 16 requests of a command at the
+media. The first goes on the piece's own tag and the others on spare tags that the
+tracker lends from its tag pool, in cycles when the splitter takes no tag, and that
+the engine gives back after their responses. The engine asks for spares only
+while a command is deallocating, and it holds at most 15, so the pool loses
+little. No command waits for a spare, because its own tag always lets it go on, so
+spares add no wait to the resource order. The first failing response stops the
+sending, the engine waits for the requests still out, and then it gives the kept
+list back and reports the command with that status.
+
+A list of 256 ranges of 3 blocks, every fifth of them empty
+(``space_bringup_dsm``), completes 9,175 cycles after its doorbell, against 100,218
+with one request at a time. At the media model's 450 cycles a request, its 205
+requests 16 at a time take about 5,800 of those cycles.
+
+Synthesized alone at the slow corner, ``fxn_cvs_space`` is 80,092 cells with
+15,819 registers and meets 2,222 ps with 74 ps to spare by the synthesis estimate.
+Its longest path runs inside one namespace's context, from the blocks left of its
+range through the size of its next request into its next first block. Each
+namespace sizes its own next request, so the request choice only enables that
+update. Most of the registers are the 32 namespace contexts and the per-tag and
+per-slot marks.
 
 Reset and controller stop
 -------------------------

@@ -484,7 +484,8 @@ discarded rather than written. The table gives the outcome by stage.
    * - Queued in the tracker, no piece issued yet
      - Aborted, with no host or media transfer. Pieces already requested from the
        rate limiter may still be charged to its namespace's buckets
-   * - Queued in the tracker, some piece issued
+   * - Queued in the tracker, some piece issued (the list piece of a Copy or
+       Dataset Management command counts)
      - Runs to its end within its namespace's rate limits
    * - Holding region locks, in a host transfer or in a media transfer
      - Runs to its end. Every media write it sends is carried out
@@ -495,8 +496,9 @@ discarded rather than written. The table gives the outcome by stage.
 
 At the ports, this means:
 
-- An SQ entry read already on its way to the host port when CC.EN clears is still
-  issued, and no other is. PRP list reads, host data reads and writes, and media
+- SQ entry reads that the block queued for the host port before CC.EN clears are
+  still issued, even when the port or the read IDs hold them back for some cycles,
+  and no other is. There are at most 16 of them, one per fetch buffer. PRP list reads, host data reads and writes, and media
   requests of the commands that run may continue until CSTS.RDY clears. Every
   media write request sent has all of its data sent.
 - A CQE or an MSI-X message already on its way when CC.EN clears is still written.
@@ -763,8 +765,11 @@ from it has completed and its CQE write response has returned. The delete then
 ends with SQ_DELETED (argument qid) followed by QCMD_DONE. Entries not yet fetched
 are never fetched and never complete.
 
-A fetched command is admitted once the tracker has issued its first piece. An
-admitted command runs to its end and completes with its own status. A command that
+A fetched command is admitted once the tracker has issued its first piece. For a
+Copy and for a Dataset Management command with AD set, that first piece is the
+list piece, which reads the list from host memory. An admitted command runs to its
+end and completes with its own status, so a Dataset Management command whose list
+has been read still waits for its command token before it completes. A command that
 is not admitted completes with Command Aborted due to SQ Deletion (generic 08h, DNR
 clear) and touches neither the media nor host memory. Where a command stands when
 the delete starts can't be seen at the ports, so for a command in flight either
@@ -1102,7 +1107,7 @@ set, except where noted.
      - PSDT is 11b
      - Invalid Field in Command (02h)
    * - 7
-     - on a namespace with PI_TYPE 1 to 3: a Compare, Verify or Write Zeroes with PRACT set, or a Read, Write, Compare or Verify that is a Type 3 command with the reference tag check set or a Type 1 command with the reference tag check set whose initial reference tag differs from SLBA (see Protection information)
+     - on a namespace with PI_TYPE 1 to 3: a Compare or Verify with PRACT set, or a Read, Write, Compare or Verify that is a Type 3 command with the reference tag check set or a Type 1 command with the reference tag check set whose initial reference tag differs from SLBA (see Protection information)
      - Invalid Protection Information (command specific, SCT 1h, 81h)
    * - 8
      - Read, Write, Compare, Verify, Write Zeroes or Write Uncorrectable with SLBA + NLB + 1 greater than NSZE
@@ -1151,7 +1156,12 @@ Write's slot second, and is counted once with the Write's bytes and blocks.
 Each command of a pair transfers its own host bytes, as its own PRINFO and the
 Actions table of Protection information give them. When only the Write has PRACT
 set on a namespace whose metadata is exactly the PI, the Compare therefore reads
-its data and metadata from the host, and the Write reads its data only.
+its data and metadata from the host, and the Write reads its data only. The
+Compare's media blocks are checked as the Compare's PRCHK asks, and after a match
+the Write's blocks reach the media with PI generated from the Write's own CDW15
+application tag and reference tag fields, as for a Write with PRACT set, so a later
+Read returns the Write's data with that PI. The pair's statuses, locks and charge
+are those of any fused pair.
 
 .. list-table::
    :header-rows: 1
@@ -1399,10 +1409,12 @@ rate limiter are not run, as for a Read.
 Write Zeroes, Write Uncorrectable and Dataset Management
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These commands change blocks without moving their data. Each one raises the
-namespace barrier, sends its media requests while no other piece of the namespace
-is at the media, and lowers the barrier after the last response. The fields that
-they use are the following.
+These commands change blocks without moving data with the host. Each one raises
+the namespace barrier, sends its media requests while no other piece of the
+namespace is at the media, and lowers the barrier after the last response. The one
+exception is a Write Zeroes that generates protection information, which runs as
+a Write (see Write Zeroes with PRACT below). The fields that they use are the
+following.
 
 .. list-table::
    :header-rows: 1
@@ -1416,6 +1428,9 @@ they use are the following.
    * -
      - CDW12 15:0, 25, 29:26, 30, 31
      - NLB, DEAC, PRINFO, FUA, LR
+   * -
+     - CDW14, CDW15, and CDW2 15:0 and CDW3 with the 32b Guard
+     - ILBRT, LBAT and LBATM, used only with PRACT set (see Protection information)
    * - Write Uncorrectable (04h)
      - CDW10, CDW11
      - SLBA
@@ -1443,10 +1458,15 @@ these:
      - ``op``
      - ``slba``, ``nlb``
      - ``fua``, ``lr``, ``deac``
-   * - Write Zeroes
+   * - Write Zeroes, PRACT clear or PI_TYPE 0
      - one
      - 4
      - SLBA, NLB
+     - FUA, LR and DEAC of CDW12
+   * - Write Zeroes, PRACT set and PI_TYPE 1 to 3
+     - one write (op 2) per piece
+     - 2
+     - the piece's blocks
      - FUA, LR and DEAC of CDW12
    * - Write Uncorrectable
      - one
@@ -1464,15 +1484,20 @@ these:
      -
      -
 
-A Write Zeroes with PRACT set on a namespace with PI_TYPE 1 to 3 fails check 7,
-because a media request can't carry generated PI. With PRACT clear, PRCHK and the
-tag fields are ignored and the zeroed blocks get zero metadata, PI included.
+A Write Zeroes with PRACT clear, or on a namespace with PI_TYPE 0, ignores PRCHK
+and the tag fields, and its zeroed blocks get zero metadata, PI included.
 
 Dataset Management reads its range list only when AD is set. IDR, IDW and the
 context attributes of the ranges are hints, and the block ignores them, so with AD
 clear the command completes with success at once. The list is read from PRP1 and,
-when it crosses into the next page, PRP2 (a page pointer, never a list). Each range
-is 16 bytes, fields least significant byte first:
+when it crosses into the next page, PRP2 (a page pointer, never a list). As for a
+Copy, the list is read by a list piece that is issued before the command's own
+piece is admitted by the rate limiter. The list piece is the command's first issued
+piece (see SQ deletion), and the list stays in the buffer under the tenant's
+CREDIT_CAP until the command completes. A command whose list fails to land or
+fails its range checks gives the list back when it completes, without a media
+request.
+Each range is 16 bytes, fields least significant byte first:
 
 .. list-table::
    :header-rows: 1
@@ -1495,10 +1520,26 @@ sends deallocate requests that start at its SLBA and each cover the next 65,536
 blocks (``nlb`` = 65535) or what is left of the range, so a range of L blocks takes
 ceil(L / 65536) requests, and an empty range takes none.
 
-A command's requests are sent one at a time, each after the response to the one
-before, all with the command's media tag. After the first response other than OK
-no further request is sent, and the command completes with that response's status
-(media response table). Requests that were answered OK keep their effect.
+A Write Zeroes that runs under the barrier, and a Write Uncorrectable, send their
+one request with the command's media tag. The deallocate requests of a Dataset Management command are sent in
+range order, and up to 16 of them can be outstanding at once. Each has a tag of
+its own: one is the command's media tag, and the others are spare media tags that
+the block takes for one request and returns after its response. At most 15 spares
+are held at once, in one pool for all namespaces. A namespace whose next request
+is ready takes a free spare in round robin with the other namespaces that have one
+ready, so while k namespaces deallocate, each gets about 15/k spares as they come
+back, whatever its tenant. Every namespace can also keep one request out on the
+command's own tag, so spares held by others never stop it. The backend may
+answer them in any order, and the deallocate requests of one command may take
+effect in any order, because no other piece of the namespace reaches the media
+while they run.
+
+Once a response other than OK has been taken, no further request of the command
+is sent. The command waits for the responses of the requests already sent and
+completes with the status of the first response other than OK, in the order in
+which the responses were taken (media response table). Requests that were
+answered OK keep their effect, so after a failure a range later in the list can
+already be deallocated while an earlier one is not.
 
 The backend must give a later read of the blocks the result below. A Write makes
 a block written again and clears every flag.
@@ -1524,6 +1565,68 @@ check on a 32b Guard namespace fails with a Guard error, while with the 16b Guar
 the zero Guard matches the zero data and a Reference Tag check fails unless the
 block's reference tag is 0. DEAC is passed to the backend as a hint that it may
 free the space, and changes nothing that a read returns.
+
+Write Zeroes with PRACT
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A Write Zeroes with PRACT set on a namespace with PI_TYPE 1 to 3 writes its blocks
+with generated protection information, as NVM Command Set 1.3 (sections 3.3.8 and
+5.3) asks. It raises no barrier and sends no write zeroes request. It runs as a
+Write of SLBA to SLBA + NLB whose data comes from the block itself, so nothing is
+read from or written to host memory, and PRP1, PRP2 and MPTR are ignored.
+
+The command is split into pieces exactly like a Write, at lock granules and at
+64 KiB of block data, and each piece is admitted and charged like a Write piece
+(see Token buckets). A piece takes no buffer credit. It takes the exclusive lock of
+its granules at once, and on the grant sends one media write request (op 2) with
+the piece's first block and count, FUA, LR and DEAC of CDW12 in ``med_req_fua``,
+``med_req_lr`` and ``med_req_deac``. Its data follows on the write stream like a
+Write's, at one beat a cycle. Every block carries these bytes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes of the block
+     - Value
+   * - data
+     - zero
+   * - metadata ahead of the PI
+     - zero
+   * - Guard
+     - the Guard of the zero data and the zero metadata ahead of the PI
+   * - Application Tag
+     - LBAT (CDW15 bits 15:0)
+   * - Reference Tag
+     - the reference tag of block i as for a Write (see Protection information on
+       the data streams), so SLBA + i for Type 1, ILBRT + i for Type 2, and ILBRT
+       for Type 3
+
+PRCHK and LBATM are ignored, as for any Write with PRACT set. The command
+completes after every piece's media response, with the status of its lowest
+failing piece as for a Write, so a WRITE_FAULT response gives Write Fault and
+leaves the blocks of that piece as the backend left them.
+
+A zero piece needs neither host data nor buffer credit, so only the admission
+window would limit how many of them wait on the media write stream, where data goes
+in request order. To keep such a flood from delaying the writes of other tenants, a
+tenant has at most one zero piece between its request to the rate limiter and the
+last beat of its data on the write stream. The next zero piece of that tenant, in
+any of its namespaces, is requested after that beat. When the command of the
+earlier piece is aborted for SQ deletion before that piece is issued, the piece
+never reaches the write stream, and the next one may be requested once the abort is
+decided, without waiting for the rate limiter to admit and drop the earlier one. A
+write piece of another tenant therefore waits on the write stream behind at most
+one zero piece of each tenant, which is 1,024 beats for a 64 KiB piece. The rule
+also runs the zero pieces of one tenant one at a time, so a Write Zeroes with PRACT
+moves somewhat slower than the write stream, and a zero piece that waits for tokens
+in a Hard namespace holds back the tenant's zero pieces in its other namespaces.
+
+DEAC keeps its meaning as a hint. A backend that sees ``med_req_deac`` set on a
+write request may store the blocks in any form, but a later read must return the
+data and metadata written. A later Read of the blocks returns zero data, zero
+metadata ahead of the PI and the PI above, and its checks pass for any PRCHK
+whose fields agree with what was written (the same LBAT under the Read's mask,
+and for Type 2 the same ILBRT, offset by the block's distance from SLBA).
 
 Namespace barrier
 ^^^^^^^^^^^^^^^^^
@@ -1692,6 +1795,16 @@ Actions
      - any
      - none
      - the PI from the media is checked as PRCHK asks
+   * - Write Zeroes
+     - 0
+     - any
+     - none
+     - zero metadata, PI included, is written and PRCHK is ignored
+   * - Write Zeroes
+     - 1
+     - any
+     - none
+     - zero data and zero metadata ahead of the PI are written with generated PI (Guard, CDW15 application tag, reference tag), and PRCHK is ignored
    * - Copy
      - PRINFOR, PRINFOW
      - any
@@ -2127,10 +2240,12 @@ metadata, as a Read returns it.
 
 The list itself is one more piece, which the Copy runs before its first
 destination piece. It charges nothing to the rate limiter and is not counted in
-the admission window. It takes buffer credit for the list bytes as a Write takes
-it for its data. A list that passes its checks keeps that credit until the Copy
-completes, because the block reads the ranges from it as the destination pieces
-need them.
+the admission window, and it is the Copy's first issued piece (see SQ deletion).
+It takes buffer credit for the list bytes as a Write takes it for its data, under
+the rule of Caps behind admission. A list that passes its checks keeps that credit
+until the Copy completes, because the block reads the ranges from it as the
+destination pieces need them. A list that fails to land or fails its checks is
+given back at once, and the Copy completes with no destination piece.
 
 The next destination piece of a Copy is requested from the rate limiter only once
 every source read of the piece before it has had its response.
@@ -2287,7 +2402,12 @@ buckets, and each piece charges some of them:
      - B
      - share of WRIOPSR
      - share of 1
-   * - Write Zeroes, Write Uncorrectable or Dataset Management
+   * - Write Zeroes with PRACT set on a namespace with PI_TYPE 1 to 3
+     - B x WRBWR
+     - B
+     - share of WRIOPSR
+     - share of 1
+   * - Write Zeroes otherwise, Write Uncorrectable or Dataset Management
      - none
      - none
      - WRIOPSR
@@ -2301,8 +2421,10 @@ buckets, and each piece charges some of them:
 B is the data bytes of the piece, without metadata, also for Verify, which moves
 no host data. A Copy destination piece carries the bytes of its source reads, so
 they are not charged again. WRBWR and WRIOPSR are unsigned numbers with four
-fraction bits (16 means 1.0). Write Zeroes, Write Uncorrectable and Dataset
-Management are charged once, as a whole command, whatever their length.
+fraction bits (16 means 1.0). Write Uncorrectable, Dataset Management and a Write
+Zeroes that raises the barrier are charged once, as a whole command, whatever
+their length. A Write Zeroes with PRACT set on a namespace with PI is charged
+like a Write of its blocks, because its blocks cross the media write stream.
 
 The command charge of a command of several pieces is spread over its pieces in
 proportion to their blocks. A share of C is C x b / N, for a piece of b blocks of
@@ -2414,11 +2536,18 @@ Behind admission each tenant is bounded by CREDIT_CAP chunks of buffer and
 READ_CAP bytes of host data reads in flight, and all tenants together by READ_CAP
 of the firmware window. So that a cap smaller than one piece or one read can't
 stop a tenant for good, a piece is granted buffer credit when its tenant holds no
-chunks other than the kept lists of its Copies, and a data read is issued when no
-data read of that tenant (or, for the global cap, of any tenant) is in flight. A
-Copy's list piece itself is granted over the cap only when its tenant holds no
-chunks at all, so a tenant keeps at most CREDIT_CAP chunks of lists, or one list
-when its cap is smaller.
+chunks other than the kept lists of its Copies and Dataset Management commands,
+and a data read is issued when no data read of that tenant (or, for the global
+cap, of any tenant) is in flight.
+
+List pieces follow the same rule. A list over the cap is granted as soon as its
+tenant holds nothing but kept lists, because the pieces that would release its
+credit may be queued behind it. A piece over the cap therefore waits at the head of
+the credit channel only until the pieces its tenant has in flight end, and never
+for a list to be given back. The kept lists of one tenant can then exceed its
+CREDIT_CAP by up to 11 chunks for each Copy or Dataset Management command it has
+in flight. The order in which the credit stage grants pieces is the order in which
+the tracker presents them, and a piece over its cap is not passed over.
 
 Host writes of Read data
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2488,9 +2617,11 @@ Ordering where requests meet
      - take effect in order
    * - An AXI-Lite read and write waiting together
      - the write is taken first
-   * - A Write Zeroes, Write Uncorrectable or Dataset Management command and any other command of its namespace
+   * - A Write Zeroes with PRACT set on a namespace with PI_TYPE 1 to 3 and any other command
+     - as a Write of the same blocks, including the atomicity of a Write that is one piece
+   * - A Write Zeroes (other than the above), Write Uncorrectable or Dataset Management command and any other command of its namespace
      - Order free at piece granularity. Each piece of the other command reaches the media entirely before the barrier command's first media request or entirely after its last response (see Namespace barrier).
-   * - Two Write Zeroes, Write Uncorrectable or Dataset Management commands of one namespace
+   * - Two barrier commands (Write Zeroes other than the above, Write Uncorrectable, Dataset Management) of one namespace
      - run one at a time, in arrival order
    * - Barrier commands of different namespaces
      - independent, and they may run at the same time
@@ -2525,6 +2656,11 @@ Atomicity follows NVM Command Set 1.3 (section 2.1.4, normal, power-fail and mul
      - The namespace's own lock buckets, BUCKET_BASE to BUCKET_BASE + 2^BUCKET_SHIFT - 1
 
 A piece holds its lock for its whole media access, so every piece is atomic with respect to the other commands. A command is split at granule edges, so only a command that is one piece is atomic as a whole. In a namespace without boundaries, a Write that is one piece and spans two granules also waits in arrival order, before it takes buffer credit, until no piece of a multi-piece command of its namespace is in flight, and multi-piece commands wait the same way for such Writes. A large Read therefore can't return half of such a Write.
+
+A Write Zeroes with PRACT set on a namespace with PI_TYPE 1 to 3 is a Write for this
+rule. When it is one piece that spans two granules it waits like such a Write, and
+when it has several pieces it counts as a multi-piece command, so its pieces never
+overwrite half of a granule-spanning atomic Write.
 
 Fused pairs use single atomicity mode, also in Multiple Atomicity Mode, so a pair that crosses a boundary is still one piece under the locks of both granules.
 

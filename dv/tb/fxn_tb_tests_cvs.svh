@@ -11,12 +11,16 @@
       "copy_isolation": budget = 400000;
       "copy_bringup_mix": budget = 1500000;
       "copy_small_cap": budget = 250000;
+      "copy_cap_two_ns": budget = 400000;
       "copy_sources": budget = 200000;
       "copy_atomic_overlap", "barrier_write_dealloc", "barrier_order": budget = 300000;
       "verify", "write_zeroes", "write_uncorr", "dsm_dealloc", "space_errors": budget = 200000;
       "dsm_large", "space_charges": budget = 300000;
       "random_cvs": budget = 1000000;
       "space_bringup_dsm": budget = 1500000;
+      "copy_many": budget = 1500000;
+      "wz_pract", "caw_write_pract": budget = 300000;
+      "dsm_ring": budget = 400000;
       default: return 0;
     endcase
     return 1;
@@ -28,6 +32,7 @@
     case (name)
       "copy_bringup_checks": test_copy_bringup_checks();
       "space_bringup_dsm": test_space_bringup_dsm();
+      "dsm_ring": test_dsm_ring();
       "copy_bringup_cuts": test_copy_bringup_cuts();
       "copy_bringup_mix": test_copy_bringup_mix(500);
       "copy_fail_pi": test_copy_fail(0);
@@ -40,6 +45,7 @@
       "copy_limits": test_copy_limits();
       "copy_isolation": test_copy_isolation();
       "copy_small_cap": test_copy_small_cap();
+      "copy_cap_two_ns": test_copy_cap_two_ns();
       "copy_sources": test_copy_sources();
       "copy_atomic_overlap": test_copy_atomic_overlap();
       "verify": test_verify();
@@ -52,6 +58,9 @@
       "space_errors": test_space_errors();
       "space_charges": test_space_charges();
       "random_cvs": test_random_cvs(300);
+      "copy_many": test_copy_crowd(150);
+      "wz_pract": test_wz_pract();
+      "caw_write_pract": test_caw_write_pract();
       default: found = 0;
     endcase
   endtask
@@ -558,6 +567,65 @@
     end
   endtask
 
+  // Lists of one tenant at CREDIT_CAP 4 in two namespaces, each kept while the other command's
+  // pieces need credit, beside another tenant's Reads: two Copies, then a Copy and a deallocate
+  task automatic test_copy_cap_two_ns();
+    /*verilator no_inline_task*/
+    fxn_tb_source_range ranges[$];
+    fxn_tb_cmd copies[2];
+    fxn_tb_cmd reads[$];
+    basic_setup();
+    set_tenant(0, 32, 4);
+    set_namespace(1, 0, 0, 0, 0, 4096);
+    set_namespace(2, 0, 0, 0, 1, 4096);
+    create_sq(2, 64, 1, 0);
+    create_sq(3, 64, 1, 1);
+    env.preload_blocks(0, 0, 4096);
+    env.preload_blocks(1, 0, 4096);
+    env.preload_blocks(2, 0, 1024);
+
+    env.note("tenant 0 starts a Copy of 128 ranges in namespace 1 and another in namespace 2");
+    foreach (copies[c]) begin
+      ranges.delete();
+      for (int r = 0; r < 128; r++) ranges.push_back(cvs.source_range(2048 + 3 * r, 1 + (r + c) % 2));
+      copies[c] = make_copy(c + 1, c + 1, 128, ranges);
+      submit_cvs(copies[c], StSuccess);
+    end
+
+    env.note("tenant 1 reads 4 KiB at a time from namespace 3 meanwhile");
+    for (int r = 0; r < 32; r++) begin
+      fxn_tb_cmd read = make_io(3, OpRead, 3, 8 * (r % 128), 7);
+      reads.push_back(read);
+      submit(read);
+      repeat (200) @(posedge clk);
+    end
+
+    wait_idle(150000);
+    foreach (copies[c])
+      if (copies[c].done)
+        env.note($sformatf("Copy in namespace %0d done in %0d cycles", c + 1,
+                           copies[c].done_cycle - copies[c].submit_cycle));
+
+    env.note("a Copy in namespace 1, then a deallocate of 256 ranges in namespace 2 while its sources are read");
+    ranges.delete();
+    for (int r = 0; r < 128; r++) ranges.push_back(cvs.source_range(2048 + 3 * r, 1 + r % 2));
+    copies[0] = make_copy(1, 1, 1024, ranges);
+    submit_cvs(copies[0], StSuccess);
+    repeat (3000) @(posedge clk);
+    ranges.delete();
+    for (int r = 0; r < 256; r++) ranges.push_back(cvs.source_range(3000 + 4 * r, 3));
+    copies[1] = make_dsm(2, 2, ranges);
+    submit_cvs(copies[1], StSuccess);
+    for (int r = 0; r < 16; r++) begin
+      fxn_tb_cmd read = make_io(3, OpRead, 3, 8 * r, 7);
+      submit(read);
+      repeat (200) @(posedge clk);
+    end
+    wait_idle(150000);
+    if (copies[1].done)
+      env.note($sformatf("deallocate done in %0d cycles", copies[1].done_cycle - copies[1].submit_cycle));
+  endtask
+
   // A Copy whose source overlaps a granule-spanning atomic Write, with the destination checked for tearing
   task automatic test_copy_atomic_overlap();
     /*verilator no_inline_task*/
@@ -749,9 +817,7 @@
     submit_expect(cmd, StSuccess);
     wait_idle();
 
-    env.note("Write Zeroes with PRACT set is refused on a PI namespace, PRCHK is ignored");
-    cmd = make_blocks(1, OpWriteZeroes, 2, 96, 7, 0, 4'b1000);
-    submit_cvs(cmd, StInvalidPi);
+    env.note("Write Zeroes with PRACT clear ignores PRCHK on a PI namespace");
     cmd = make_blocks(1, OpWriteZeroes, 2, 96, 7, 0, 4'b0111);
     cmd.cdw14 = 5;
     submit_cvs(cmd, StSuccess);
@@ -878,6 +944,8 @@
     /*verilator no_inline_task*/
     fxn_tb_source_range ranges[$];
     fxn_tb_cmd cmd;
+    int sent_before;
+    int sent;
     basic_setup();
     set_namespace(1, 0, 0, 0, 0, 4096, 1);
     set_namespace(2, 1, 16, 0, 0, 1024);
@@ -916,21 +984,26 @@
     wait_idle();
     if (env.block_deallocated(1, 300)) env.fail("a deallocate with a failed list changed blocks");
 
+    // Range 2 may go to the media before the fault of range 1 is answered, and then it is kept
     env.note("a write fault on the second of three ranges stops the deallocate there");
     ranges.delete();
     ranges.push_back(cvs.source_range(400, 4));
     ranges.push_back(cvs.source_range(500, 4));
     ranges.push_back(cvs.source_range(600, 4));
     env.arm_media_fault(1, 502, MediaWriteFault, MediaDeallocate);
+    sent_before = cvs.media_requests.exists(MediaDeallocate) ? cvs.media_requests[MediaDeallocate] : 0;
     cmd = make_dsm(1, 2, ranges);
     submit_cvs(cmd, StWriteFault);
     wait_idle();
-    if (!env.block_deallocated(1, 400) || env.block_deallocated(1, 600))
-      env.fail("a deallocate stopped at range 1 did not keep range 0 and leave range 2 alone");
+    sent = cvs.media_requests[MediaDeallocate] - sent_before;
+    env.note($sformatf("%0d of 3 deallocate requests sent", sent));
+    if (!env.block_deallocated(1, 400) || env.block_deallocated(1, 500) ||
+        (env.block_deallocated(1, 600) != (sent == 3)))
+      env.fail("a deallocate stopped at range 1 did not keep what was answered OK and only that");
     cmd = make_io(1, OpRead, 2, 400, 3);
     submit_expect(cmd, StDeallocated);
     cmd = make_io(1, OpRead, 2, 600, 3);
-    submit_expect(cmd, StSuccess);
+    submit_expect(cmd, (sent == 3) ? StDeallocated : StSuccess);
     wait_idle();
 
     env.note("aborted and internal responses to Write Zeroes and Write Uncorrectable");
@@ -1285,3 +1358,5 @@
   endtask
 
 `include "fxn_tb_space_bringup.svh"
+`include "fxn_tb_copy_many.svh"
+`include "fxn_tb_pract.svh"

@@ -50,6 +50,13 @@ module fxn_track
     input  MED_CMD_T   space_cmd,
     input  logic       space_release_valid,
     input  ns_t        space_release_ns,
+    // Spare media tags of the space engine, taken and returned one at a time
+    input  logic       spare_want,
+    output logic       spare_valid,
+    output tag_t       spare_tag,
+    input  logic       spare_return_valid,
+    output logic       spare_return_ready,
+    input  tag_t       spare_return_tag,
     // Media commands
     output logic                        med_cmd_valid,
     input  logic                        med_cmd_ready,
@@ -95,6 +102,8 @@ module fxn_track
   localparam int unsigned PIECE_BYTES_W = 17;
   localparam int unsigned DSM_AD_BIT = 2;
   localparam int unsigned DSM_ENTRY_SHIFT = 4;
+  localparam int unsigned DEAC_BIT = 25;
+  localparam int unsigned NS_IDX_W = (NUM_NS > 1) ? $clog2(NUM_NS) : 1;
 
   trk_ctx_t ctx_fields;
   logic [9:0] copy_ranges;
@@ -123,6 +132,10 @@ module fxn_track
 
   logic tag_valid;
   logic tag_take;
+  logic split_tag_take;
+  logic spare_take;
+  logic pool_free_valid;
+  tag_t pool_free_tag;
   tag_t tag;
   logic free_valid;
   tag_t free_tag;
@@ -153,6 +166,8 @@ module fxn_track
   trk_done_t done;
   logic retire_valid;
   trk_class_t retire_class;
+  logic zero_sent_valid;
+  ns_t zero_sent_ns;
 
   logic read_acq_valid;
   logic read_acq_ready;
@@ -190,6 +205,7 @@ module fxn_track
   piece_evt_t media_evt_in;
   cpl_req_t cpl_out;
   logic unused_ctx_fields;
+  logic ctx_pi_zeroes;
 
   assign piece = piece_out;
   assign space_piece = space_piece_out;
@@ -208,6 +224,9 @@ module fxn_track
   assign copy_list_bytes = (NLB_W'(copy_ranges) << 5) +
       ((ctx.cdw12[11:8] == 4'h1) ? (NLB_W'(copy_ranges) << 3) : '0);
 
+  // A Write Zeroes that generates PI runs as a Write of zero blocks instead of under the barrier
+  assign ctx_pi_zeroes = ctx.prinfo[3] && (ns_cfg[NS_IDX_W'(ctx.ns)].pi_type != '0);
+
   always_comb begin
     ctx_fields.slba = ctx.slba;
     ctx_fields.nlb = (ctx.opcode == OPC_COPY) ? copy_list_bytes - 1'b1 : ctx.nlb;
@@ -215,13 +234,14 @@ module fxn_track
     ctx_fields.lr = ctx.lr;
     ctx_fields.tenant = ctx.tenant;
     ctx_fields.sqid = ctx.sqid;
+    ctx_fields.deac = ctx.cdw12[DEAC_BIT];
     case (ctx.opcode)
       OPC_READ: ctx_fields.kind = KIND_READ;
       OPC_WRITE: ctx_fields.kind = KIND_WRITE;
       OPC_COMPARE: ctx_fields.kind = (ctx.fuse == FUSE_FIRST) ? KIND_CAW : KIND_COMPARE;
       OPC_FLUSH: ctx_fields.kind = (ctx.nsid == 32'hFFFF_FFFF) ? KIND_FLUSH_ALL : KIND_FLUSH;
       OPC_VERIFY: ctx_fields.kind = KIND_VERIFY;
-      OPC_WRITE_ZEROES: ctx_fields.kind = KIND_ZEROES;
+      OPC_WRITE_ZEROES: ctx_fields.kind = ctx_pi_zeroes ? KIND_ZEROES_PI : KIND_ZEROES;
       OPC_WRITE_UNCORR: ctx_fields.kind = KIND_UNCORR;
       OPC_DSM: ctx_fields.kind = KIND_DSM;
       OPC_COPY: ctx_fields.kind = KIND_COPY;
@@ -295,6 +315,28 @@ module fxn_track
       .load_flush_mask(load_flush_mask)
   );
 
+  // Lend the space engine a tag in a cycle when the splitter takes none, and take its returns in
+  // cycles when no piece frees one
+  assign spare_take = spare_want && tag_valid && !split_tag_take;
+  assign tag_take = split_tag_take || spare_take;
+  assign spare_return_ready = !free_valid;
+  assign pool_free_valid = free_valid || spare_return_valid;
+  assign pool_free_tag = free_valid ? free_tag : spare_return_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_valid <= 1'b0;
+    end else begin
+      spare_valid <= spare_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (spare_take) begin
+      spare_tag <= tag;
+    end
+  end
+
   fxn_track_tagpool #(
       .NUM_TAG(CFG.num_tag)
   ) u_tagpool (
@@ -303,14 +345,15 @@ module fxn_track
       .take_valid(tag_valid),
       .take(tag_take),
       .take_tag(tag),
-      .free_valid(free_valid),
-      .free_tag(free_tag)
+      .free_valid(pool_free_valid),
+      .free_tag(pool_free_tag)
   );
 
   fxn_track_split #(
-      .NUM_NS (NUM_NS),
+      .NUM_NS(NUM_NS),
       .NUM_TAG(CFG.num_tag),
-      .NUM_QP (CFG.num_qp)
+      .NUM_QP(CFG.num_qp),
+      .NUM_TENANT(CFG.num_tenant)
   ) u_split (
       .clk(clk),
       .rst_n(rst_n),
@@ -321,6 +364,8 @@ module fxn_track
       .active(active),
       .retire_valid(retire_valid),
       .retire_class(retire_class),
+      .zero_sent_valid(zero_sent_valid),
+      .zero_sent_ns(zero_sent_ns),
       .cancel_valid(cancel_valid),
       .cancel_ns(cancel_ns),
       .cancel_slot(cancel_slot),
@@ -341,7 +386,7 @@ module fxn_track
       .issue_tag(issue_tag),
       .issue_bytes(issue_bytes),
       .tag_valid(tag_valid),
-      .tag_take(tag_take),
+      .tag_take(split_tag_take),
       .tag(tag),
       .piece_valid(split_valid),
       .piece_ready(split_ready),
@@ -462,6 +507,8 @@ module fxn_track
       .cancel_slot(cancel_slot),
       .retire_valid(retire_valid),
       .retire_class(retire_class),
+      .zero_sent_valid(zero_sent_valid),
+      .zero_sent_ns(zero_sent_ns),
       .acq_valid(land_acq_valid),
       .acq_ready(land_acq_ready),
       .acq(land_acq),

@@ -6,7 +6,8 @@ module fxn_track_split
 #(
     parameter int unsigned NUM_NS  = 32,
     parameter int unsigned NUM_TAG = 512,
-    parameter int unsigned NUM_QP  = 129
+    parameter int unsigned NUM_QP  = 129,
+    parameter int unsigned NUM_TENANT = 32
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -19,6 +20,9 @@ module fxn_track_split
     // Finished pieces of the two kept-apart classes
     input  logic                        retire_valid,
     input  trk_class_t                  retire_class,
+    // Zero pieces whose data has left on the media write stream
+    input  logic                        zero_sent_valid,
+    input  ns_t                         zero_sent_ns,
     // Failed pieces
     input  logic                        cancel_valid,
     input  ns_t                         cancel_ns,
@@ -67,6 +71,7 @@ module fxn_track_split
   localparam logic [AHEAD_W-1:0] PIECE_AHEAD = AHEAD_W'(2);
   localparam int unsigned QP_SPAN = 2 ** QID_W;
   localparam int unsigned PIECE_BYTES_W = 17;
+  localparam int unsigned TENANT_IDX_W = (NUM_TENANT > 1) ? $clog2(NUM_TENANT) : 1;
 
   typedef logic [CLASS_COUNT_W-1:0] class_count_t;
 
@@ -84,6 +89,7 @@ module fxn_track_split
   logic [NUM_NS-1:0] state_4k;
   tenant_t state_tenant[NUM_NS];
   logic [NUM_NS-1:0] state_fua;
+  logic [NUM_NS-1:0] state_deac;
   logic [NUM_NS-1:0] state_lr;
   logic [NUM_NS-1:0] flush_mask;
   slot_t state_second[NUM_NS];
@@ -112,20 +118,31 @@ module fxn_track_split
   logic [NUM_NS-1:0] req_tail;
   logic [PIECE_BYTES_W-1:0] request_bytes;
 
-  // Copy phases: the list piece, the wait for the engine, then destination pieces one walk at a time
+  // Copy phases after the list piece: the wait for the engine, then destination pieces one walk at
+  // a time
   logic [NUM_NS-1:0] copy_wait;
   logic [NUM_NS-1:0] copy_run;
   logic [NUM_NS-1:0] copy_empty;
   logic [NUM_NS-1:0] copy_hold;
   logic [NS_IDX_W-1:0] go_index;
   logic go_match;
-  logic list_step;
   logic copy_hold_step;
 
   // Pieces in flight per namespace and class
   class_count_t atomic_count[NUM_NS];
   class_count_t multi_count[NUM_NS];
   logic [NS_IDX_W-1:0] retire_index;
+
+  // One zero piece per tenant from its request to the end of its data
+  logic [NUM_TENANT-1:0] zero_busy;
+  tenant_t zero_tenant[NUM_NS];
+  logic [NUM_NS-1:0] zero_wait;
+  logic [NUM_NS-1:0] req_zero[2];
+  logic request_zero;
+  logic gnt_zero;
+  logic [NS_IDX_W-1:0] zero_sent_index;
+  logic end_drop;
+  logic zero_orphan;
 
   // Request cursor, ahead of the issue state by the pieces in the rate limiter
   blkcnt_t request_left[NUM_NS];
@@ -138,9 +155,8 @@ module fxn_track_split
   logic [NUM_NS-1:0] space_owner;
   logic [NUM_NS-1:0] space_blocked;
   logic [NUM_NS-1:0] list_due;
-  logic [NUM_NS-1:0] list_after;
+  logic [NUM_NS-1:0] list_blocked;
   logic step_list;
-  logic step_hold;
   logic [NS_IDX_W-1:0] release_index;
   logic [NUM_NS-1:0] request_ok;
   logic [NUM_NS-1:0] request_grant;
@@ -201,13 +217,17 @@ module fxn_track_split
     for (int n = 0; n < NUM_NS; n++) begin
       space_kind[n] = kind_is_space(state_kind[n]);
       data_kind[n] = (state_kind[n] == KIND_READ) || (state_kind[n] == KIND_WRITE)
+          || (state_kind[n] == KIND_ZEROES_PI)
           || (state_kind[n] == KIND_COMPARE) || (state_kind[n] == KIND_CAW)
           || (state_kind[n] == KIND_VERIFY) || space_kind[n]
           || ((state_kind[n] == KIND_COPY) && copy_run[n]);
       space_blocked[n] = space_open[n] && !space_owner[n];
+      // A Dataset Management list lands in the space engine's context of its namespace, so it waits
+      // until the barrier command before it has left that context
+      list_blocked[n] = space_kind[n] && space_blocked[n];
       // A list stepped in this cycle must not be picked again, or its command would end there
       local_ok[n] = active[n] && (!data_kind[n] || (cancel[n] && ((ahead[n] == '0) || deleted[n]))
-          || (list_due[n] && list_after[n] && !cancel[n]
+          || (list_due[n] && !list_blocked[n] && !cancel[n]
           && !(step_fire && step_list && (select_ns == NS_IDX_W'(n)))))
           && !(copy_wait[n] && !copy_empty[n]);
     end
@@ -280,9 +300,9 @@ module fxn_track_split
     for (int n = 0; n < NUM_NS; n++) begin
       request_ok[n] = active[n] && data_kind[n] && !cancel[n] && (request_left[n] != '0)
           && ((3'(ahead[n]) + 3'(stale[n])) < 3'(PIECE_AHEAD)) && !(space_kind[n] && space_blocked[n])
-          && !copy_hold[n]
+          && !copy_hold[n] && !list_due[n]
           && !((state_atomic[n] && (multi_count[n] != '0))
-          || (state_multi[n] && (atomic_count[n] != '0)));
+          || (state_multi[n] && (atomic_count[n] != '0))) && !zero_wait[n];
     end
   end
 
@@ -318,6 +338,7 @@ module fxn_track_split
       piece_req.ns <= ns_t'(request_ns);
       piece_req.bytes <= bytes_t'(request_bytes);
       piece_req.is_write <= (state_kind[request_ns] == KIND_WRITE) || space_kind[request_ns] ||
+          (state_kind[request_ns] == KIND_ZEROES_PI) ||
           (state_kind[request_ns] == KIND_COPY) || (state_kind[request_ns] == KIND_CAW);
       piece_req.first <= request_first[request_ns];
       piece_req.fused <= (state_kind[request_ns] == KIND_CAW);
@@ -332,6 +353,57 @@ module fxn_track_split
   always_ff @(posedge clk) begin
     if (request_valid) begin
       req_bytes[request_ns][req_tail[request_ns]] <= request_bytes;
+    end
+  end
+
+  // Hold a Write Zeroes with PRACT while its tenant has a zero piece on the way to the write stream
+  always_comb begin
+    for (int n = 0; n < NUM_NS; n++) begin
+      zero_wait[n] = (state_kind[n] == KIND_ZEROES_PI)
+          && zero_busy[TENANT_IDX_W'(state_tenant[n])];
+    end
+  end
+
+  assign request_zero = (state_kind[request_ns] == KIND_ZEROES_PI);
+  assign gnt_zero = req_zero[req_head[gnt_index]][gnt_index];
+  assign zero_sent_index = NS_IDX_W'(zero_sent_ns);
+
+  // Free the tenant of a zero request that its command leaves behind when it ends for SQ deletion,
+  // because that piece will be dropped at its grant and never reach the write stream. Its flag is
+  // cleared so the drop frees nothing. A grant dropped in the end cycle itself frees the tenant
+  // as usual.
+  assign end_drop = gnt_drop && !gnt_from_stale && (gnt_index == select_ns);
+  assign zero_orphan = step_fire && step_end && deleted[select_ns]
+      && (state_kind[select_ns] == KIND_ZEROES_PI) && (ahead[select_ns] != '0) && !end_drop;
+
+  // Mark each request of a zero piece, and free its tenant when its data has gone or its grant
+  // is dropped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_busy <= '0;
+      req_zero[0] <= '0;
+      req_zero[1] <= '0;
+      for (int n = 0; n < NUM_NS; n++) begin
+        zero_tenant[n] <= '0;
+      end
+    end else begin
+      if (request_valid) begin
+        req_zero[req_tail[request_ns]][request_ns] <= request_zero;
+      end
+      if (request_valid && request_zero) begin
+        zero_busy[TENANT_IDX_W'(state_tenant[request_ns])] <= 1'b1;
+        zero_tenant[request_ns] <= state_tenant[request_ns];
+      end
+      if (zero_sent_valid) begin
+        zero_busy[TENANT_IDX_W'(zero_tenant[zero_sent_index])] <= 1'b0;
+      end
+      if (gnt_drop && gnt_zero) begin
+        zero_busy[TENANT_IDX_W'(zero_tenant[gnt_index])] <= 1'b0;
+      end
+      if (zero_orphan) begin
+        req_zero[~req_tail[select_ns]][select_ns] <= 1'b0;
+        zero_busy[TENANT_IDX_W'(zero_tenant[select_ns])] <= 1'b0;
+      end
     end
   end
 
@@ -427,7 +499,7 @@ module fxn_track_split
           copy_hold[n] <= 1'b0;
         end
       end
-      if (step_fire && list_step) begin
+      if (step_fire && step_list && (step_kind == KIND_COPY)) begin
         copy_wait[select_ns] <= 1'b1;
       end
       if (go_match && !copy_go.resume) begin
@@ -475,29 +547,25 @@ module fxn_track_split
     step_last = 1'b0;
     step_op = POP_READ;
     step_list = 1'b0;
-    step_hold = 1'b0;
     step_target = ns_t'(select_ns);
-    if (step_live && !select_granted && !step_cancel && list_due[select_ns]
-        && list_after[select_ns]) begin
-      // Fetch the range list of a Dataset Management command only once its own piece has gone
-      // to the space engine, so the list never holds buffer credit while that piece waits
+    if (step_live && !select_granted && !step_cancel && list_due[select_ns]) begin
+      // Fetch a host list ahead of every other piece of its command
       step_piece = 1'b1;
       step_list = 1'b1;
-      step_last = 1'b1;
       step_op = POP_LIST;
     end else if (step_live && (select_granted || !step_cancel)) begin
       case (step_kind)
         KIND_READ, KIND_WRITE, KIND_COMPARE, KIND_CAW, KIND_VERIFY, KIND_ZEROES, KIND_UNCORR,
-            KIND_DSM: begin
+            KIND_DSM, KIND_ZEROES_PI: begin
           step_piece = select_granted;
-          step_hold  = select_granted && list_due[select_ns];
-          step_last  = (step_blocks == step_left) && !step_hold;
+          step_last  = (step_blocks == step_left);
           case (step_kind)
             KIND_WRITE: step_op = POP_WRITE;
             KIND_COMPARE: step_op = POP_COMPARE;
             KIND_CAW: step_op = POP_CAW;
             KIND_VERIFY: step_op = POP_VERIFY;
             KIND_ZEROES: step_op = POP_WRITE_ZEROES;
+            KIND_ZEROES_PI: step_op = POP_ZEROES_PI;
             KIND_UNCORR: step_op = POP_WRITE_UNCORR;
             KIND_DSM: step_op = POP_DEALLOCATE;
             default: step_op = POP_READ;
@@ -514,9 +582,7 @@ module fxn_track_split
             step_last = (step_blocks == step_left);
             step_op = POP_COPY_WRITE;
           end else begin
-            step_piece = !copy_empty[select_ns] && !copy_wait[select_ns];
-            step_last = 1'b0;
-            step_op = POP_LIST;
+            step_piece = 1'b0;
           end
         end
         KIND_FLUSH_ALL: begin
@@ -544,7 +610,6 @@ module fxn_track_split
       && (!step_piece || (piece_free && tag_valid))
       && (!step_end || end_space);
   assign tag_take = step_fire && step_piece;
-  assign list_step = step_live && (step_kind == KIND_COPY) && !copy_run[select_ns] && step_piece;
 
   // Update the command state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -553,9 +618,9 @@ module fxn_track_split
       cancel <= '0;
       deleted <= '0;
       list_due <= '0;
-      list_after <= '0;
       state_4k <= '0;
       state_fua <= '0;
+      state_deac <= '0;
       state_lr <= '0;
       flush_mask <= '0;
       state_spans <= '0;
@@ -593,12 +658,8 @@ module fxn_track_split
         end
         if (step_list) begin
           list_due[select_ns] <= 1'b0;
-          list_after[select_ns] <= 1'b0;
         end
-        if (step_hold) begin
-          list_after[select_ns] <= 1'b1;
-        end
-        if (step_piece && !step_list && !step_hold && !list_step) begin
+        if (step_piece && !step_list) begin
           if (step_edge == step_blocks) begin
             state_granule[select_ns] <= state_granule[select_ns] + 1'b1;
           end
@@ -621,8 +682,8 @@ module fxn_track_split
         deleted[load_index] <= load_deleting;
         state_sqid[load_index] <= load.sqid;
         // A Dataset Management list is at least 16 bytes, and without one the command is a block
-        list_due[load_index] <= (load.kind == KIND_DSM) && (load.blocks != BLKCNT_W'(1));
-        list_after[load_index] <= 1'b0;
+        list_due[load_index] <= (load.kind == KIND_COPY) ||
+            ((load.kind == KIND_DSM) && (load.blocks != BLKCNT_W'(1)));
         state_slot[load_index] <= load.slot;
         state_kind[load_index] <= load.kind;
         state_slba[load_index] <= load.slba;
@@ -635,6 +696,7 @@ module fxn_track_split
         state_4k[load_index] <= load.lba_4k;
         state_tenant[load_index] <= load.tenant;
         state_fua[load_index] <= load.fua;
+        state_deac[load_index] <= load.deac;
         state_lr[load_index] <= load.lr;
         state_second[load_index] <= load.second_slot;
         state_granule[load_index] <= load.granule;
@@ -700,6 +762,7 @@ module fxn_track_split
     end
     step_out.last = step_last;
     step_out.fua = state_fua[select_ns];
+    step_out.deac = state_deac[select_ns];
     step_out.lr = state_lr[select_ns];
   end
 
@@ -772,7 +835,7 @@ module fxn_track_split
   else $error("fxn_track_split: load over a live command");
   assert property (@(posedge clk) disable iff (!rst_n)
       step_fire && step_piece && (step_kind != KIND_FLUSH) && (step_kind != KIND_FLUSH_ALL)
-      && !list_step |-> step_blocks != '0 && step_blocks <= step_left)
+      && !step_list |-> step_blocks != '0 && step_blocks <= step_left)
   else $error("fxn_track_split: empty or oversized piece");
   assert property (@(posedge clk) disable iff (!rst_n)
       piece_valid && !piece_ready |=> piece_valid && $stable(
@@ -802,6 +865,23 @@ module fxn_track_split
   assert property (@(posedge clk) disable iff (!rst_n)
       copy_go_valid && !copy_go.resume |-> go_match && copy_wait[go_index])
   else $error("fxn_track_split: Copy run for a namespace not waiting for one");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zero_sent_valid |-> zero_busy[TENANT_IDX_W'(zero_tenant[zero_sent_index])])
+  else $error("fxn_track_split: zero piece sent for a tenant with none requested");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gnt_drop && gnt_zero |-> zero_busy[TENANT_IDX_W'(zero_tenant[gnt_index])])
+  else $error("fxn_track_split: zero piece dropped for a tenant with none requested");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zero_sent_valid && gnt_drop && gnt_zero |-> zero_tenant[zero_sent_index] != zero_tenant[gnt_index])
+  else $error("fxn_track_split: zero pieces of one tenant sent and dropped in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zero_orphan |-> (ahead[select_ns] == AHEAD_W'(1)) && req_zero[~req_tail[select_ns]][select_ns]
+      && zero_busy[TENANT_IDX_W'(zero_tenant[select_ns])])
+  else $error("fxn_track_split: zero request left by an ended command not found");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_valid && request_zero |-> !zero_busy[TENANT_IDX_W'(state_tenant[request_ns])])
+  else $error("fxn_track_split: second zero piece requested for tenant %0d",
+              state_tenant[request_ns]);
   assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> load.kind != KIND_NONE)
   else $error("fxn_track_split: command with an unsupported opcode");
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -80,14 +80,20 @@ through `sw/fxn_regs.h`.
   destination lock, with the failing range in DW0.
 - Compare and fused Compare-and-Write, with the host compare data streamed in
   media format against the landed media blocks, the PI left out of the metadata
-  compare, and nothing written after a miscompare.
+  compare, and nothing written after a miscompare. Each command of a pair moves
+  its own host bytes, so a Write with PRACT set lands its data alone and reaches
+  the media with generated PI.
 - Verify without any host transfer, split and admitted like a Read, with the
   protection checks of PRCHK made on the landed blocks at the media port.
 - Write Zeroes (with DEAC and FUA), Write Uncorrectable and Dataset Management
   deallocate, each run under its namespace barrier once no piece of the
-  namespace holds a lock. Dataset Management lists of up to 256 ranges are read
-  from the host, checked whole against NSZE, and long ranges are sent in media
-  requests of at most 65,536 blocks.
+  namespace holds a lock. A Write Zeroes with PRACT set on a namespace with PI
+  runs instead like a Write, whose zero blocks come from the data mover with
+  generated PI at one beat a cycle, without host data or buffer credit, and with
+  at most one such piece per tenant on its way to the media write stream. Dataset
+  Management lists of up to 256 ranges are read from the host, kept off the buffer
+  allocator's ring, checked whole against NSZE, and sent in media requests of at
+  most 65,536 blocks, up to 16 of them at the media at once.
 - End-to-end protection information of Types 1 to 3 with the 16b Guard (CRC-16
   T10) and the 32b Guard (CRC-32C), inserted, replaced or checked at 64 bytes a
   cycle on the media streams, application tag masks and the disable values, and
@@ -137,6 +143,8 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,013 against 2,490 cycles, 1.21 times | `make test TEST=victim_write_flood` |
 | Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 7,389 against 2,490 cycles, 2.97 times (8,371 when host-out served whole pieces), see known issue 5 | `make test TEST=victim_read_flood_64k` |
 | The same beside a flood of 64 KiB Writes | under 2 times | 7,202 against 2,490 cycles, 2.89 times, see known issue 5 | `make test TEST=victim_write_flood_64k` |
+| Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
+| Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,055 against 2,066 cycles, 1.48 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_zeroes_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.24% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.6% of branches, from a run with 3 failures, before this release's features (see known issue 9) | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 88,557 cells, 18,536 registers, 2,222 ps met with 12 ps to spare by the synthesis estimate | `make synth TOP=fxn_rate` |
@@ -177,22 +185,25 @@ They take from about 1 to 5 minutes each in the simulator.
 Each line gives the issue and its reason. Tests that fail are also listed in
 `dv/known_failing.list`, so `make test` reports them apart.
 
-1. Write Zeroes with PRACT set on a namespace with PI completes with Invalid
-   Protection Information, while NVM Command Set 1.3 (section 3.3.8) asks for
-   generated PI on the zeroed blocks, because a media write zeroes request carries
-   no PI. Dataset Management sends its deallocate requests one at a time on one
-   media tag, so 256 ranges take about 100,000 cycles (`space_bringup_dsm`), and
-   its range list keeps its buffer region through the barrier and every request.
-   That region holds the tail of the allocator's ring, because only a Copy's list
-   is detached from the ring, so a long deallocate can stop buffer grants for
-   every tenant until it ends.
+1. Dataset Management keeps up to 16 deallocate requests of a command at the
+   media, and a list of 256 ranges of 3 blocks, every fifth of them empty,
+   completes 9,175 cycles after the doorbell (`space_bringup_dsm`, 100,218 with
+   one request at a time). Its range reader
+   still reads one range at a time, and reads every range twice, once for the
+   check against NSZE and once to send it. The list leaves the allocator's ring as
+   it lands, but it stays counted against its tenant's cap until the command
+   completes, as a Copy's list does (issue 21).
 2. SGL Writes whose Data Blocks share 64-byte lines keep at most 15 such host
    reads in flight (see Host transfers in `doc/interface.rst`), so a list of many
    small Data Blocks moves far below the host port's rate.
 3. The testbench has one instance, so a reset of one instance beside another
    instance's traffic on the same backend is not run. A command that has issued a
    piece when CC.EN clears runs to its end within its namespace's rate limits, so
-   a controller reset can wait for one command's pieces at the Hard rate.
+   a controller reset can wait for one command's pieces at the Hard rate. A
+   Verify and a Write Zeroes with PRACT set are not bounded by MDTS and can
+   cover 65,536 blocks, so at a low Hard rate either can keep CSTS.RDY set past
+   CAP.TO (20 s). Their pieces that have not been requested yet are not
+   cancelled at a controller reset.
 4. Read data goes to the host in 4 KiB turns by tenant, but the buffer credit
    stage and host-in still serve pieces in the tracker's order. The tracker
    presents one piece at a time and the data mover's ready on that channel is the
@@ -228,12 +239,16 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    granules in 32 buckets, 128 KiB sequential 512 B + 8 B Writes reach 50% of the
    host port, because each piece holds its lock through the 450-cycle media write.
    The sequential figures above are measured with 1024 buckets.
-8. A fused Compare-and-Write whose Write has PRACT set, on a namespace whose
-   metadata is exactly the PI, is not handled in the data mover: both host regions
-   are sized from the Compare's slot, where each command of the pair transfers its
-   own host bytes (Fused commands in `doc/interface.rst`). Decode gives each
-   command its own byte counts, and `decode_unit` checks them, but no top-level
-   test sends such a pair. When more than about 10 pairs are
+8. Write Zeroes with PRACT set is sent at the top level only on Type 1
+   namespaces of 4 KiB + 8 B blocks (`victim_zeroes_flood`, `zeroes_pract_turns`),
+   with a reference model of its own in `dv/tb/fxn_tb_zero_flood.svh`. No
+   top-level test sends a fused pair whose Write has PRACT set. `dmov_unit` checks
+   both in the data mover against the reference PI model (zero pieces of Types 1
+   to 3 with 16b and 32b Guards, and pairs with 8 bytes of metadata, extended and
+   separate), and `write_zeroes` still expects the Invalid Protection Information
+   that such a Write Zeroes used to get, so it is listed as known failing. The
+   write region of such a pair keeps the size of the compare region, metadata
+   area included, although it lands data alone. When more than about 10 pairs are
    in their compare phase at once, lock grants pause until some finish.
 9. Line and branch coverage (`make coverage`) is not yet a CI gate, and the test
    plan's cover points are not written. The figure above comes from a run in
@@ -310,21 +325,37 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     `copy_128_f1` and `copy_isolation`, and m46 (the reset value of a register
     that the list lookup sets again before any read) passes `copy_fail_nsze`,
     `copy_limits` and `copy_fail_pi`. m46 is thought equivalent, with no proof
-    written, and m45 needs a test that fills those output queues. The engine's
-    rows are therefore held out of `make mutants` too.
-19. `fxn_dmov.sv` holds about 1,000 lines and `fxn_track_event.sv` about 730,
-    most of them port connections, simulation checks and the Copy phases, past the
-    600 lines of logic after which a module is split.
+    written, and m45 needs a test that fills those output queues. m45 also
+    survived a run of `copy_many` on 200 commands, which kept up to 30 Copies of up
+    to 126 ranges alive on four tenants under long media stalls, and a run with
+    64 KiB pieces, one-block ranges and the media fully stopped in its stalls. The
+    engine's rows are therefore held out of `make mutants` too. Its three later rows, in the
+    spare tags of deallocate requests (m58), the mark of a command's own tag (m57)
+    and the list records (m59), were killed by `space_bringup_dsm` and
+    `space_errors` when run alone with `dv/mutants/run.sh`.
+19. `fxn_dmov.sv` holds about 1,100 lines of logic and `fxn_track_split.sv`
+    about 690, most of them port connections and per-namespace state, past the 600
+    lines of logic after which a module is split. Lines of logic here leave out
+    blank lines, comments and simulation checks. `fxn_media`, `fxn_regs` and
+    `fxn_track_event` have been split along their stages, into `fxn_media_land`
+    and `fxn_media_record`, `fxn_regs_write` and `fxn_regs_read`, and
+    `fxn_track_event_take` and `fxn_track_event_out`, and now hold 310, 531 and
+    421 lines of logic.
 20. Copy reads the sources of one destination piece one read at a time, each after
     the response of the one before, and a Copy's next piece reads only after the
     last read of the piece before it, so a Copy of 128 one-block ranges makes 128
     media reads in a row. The engine checks one list at a time (at most about 90
     cycles each). Copy throughput has not been measured.
-21. Kept lists stay counted against their tenants' caps for their Copies' whole
-    lives. If the caps of the tenants add up to more than the buffer, the lists of
-    many long Copies can fill it, and then no piece gets credit, so firmware must
-    keep that sum below the buffer's 512 chunks less the chunks of its largest
-    piece. No test fills the buffer with lists.
+21. Kept lists stay counted against their tenants' caps for the whole lives of
+    their Copies and Dataset Management commands, and a list is granted over its
+    cap whenever its tenant holds only kept lists. A tenant can therefore hold up
+    to 11 chunks of lists beyond its CREDIT_CAP for each such command in flight.
+    If the buffer fills with lists, no piece gets credit, so firmware must keep the
+    sum of the caps, plus 11 chunks for every Copy and Dataset Management command
+    that the slot quotas allow at once, below the buffer's 512 chunks less the
+    chunks of its largest piece. No test fills the buffer with lists, and the
+    credit stage still grants in the tracker's order, so a piece over its cap
+    holds every tenant behind it until its own tenant's pieces end.
 22. A Copy whose destination run is longer than 131,071 blocks overflows the
     tracker's block counts, so firmware must keep MCL below that. PRINFOW checks
     are made as the sources land and again on the write stream, and the second
@@ -389,3 +420,16 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     positive, and that cycle can start a refill. This reading has not been
     checked in a waveform, and the test is not on the known-failing list because
     it passes in the simulator.
+31. A tenant runs its Write Zeroes with PRACT pieces one at a time, each
+    requested after the data of the one before has left on the media write
+    stream. Beside the victim in `victim_zeroes_flood` such a flood moved 58.5
+    bytes a cycle of the stream's 64. A zero piece that waits for tokens in a Hard
+    namespace also holds back the zero pieces of its tenant's other namespaces.
+    When an SQ deletion aborts a command whose zero piece waits for tokens, the
+    tenant's next zero piece may be requested at the abort. In
+    `zeroes_pract_turns` it was requested 127 cycles after the delete started.
+    Synthesized alone at the slow corner, `fxn_track` went from 101,697 cells
+    and 20,977 registers without this limit to 103,827 cells and 21,233
+    registers with it, and meets 2,222 ps with 27 ps to spare by the synthesis
+    estimate (14 ps before), on the same path from the splitter's chosen
+    namespace to the grant ready of the rate limiter.
