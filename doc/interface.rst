@@ -2569,13 +2569,25 @@ The host writes of one piece are issued in transfer order. A turn's writes end a
 its last byte, so a 64-byte host line that holds bytes of two turns is written
 twice, each time with the strobes of one turn's bytes, and writes of other tenants
 may come between the two. Host writes of separate metadata follow the same turns.
-A piece whose host segments failed, or whose media data failed on a block, is not
-paused after that point, because it makes no further host writes.
+A piece whose host segments failed is never paused. It is served as one turn from
+its first block up to its failing segment, and then drains its remaining blocks
+without host writes as they land. A piece whose media data failed on a block is not
+paused after that block, for the same reason.
 
-A tenant with a ready piece therefore waits behind at most one turn of every other
-tenant, plus the blocks that the port had already started, which are at most four
-blocks. The CQE of a Read is still written only after the write response of every
-data and metadata write of the command.
+A picked turn waits in front of the port in a register of one entry, and the port
+takes a turn from it only once the previous turn has ended. A tenant whose piece is
+held over several turns is not offered again until its current turn has ended, so at
+most one turn of another tenant can be picked ahead of its next turn. A tenant with
+a ready piece therefore waits behind at most one turn of every other tenant, plus
+the turn in that register and the blocks that the port had already started (at most
+four blocks). A tenant whose piece has failed host segments counts here with the
+bytes up to its failing segment in place of one turn (60 KiB when the last page of
+a 64 KiB piece fails).
+
+Completion counts the host writes of a command as each write is issued and each
+response returns, so the second write of a line shared by two turns is counted like
+any other. The CQE of a Read is written only after the write response of every data
+and metadata write of the command.
 
 Ordering where requests meet
 ----------------------------
