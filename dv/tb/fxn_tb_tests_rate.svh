@@ -13,6 +13,7 @@
       "verify_big_shortage", "copy_big_shortage": budget = 1500000;
       "copy_hard": budget = 800000;
       "victim_read_flood_64k", "victim_write_flood_64k": budget = 2000000;
+      "victim_64k_beside_4k_flood": budget = 1500000;
       default: return 0;
     endcase
     return 1;
@@ -60,6 +61,9 @@
       join
       "victim_write_flood_64k": fork
         test_victim_large(OpWrite);
+      join
+      "victim_64k_beside_4k_flood": fork
+        test_victim_64k_beside_4k();
       join
       default: found = 0;
     endcase
@@ -541,3 +545,4 @@
   endtask
 
 `include "fxn_tb_large.svh"
+`include "fxn_tb_victim_turns.svh"
