@@ -144,6 +144,7 @@ module tb_dmov_hsched;
   int land_spread = 400;
   int errors = 0;
   bit trace = 0;
+  bit gate_mode = 0;
   longint cycle = 0;
 
   piece_model_t pieces[int];
@@ -337,7 +338,8 @@ module tb_dmov_hsched;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    out_ready <= (busy == 0) && ($urandom_range(0, 3) != 0);
+    out_ready <= (busy == 0) && !(gate_mode && report_queue.size() != 0) &&
+        ($urandom_range(0, 3) != 0);
     if (busy != 0) busy <= busy - 1;
 
     // Note each piece entering
@@ -395,6 +397,8 @@ module tb_dmov_hsched;
         stream_turns[0].push_back(turn);
         if (pieces[id].piece.has_meta) stream_turns[1].push_back(turn);
         if (out_hold) begin
+          // Take nothing more while a held turn is out, as the port does in gate mode
+          if (gate_mode) out_ready <= 1'b0;
           tenant_busy[tenant] = 1'b1;
           report_queue.push_back(turn);
           report_at.push_back(cycle + $urandom_range(1, 30));
@@ -411,7 +415,7 @@ module tb_dmov_hsched;
         for (int other = 0; other < NUM_TENANT; other++) begin
           if (other == tenant) begin
             for (int waiting = 0; waiting < NUM_TENANT; waiting++) passes[other][waiting] = 0;
-          end else if (tenant_queue[other].size() != 0 && !tenant_busy[other]) begin
+          end else if (tenant_queue[other].size() != 0 && (gate_mode || !tenant_busy[other])) begin
             automatic int head = tenant_queue[other][0];
             if (pieces[head].landed >= 0 && pieces[head].landed + LAND_SLACK < previous_out &&
                 pieces[head].ready_at >= 0 && pieces[head].ready_at + LAND_SLACK < previous_out) begin
@@ -568,6 +572,7 @@ module tb_dmov_hsched;
     automatic int limit;
     void'($value$plusargs("pieces=%d", num_pieces));
     trace = $test$plusargs("trace");
+    gate_mode = $test$plusargs("gate");
     void'($value$plusargs("tenants=%d", tenants_used));
     void'($value$plusargs("land_spread=%d", land_spread));
     limit = num_pieces * 40 + 20000;
@@ -575,8 +580,9 @@ module tb_dmov_hsched;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     $display(
-        "tb_dmov_hsched: %0d pieces over %0d tenants and tenant %0d, landing within %0d cycles",
-        num_pieces, tenants_used, NUM_TENANT - 1, land_spread);
+        "tb_dmov_hsched: %0d pieces over %0d tenants and tenant %0d, landing within %0d cycles%s",
+        num_pieces, tenants_used, NUM_TENANT - 1, land_spread,
+        gate_mode ? ", one held turn out at a time" : "");
     while (served < num_pieces && cycle < limit) @(posedge clk);
     repeat (200) @(posedge clk);
     if (served != num_pieces) fail($sformatf("%0d of %0d pieces served", served, num_pieces));
