@@ -211,3 +211,23 @@ Review of the changes of this release
      - question
      - No design change was needed. The spares form one pool, and each spare that comes back goes to the next namespace with a request ready in round robin, whatever its tenant, beside the request every namespace keeps on its own tag. The specification now says so.
      - Not measured with two deallocating tenants.
+   * - R22
+     - Tenant B floods 4 KiB Reads, each piece one turn, while tenant A sends 64 KiB Reads at queue depth 1, each one piece of 16 turns. The review read the 16-entry turn queue as lying in front of the port, so that B could fill it while A's turn ran and A would get about one turn in 16, near 5 times its solo latency.
+     - high
+     - No change to the round robin. A picked turn waits in a register of one entry, the port takes it only after the previous turn has ended, and the 16-entry queue holds only the segment order of turns the port has started. A held tenant is offered again as soon as its turn ends, so at most one turn of each other tenant goes ahead of its next turn. The specification now gives the bound with that register. The victim still misses the target of 2 times beside such a flood, for a reason not yet found.
+     - Unit test ``dmov_hsched_unit_gate`` (the port model takes one held turn at a time, and a tenant whose turn is out counts as waiting): no tenant passed twice over 3,000 pieces and 4,580 pauses. Top-level test ``victim_64k_beside_4k_flood``, known failing: 14,077 against 4,432 cycles alone, 3.18 times. Where its extra 6,300 cycles of mean latency go was not measured.
+   * - R23
+     - A flood tenant with lowered CREDIT_CAP and READ_CAP sends 4 KiB Writes, and its granted pieces hold host-in ahead of a victim's Write for about 7,000 cycles.
+     - high
+     - Not built. Host-in and the credit stage still serve pieces in grant order (known issue 4).
+     - No Write-flood victim run with the lowered caps.
+   * - R24
+     - Tenant B's 64 KiB Reads have a PRP list entry with a bad offset for the last page, so every walker summary fails and each piece writes its first 60 KiB as one turn.
+     - medium
+     - No design change. A piece whose host segments failed is served as one turn up to its failing segment and then drains without host writes, and the specification now counts those bytes in the wait bound in place of one turn.
+     - Unit tests ``dmov_hsched_unit`` and ``dmov_hsched_unit_gate`` (a failed piece is never resumed, and host-out asserts it). No victim run beside such pieces.
+   * - Q3
+     - A pause adds a host write for a line shared by two turns. If completion counted a Read's writes ahead, its CQE could be written before the last response.
+     - question
+     - No design change was needed. Completion counts each host write of a slot as it is issued and each response as it returns, and writes the CQE only when the count is zero. The specification now says so.
+     - The host memory model fails any CQE issued before a data write of its command has its response. Top-level test ``victim_64k_beside_4k_flood`` starts every other victim Read 32 bytes into its page, so its paused pieces write shared lines twice (this version of the test has not been run yet).

@@ -143,6 +143,7 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,013 against 2,490 cycles, 1.21 times | `make test TEST=victim_write_flood` |
 | Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 7,389 against 2,490 cycles, 2.97 times (8,371 when host-out served whole pieces), see known issue 5 | `make test TEST=victim_read_flood_64k` |
 | The same beside a flood of 64 KiB Writes | under 2 times | 7,202 against 2,490 cycles, 2.89 times, see known issue 5 | `make test TEST=victim_write_flood_64k` |
+| Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo | under 2 times | 14,077 against 4,432 cycles, 3.18 times, see known issue 5 | `make test TEST=victim_64k_beside_4k_flood` |
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,055 against 2,066 cycles, 1.48 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_zeroes_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.24% | `make test TEST=hard_caw` |
@@ -211,23 +212,25 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    round robin there needs a tracker that offers a piece of each waiting tenant.
    Host-in takes the walker's answers in grant order and issues its reads from one
    request register, so a read that waits for its tenant's READ_CAP holds back
-   every write piece behind it. In an instrumented run of the 4 KiB read flood,
-   before the turns were built, a victim Read waited about 250 cycles more than
-   alone for buffer credit, behind the flood's pieces, and about 230 more behind
-   the flood blocks that host-out had already started.
+   every write piece behind it. A flood tenant of 4 KiB Writes with a lowered
+   READ_CAP therefore slows the Writes of every other tenant granted behind its
+   pieces (review row R23), and no Write-flood victim run with lowered caps exists.
+   In an instrumented run of the 4 KiB read flood, before the turns were built, a
+   victim Read waited about 250 cycles more than alone for buffer credit, behind
+   the flood's pieces, and about 230 more behind the flood blocks that host-out had
+   already started.
 5. Beside a flood of 64 KiB Reads, the victim's 99th percentile is 7,389 cycles,
    2.97 times its solo figure, against 8,371 cycles (3.36 times) when host-out
    served whole pieces, so `victim_read_flood_64k` still misses the target of 2
-   times. Its mean fell from 8,264 to 6,460 cycles, with the flood at 62.5 and
-   62.1 bytes a cycle. In an instrumented run of `victim_read_flood_64k` with
-   the turns, the round robin picked every victim piece 2 cycles after its first
-   block landed, and a victim piece waited 64 cycles for credit once the tracker
-   presented it. Each flood piece, though, waited about 1,040 cycles for credit
-   (mean of 330), and the tracker presents pieces one at a time, so a victim piece
-   that reaches the data mover behind a flood piece waits that long first (issue
-   4). A flood of 64 KiB Writes, whose data never meets the victim's at the host
-   write port, holds the victim about as long (7,202 cycles, 2.89 times,
-   `victim_write_flood_64k`).
+   times. In an instrumented run with the turns, the round robin picked every
+   victim piece 2 cycles after its first block landed, while each flood piece
+   waited about 1,040 cycles for credit, and the tracker presents pieces one at a
+   time (issue 4). A flood of 64 KiB Writes holds the victim about as long (7,202
+   cycles, 2.89 times, `victim_write_flood_64k`). A victim of 64 KiB Reads beside
+   a flood of 4 KiB Reads also misses it, at 14,077 against 4,432 cycles alone
+   (3.18 times, `victim_64k_beside_4k_flood`). The round robin gives such a victim
+   every other turn in its unit test, so the extra wait lies elsewhere, and where
+   was not measured.
 6. The tracker requests two pieces of a namespace ahead of their admission, and
    those pieces still run when their command fails. When an SQ is deleted, the
    pieces already requested for its commands that have issued nothing are still
