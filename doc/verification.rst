@@ -128,7 +128,7 @@ Tests
    * - Isolation
      - ``soft_share_bytes``, ``soft_share_commands``, ``victim_read_flood``, ``victim_write_flood``, ``victim_zeroes_flood``, ``zeroes_pract_turns``, ``hard_caw``, ``caw_acwu_writer`` (see below)
    * - Units
-     - ``lib_ram``, ``lib_fifo``, ``regs_unit``, ``qctx_unit``, ``fetch_hif_s1``, ``fetch_hif_s7``, ``decode_unit``, ``rate_unit``, ``track_unit``, ``track_unit_reduced``, ``walk_unit``, ``dmov_unit``, ``dmov_unit_seed7``, ``dmov_buf_unit``, ``dmov_cmp_unit``, ``dmov_hsched_unit`` and ``dmov_hsched_unit_backlog`` (the host-out round robin against a model, with 3,000 pieces over seven tenants, or two tenants with first blocks landing up to 1,500 cycles after grant. The testbench plays host-out and both builders: it pauses two in three held turns of pieces that did not fail, reports each turn's end 1 to 30 cycles after it took the turn, takes some of the piece's segments, and hands back a random remainder of the last one it took, so the checks cover the resumed start block, the hold flag and every segment of a resumed turn, the rest first), ``media_unit``, ``cpl_unit``, and the lock table tests below
+     - ``lib_ram``, ``lib_fifo``, ``regs_unit``, ``qctx_unit``, ``fetch_hif_s1``, ``fetch_hif_s7``, ``decode_unit``, ``rate_unit``, ``track_unit``, ``track_unit_reduced``, ``walk_unit``, ``dmov_unit``, ``dmov_unit_seed7``, ``dmov_buf_unit``, ``dmov_cmp_unit``, ``dmov_hsched_unit`` and ``dmov_hsched_unit_backlog``, ``dmov_hsched_unit_gate`` (the host-out round robin against a model, with 3,000 pieces over seven tenants, or two tenants with first blocks landing up to 1,500 cycles after grant. The testbench plays host-out and both builders: it pauses two in three held turns of pieces that did not fail, reports each turn's end 1 to 30 cycles after it took the turn, takes some of the piece's segments, and hands back a random remainder of the last one it took, so the checks cover the resumed start block, the hold flag and every segment of a resumed turn, the rest first), ``media_unit``, ``cpl_unit``, and the lock table tests below
 
 Random tests
 ~~~~~~~~~~~~
@@ -204,6 +204,8 @@ the table says otherwise, so every piece is 4 KiB.
      - One-block fused pairs on a Hard namespace at RATE_IOPS 4,551 with WRIOPSR 2, then beside 4 KiB Writes at RATE_BW 18,204 with WRBWR 1.5. A pair's media read and write are charged 1 and WRIOPSR commands, or its bytes once and WRBWR times, which adds up to the pair's charge in the specification. The figure is the error of the charge against the ceiling over 200,000 cycles, within 3%, and every pair must complete with success.
    * - ``victim_read_flood_64k``, ``victim_write_flood_64k``
      - The victim runs above, with the flood tenant sending 64 KiB Reads or Writes on a namespace whose lock granule is 16 blocks of 4 KiB, so every flood command is one 64 KiB piece. Each flood command reuses one of 160 host buffers of 16 pages behind a PRP list, so at most 160 flood commands are outstanding. Same figures and target.
+   * - ``victim_64k_beside_4k_flood``
+     - The victim and flood queues of ``victim_read_flood``, with tenant 0 sending 64 KiB Reads at queue depth 1 on a namespace whose lock granule is 16 blocks of 4 KiB, so each is one piece held over 16 turns. Every other victim Read starts 32 bytes into its first page, so its paused turns share host lines. Same figures and target, and the victim's mean time before its media request.
    * - ``verify_big_shortage``, ``copy_big_shortage``
      - Tenant 0 sends 40 queue-depth-1 4 KiB Reads alone and then beside tenant 1's Verify of 65,536 blocks of 4 KiB (256 MiB), or beside its Copies of 256 KiB (64 MiB in all, fed eight at a time), on a namespace with lock granules of 64 KiB. The media is in shortage mode at 8,192 bytes per 1,000 cycles with the excess of a large request carried into the next window, ADMIT_WINDOW is 64 KiB, and tenant 1 is Hard at RATE_BW 6,144. Every victim Read must see at most A + 2 pieces of tenant 1 reach the media while it waits, with A = 155 from Sharing in the interface specification, and end within A + 2 times the shortage time of a 64 KiB piece plus 1,400 cycles. Tenant 1's charge over the window must stay within the Hard bound R x T + D + P. The large command is then ended early: the shortage ends, and an uncorrectable block in the Verify's next piece ends it with Unrecovered Read Error, or SQ 2 is deleted so that the Copies not yet admitted end with Command Aborted due to SQ Deletion and the running one finishes.
    * - ``copy_hard``
