@@ -215,7 +215,7 @@ Review of the changes of this release
      - Tenant B floods 4 KiB Reads, each piece one turn, while tenant A sends 64 KiB Reads at queue depth 1, each one piece of 16 turns. The review read the 16-entry turn queue as lying in front of the port, so that B could fill it while A's turn ran and A would get about one turn in 16, near 5 times its solo latency.
      - high
      - No change to the round robin. A picked turn waits in a register of one entry, the port takes it only after the previous turn has ended, and the 16-entry queue holds only the segment order of turns the port has started. A held tenant is offered again as soon as its turn ends, so at most one turn of each other tenant goes ahead of its next turn. The specification now gives the bound with that register. The victim still misses the target of 2 times beside such a flood, for a reason not yet found.
-     - Unit test ``dmov_hsched_unit_gate`` (the port model takes one held turn at a time, and a tenant whose turn is out counts as waiting): no tenant passed twice over 3,000 pieces and 4,580 pauses. Top-level test ``victim_64k_beside_4k_flood``, known failing: 14,077 against 4,432 cycles alone, 3.18 times. Where its extra 6,300 cycles of mean latency go was not measured.
+     - Unit test ``dmov_hsched_unit_gate`` (the port model takes one held turn at a time, and a tenant whose turn is out counts as waiting): no tenant passed twice over 3,000 pieces and 4,580 pauses. Top-level test ``victim_64k_beside_4k_flood``, known failing: 14,042 against 4,427 cycles alone, 3.17 times. Of its mean of 10,213 cycles, 7,857 come after its media request against about 3,690 alone, and what holds it there was not found.
    * - R23
      - A flood tenant with lowered CREDIT_CAP and READ_CAP sends 4 KiB Writes, and its granted pieces hold host-in ahead of a victim's Write for about 7,000 cycles.
      - high
@@ -230,4 +230,4 @@ Review of the changes of this release
      - A pause adds a host write for a line shared by two turns. If completion counted a Read's writes ahead, its CQE could be written before the last response.
      - question
      - No design change was needed. Completion counts each host write of a slot as it is issued and each response as it returns, and writes the CQE only when the count is zero. The specification now says so.
-     - The host memory model fails any CQE issued before a data write of its command has its response. Top-level test ``victim_64k_beside_4k_flood`` starts every other victim Read 32 bytes into its page, so its paused pieces write shared lines twice (this version of the test has not been run yet).
+     - The host memory model fails any CQE issued before a data write of its command has its response. Top-level test ``victim_64k_beside_4k_flood`` starts every other victim Read 32 bytes into its page, so its paused pieces write shared lines twice. Its run reported no CQE ahead of a response (it fails only its latency figure).

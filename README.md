@@ -143,7 +143,7 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,013 against 2,490 cycles, 1.21 times | `make test TEST=victim_write_flood` |
 | Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 7,389 against 2,490 cycles, 2.97 times (8,371 when host-out served whole pieces), see known issue 5 | `make test TEST=victim_read_flood_64k` |
 | The same beside a flood of 64 KiB Writes | under 2 times | 7,202 against 2,490 cycles, 2.89 times, see known issue 5 | `make test TEST=victim_write_flood_64k` |
-| Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo | under 2 times | 14,077 against 4,432 cycles, 3.18 times, see known issue 5 | `make test TEST=victim_64k_beside_4k_flood` |
+| Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo | under 2 times | 14,042 against 4,427 cycles, 3.17 times, see known issue 5 | `make test TEST=victim_64k_beside_4k_flood` |
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,055 against 2,066 cycles, 1.48 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_zeroes_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.24% | `make test TEST=hard_caw` |
@@ -227,10 +227,10 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    waited about 1,040 cycles for credit, and the tracker presents pieces one at a
    time (issue 4). A flood of 64 KiB Writes holds the victim about as long (7,202
    cycles, 2.89 times, `victim_write_flood_64k`). A victim of 64 KiB Reads beside
-   a flood of 4 KiB Reads also misses it, at 14,077 against 4,432 cycles alone
-   (3.18 times, `victim_64k_beside_4k_flood`). The round robin gives such a victim
-   every other turn in its unit test, so the extra wait lies elsewhere, and where
-   was not measured.
+   a flood of 4 KiB Reads also misses it, at 14,042 against 4,427 cycles alone
+   (3.17 times, `victim_64k_beside_4k_flood`), and most of the extra wait comes
+   after its media request. The round robin gives such a victim every other turn
+   in its unit test, and what holds it was not found.
 6. The tracker requests two pieces of a namespace ahead of their admission, and
    those pieces still run when their command fails. When an SQ is deleted, the
    pieces already requested for its commands that have issued nothing are still
