@@ -146,15 +146,16 @@ cells. The flow, its constraints and its results are described in
 | Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 3,088 against 2,490 cycles, 1.24 times, with the flood at 61.7 bytes a cycle | `make test TEST=victim_read_flood` |
 | The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 3,090 against 2,490 cycles, 1.24 times | `make test TEST=victim_read_flood_caps` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,947 against 2,490 cycles, 1.18 times | `make test TEST=victim_write_flood` |
-| Queue-depth-1 victim latency beside a flood of 64 KiB Reads, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 8,359 against 2,490 cycles, 3.36 times, not met | `make test TEST=victim_read_flood_64k` |
-| The same beside a flood of 64 KiB Writes | under 2 times | 7,173 against 2,490 cycles, 2.88 times, not met | `make test TEST=victim_write_flood_64k` |
+| Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 7,389 against 2,490 cycles, 2.97 times (8,371 when host-out served whole pieces), see known issue 5 | `make test TEST=victim_read_flood_64k` |
+| The same beside a flood of 64 KiB Writes | under 2 times | 7,202 against 2,490 cycles, 2.89 times, see known issue 5 | `make test TEST=victim_write_flood_64k` |
+| Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo | under 2 times | 14,042 against 4,427 cycles, 3.17 times, see known issue 5 | `make test TEST=victim_64k_beside_4k_flood` |
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,055 against 2,066 cycles, 1.48 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_zeroes_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.18% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.7% of branches, every unit above 90%, from all 157 tests (see known issue 9) | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 88,557 cells, 18,536 registers, 2,222 ps met with 12 ps to spare by the synthesis estimate | `make synth TOP=fxn_rate` |
-| Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 17,030 cells, 3,829 registers, 2,222 ps met with 120 ps to spare by the synthesis estimate | `make synth TOP=fxn_dmov_hsched` |
-| Full design synthesis at the slow corner | 450 MHz | 1,196,918 cells, 265,906 registers, 2,222 ps met with 34 ps to spare by the synthesis estimate | `make synth` |
+| Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
+| Full design synthesis at the slow corner | 450 MHz | 1,196,918 cells, 265,906 registers, 2,222 ps met with 34 ps to spare by the synthesis estimate, measured before the 4 KiB host-out turns were merged | `make synth` |
 | `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 180.8 and 539.4 ps, hold 54.2 and 13.2 ps, none, none, proved (54,930 cells routed) | `make pnr UNIT=fxn_hif JOBS=3` |
 | `fxn_decode` laid out, the same figures | the same | setup 189.2 and 550.9 ps, hold 48.6 and 10.0 ps, none, none, proved (38,717 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
 | `fxn_pi` laid out, the same figures | the same | setup 446.5 and 675.1 ps, hold 50.5 and 12.0 ps, none, none, proved (29,393 cells routed) | `make pnr UNIT=fxn_pi JOBS=3` |
@@ -190,8 +191,10 @@ times alone and 100 times while tenant 1 keeps four one-block commands waiting i
 each of 64 SQs, and a latency runs from the doorbell write to the CQE in host
 memory. The flood tenant has 192 command slots and the reset caps (the whole
 buffer and 40 KiB of host reads), or, in `victim_read_flood_caps`, 256 chunks
-(128 KiB) of buffer and 20 KiB of host reads. `doc/verification.rst` describes
-each run. They take from about 1 to 5 minutes each in the simulator.
+(128 KiB) of buffer and 20 KiB of host reads. The 64 KiB runs give the flood
+namespace lock granules of 16 blocks, so every flood command of 16 blocks is one
+64 KiB piece, and take 50 samples. `doc/verification.rst` describes each run.
+They take from about 1 to 5 minutes each in the simulator.
 
 ## Known issues
 
@@ -217,22 +220,32 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    cover 65,536 blocks, so at a low Hard rate either can keep CSTS.RDY set past
    CAP.TO (20 s). Their pieces that have not been requested yet are not
    cancelled at a controller reset.
-4. Read data goes to the host by tenant in turn, but only at piece boundaries, so
-   one tenant's 64 KiB read piece can still hold the host write port for about
-   1,000 cycles in front of another tenant's piece. The host-in side and the
-   buffer credit stage serve pieces in the tracker's order. In an instrumented run
-   of the 4 KiB read flood, a victim Read waited about 250 cycles more than alone
-   for buffer credit, behind the flood's pieces, and about 230 more behind the
-   flood blocks that host-out had already started.
-5. With a flood of 64 KiB pieces in place of 4 KiB ones, the victim misses the
-   2 times target: its 99th percentile is 3.36 times its solo value beside 64 KiB
-   Reads (`victim_read_flood_64k`) and 2.88 times beside 64 KiB Writes
-   (`victim_write_flood_64k`), so both tests are listed as known failing. The
-   Read flood meets issue 4. Beside the Read flood the victim spends 4,231 cycles
-   on average from its doorbell to its own media request, against 511 alone,
-   while 4.6 of the flood's pieces reach the media, and 4,034 cycles from that
-   request to its CQE, against about 1,980 alone. Beside the Write flood it spends
-   4,540 cycles before its media request and the same 1,980 as alone after it.
+4. Read data goes to the host in 4 KiB turns by tenant, but the buffer credit
+   stage and host-in still serve pieces in the tracker's order. The tracker
+   presents one piece at a time and the data mover's ready on that channel is the
+   credit grant, so the allocator has no other piece to choose, and a tenant
+   round robin there needs a tracker that offers a piece of each waiting tenant.
+   Host-in takes the walker's answers in grant order and issues its reads from one
+   request register, so a read that waits for its tenant's READ_CAP holds back
+   every write piece behind it. A flood tenant of 4 KiB Writes with a lowered
+   READ_CAP therefore slows the Writes of every other tenant granted behind its
+   pieces (review row R23), and no Write-flood victim run with lowered caps exists.
+   In an instrumented run of the 4 KiB read flood, before the turns were built, a
+   victim Read waited about 250 cycles more than alone for buffer credit, behind
+   the flood's pieces, and about 230 more behind the flood blocks that host-out had
+   already started.
+5. Beside a flood of 64 KiB Reads, the victim's 99th percentile is 7,389 cycles,
+   2.97 times its solo figure, against 8,371 cycles (3.36 times) when host-out
+   served whole pieces, so `victim_read_flood_64k` still misses the target of 2
+   times. In an instrumented run with the turns, the round robin picked every
+   victim piece 2 cycles after its first block landed, while each flood piece
+   waited about 1,040 cycles for credit, and the tracker presents pieces one at a
+   time (issue 4). A flood of 64 KiB Writes holds the victim about as long (7,202
+   cycles, 2.89 times, `victim_write_flood_64k`). A victim of 64 KiB Reads beside
+   a flood of 4 KiB Reads also misses it, at 14,042 against 4,427 cycles alone
+   (3.17 times, `victim_64k_beside_4k_flood`), and most of the extra wait comes
+   after its media request. The round robin gives such a victim every other turn
+   in its unit test, and what holds it was not found.
 6. The tracker requests two pieces of a namespace ahead of their admission, and
    those pieces still run when their command fails. When an SQ is deleted, the
    pieces already requested for its commands that have issued nothing are still
@@ -381,7 +394,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     are made as the sources land and again on the write stream, and the second
     check can't fail for blocks that passed the first.
 23. The full design meets the 2,222 ps clock with 34 ps to spare by the synthesis
-    estimate, and that is the only timing of paths between units. The units
+    estimate (before the 4 KiB host-out turns were merged), and that is the only timing of paths between units. The units
     changed by Copy were also synthesized alone at the slow corner, and by the
     synthesis estimate they meet the clock with 59 ps (`fxn_cvs`, 54,133 cells),
     39 ps (`fxn_media`, 62,412 cells), 58 ps (`fxn_track`, 86,961 cells) and
