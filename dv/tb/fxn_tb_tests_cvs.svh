@@ -19,6 +19,8 @@
       "random_cvs": budget = 1000000;
       "space_bringup_dsm": budget = 1500000;
       "copy_many": budget = 1500000;
+      "copy_read_backlog": budget = 200000;
+      "copy_read_shortage": budget = 400000;
       "wz_pract", "caw_write_pract": budget = 300000;
       "dsm_ring": budget = 400000;
       default: return 0;
@@ -59,6 +61,8 @@
       "space_charges": test_space_charges();
       "random_cvs": test_random_cvs(300);
       "copy_many": test_copy_crowd(150);
+      "copy_read_backlog": test_copy_read_backlog();
+      "copy_read_shortage": test_copy_read_shortage();
       "wz_pract": test_wz_pract();
       "caw_write_pract": test_caw_write_pract();
       default: found = 0;
@@ -468,6 +472,88 @@
     if (slow.done_cycle - slow.submit_cycle < 62000 || slow.done_cycle - slow.submit_cycle > 70000)
       env.fail($sformatf("Hard-limited Copy of 64 KiB at 2 bytes a cycle took %0d cycles, expected 62,000 to 70,000",
                          slow.done_cycle - slow.submit_cycle));
+  endtask
+
+  // Copies whose source reads pile up behind a stopped media port
+  task automatic test_copy_read_backlog();
+    /*verilator no_inline_task*/
+    localparam int unsigned Copies = 16;
+    localparam int unsigned StopCycles = 8000;
+    fxn_tb_source_range ranges[$];
+    fxn_tb_cmd copies[$];
+    fxn_tb_cmd cmd;
+    cvs_setup();
+    env.preload_blocks(1, 0, 512);
+
+    // Give every Copy its own destination and source granule, so no lock waits on another
+    env.note($sformatf("media stopped, %0d one-range Copies submitted behind one doorbell", Copies));
+    env.media_ready_percent = 0;
+    for (int unsigned c = 0; c < Copies; c++) begin
+      ranges.delete();
+      ranges.push_back(cvs.source_range(128 + 8 * c + c % 4, 1 + c % 3));
+      cmd = make_copy(1, 2, 8 * c + 2, ranges);
+      submit_cvs(cmd, StSuccess, 0, 0);
+      copies.push_back(cmd);
+    end
+    ring_sq(1);
+    repeat (StopCycles) @(posedge clk);
+
+    // Restart the media and let every Copy finish
+    foreach (copies[c]) if (copies[c].done) env.fail($sformatf("%s completed with the media stopped", copies[c].describe()));
+    env.note("media restarted");
+    env.media_ready_percent = 100;
+    wait_idle(60000);
+
+    // Read every destination back
+    env.note("read the destinations back");
+    for (int unsigned c = 0; c < Copies; c++) submit(make_io(1, OpRead, 2, 8 * c, 7));
+    wait_idle();
+  endtask
+
+  // Copies already walking whose next source reads pile up while the media takes few requests.
+  // The reads in flight still return, so every Copy reaches its next read during the shortage.
+  task automatic test_copy_read_shortage();
+    /*verilator no_inline_task*/
+    localparam int unsigned Copies = 16;
+    localparam int unsigned Ranges = 12;
+    localparam int unsigned ShortageCycles = 6000;
+    fxn_tb_source_range ranges[$];
+    fxn_tb_cmd copies[$];
+    fxn_tb_cmd cmd;
+    cvs_setup();
+    set_tenant(0, 32);
+
+    // Granules of 64 blocks, so each Copy locks one destination and one source bucket of its own
+    env.namespaces[1].granule_shift = 6;
+    write_namespace(1);
+    env.media_read_latency = 1200;
+    env.preload_blocks(1, 0, 64 * 2 * Copies);
+
+    // Submit every Copy with the media open, one read a range
+    env.note($sformatf("%0d Copies of %0d ranges of 4 blocks", Copies, Ranges));
+    for (int unsigned c = 0; c < Copies; c++) begin
+      ranges.delete();
+      for (int unsigned r = 0; r < Ranges; r++) ranges.push_back(cvs.source_range(64 * (Copies + c) + 5 * r, 4));
+      cmd = make_copy(1, 2, 64 * c + 8, ranges);
+      submit_cvs(cmd, StSuccess, 0, 0);
+      copies.push_back(cmd);
+    end
+    ring_sq(1);
+
+    // Starve the media of requests once every Copy is walking
+    repeat (9000) @(posedge clk);
+    foreach (copies[c]) if (copies[c].done) env.fail($sformatf("%s completed before the shortage", copies[c].describe()));
+    env.note($sformatf("media takes one block of requests per 1,000 cycles for %0d cycles", ShortageCycles));
+    env.media_shortage_bytes = 512;
+    repeat (ShortageCycles) @(posedge clk);
+    env.media_shortage_bytes = 0;
+    env.note("media open again");
+    wait_idle(150000);
+
+    // Read every destination back
+    env.note("read the destinations back");
+    for (int unsigned c = 0; c < Copies; c++) submit(make_io(1, OpRead, 2, 64 * c, 63));
+    wait_idle();
   endtask
 
   // Sources that are deallocated, uncorrectable or overlapping, a list that fails to arrive,
