@@ -87,6 +87,8 @@ module fxn_dmov_rshare
   else $error("fxn_dmov_rshare: read granted without room");
   assert property (@(posedge clk) disable iff (!rst_n) rd_data_valid |-> order_valid)
   else $error("fxn_dmov_rshare: read result without a requester");
+  assert property (@(posedge clk) disable iff (!rst_n) order_valid |-> 32'(order_head) < USERS)
+  else $error("fxn_dmov_rshare: read result for a requester past the last");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
   else $error("fxn_dmov_rshare: two requesters granted");
   for (genvar user = 0; user < USERS; user++) begin : g_user_check
