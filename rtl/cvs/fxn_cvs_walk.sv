@@ -61,6 +61,8 @@ module fxn_cvs_walk
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   // Events in the pipeline, each of which may add one entry to every output queue
   localparam int unsigned IN_FLIGHT = 6;
+  // Stages ahead of the record write that an event of the same Copy must not meet
+  localparam int unsigned BUSY_STAGES = 4;
   localparam int unsigned GRANULE_W = NSZE_W;
   localparam int unsigned FOLD_PARTS = (GRANULE_W + BUCKET_W - 1) / BUCKET_W;
   localparam int unsigned REF_LOW_W = PI_REF_W / 2;
@@ -99,6 +101,12 @@ module fxn_cvs_walk
   logic [$clog2(START_DEPTH + 1)-1:0] start_count;
   logic unused_start_ready;
   logic room;
+  logic s0_slot_known;
+  slot_t busy_slot[BUSY_STAGES];
+  logic [BUSY_STAGES-1:0] busy_valid;
+  logic init_clash;
+  logic start_clash;
+  logic desc_clash;
   logic [3:0] source_request;
   logic [3:0] source_grant;
   logic [1:0] unused_source_index;
@@ -225,7 +233,36 @@ module fxn_cvs_walk
       (rel_count <= OUT_COUNT_W'(OUT_DEPTH - IN_FLIGHT)) &&
       (finish_count <= OUT_COUNT_W'(OUT_DEPTH - IN_FLIGHT)) &&
       (resume_count <= OUT_COUNT_W'(OUT_DEPTH - IN_FLIGHT));
-  assign source_request = {note_valid, desc_valid, start_out_valid, init_valid} & {4{room}};
+
+  // Collect the slots of the events still ahead of their record write. A note finds its slot only
+  // in s0, so s0 is compared for other events alone. A note answers a command that its Copy pushed
+  // from the last stage, so it can't meet an earlier event of that Copy.
+  assign s0_slot_known = s0_valid && (s0_event.kind != EVENT_GRANT) && (s0_event.kind != EVENT_DONE);
+  assign busy_slot[0] = s0_event.slot;
+  assign busy_slot[1] = s1_event.slot;
+  assign busy_slot[2] = s3_slot;
+  assign busy_slot[3] = s3d_slot;
+  assign busy_valid = {s3d_valid, s3_valid, s1_valid, s0_slot_known};
+
+  // Hold an event whose Copy already has one in those stages
+  always_comb begin
+    init_clash  = 1'b0;
+    start_clash = 1'b0;
+    desc_clash  = 1'b0;
+    for (int stage_index = 0; stage_index < BUSY_STAGES; stage_index++) begin
+      init_clash |= busy_valid[stage_index] && (busy_slot[stage_index] == init.slot);
+      start_clash |= busy_valid[stage_index] && (busy_slot[stage_index] == start_head.slot);
+      desc_clash |= busy_valid[stage_index] && (busy_slot[stage_index] == desc.slot);
+    end
+  end
+
+  // Take a waiting walk start ahead of every piece, which may be its own first piece
+  assign source_request = {
+    note_valid,
+    desc_valid && !desc_clash,
+    start_out_valid && !start_clash && !init_valid,
+    init_valid && !init_clash
+  } & {4{room}};
 
   fxn_lib_rr_arb #(
       .N(4)
