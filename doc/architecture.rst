@@ -618,8 +618,21 @@ piece being staged. It is a pipeline of six stages that takes one event a cycle
 from any Copy: a granted piece, a parsed descriptor, or a lock grant or media
 response that the tracker passes on for a piece in its source phase. Each event
 moves one Copy one step, so a Copy that waits for tokens or the media holds up no
-other. The engine meets the other units on these channels, each a valid/ready
-pair unless the table says otherwise:
+other.
+
+The event stage takes an event only while every output queue of the walk has room
+for all events in flight. It never takes an event of a Copy while an earlier
+event of the same Copy is in one of the four stages ahead of the record write,
+because the new event would read the walk record before the earlier one has
+written it back. The arbiter compares the slot of the waiting walk start, piece
+and descriptor with those stages and holds a match for at most four cycles, while
+it goes on taking one event a cycle for other Copies. Notes are not compared,
+because a note answers a command that its Copy pushed from the last stage. A
+waiting walk start is taken ahead of every piece, so a piece granted while the
+stage was closed can't find the record of the slot's previous Copy.
+
+The engine meets the other units on these channels, each a valid/ready pair
+unless the table says otherwise:
 
 .. list-table::
    :header-rows: 1
