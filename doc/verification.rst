@@ -472,6 +472,14 @@ with eqy (the proofs are in ``formal/mutants/``), and 2 are waived with the reas
 given in the table. Two rows were dropped because the lines they named were
 rewritten, and two more were drawn in their place.
 
+The seven rows of the Copy and space engine were last run on their own with
+``dv/mutants/run.sh``. Six were caught and m46 counted as proved. Row m45 removes
+the room checks of the walk's output queues whenever its resume queue has room,
+and it is caught by ``copy_read_backlog``, where the stopped media lets the media
+command queue overflow (assertion "output queue overflow"). That test passes on
+the design only since the event stage holds back an event of a Copy whose earlier
+event is still ahead of the walk record write.
+
 Verilator runs and coverage
 ---------------------------
 

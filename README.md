@@ -347,25 +347,20 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     it is proved equivalent for every input that the engine's own assertions allow
     (`formal/mutants/prove.sh m34`, by a property of the original engine: the lane
     as the mutant would capture it equals the kept lane wherever the check reads
-    it). The engine's four rows are still held out of `make mutants`
-    (`dv/mutants/units.enabled`), because m34 and m46 carry no `equivalent` entry
-    in the table yet, and `dv/mutants/run.sh` accepts only an eqy proof
-    (`proof.eqy`) as the script of one. Of the Copy and space engine's four rows,
-    m43 and m44 are killed by `verify`, while m45 (one of the output room checks
-    of the Copy engine's event stage, `&&` to `||`) passes `copy_128`,
-    `copy_128_f1` and `copy_isolation`, and m46 (the reset value of a register
-    that the list lookup sets again before any read) passes `copy_fail_nsze`,
-    `copy_limits` and `copy_fail_pi`. m46 is proved equivalent
-    (`formal/mutants/prove.sh m46`, by a property of the original engine: no
-    reader of the register acts before the first lookup clears it), and m45 needs
-    a test that fills those output queues. m45 also
-    survived a run of `copy_many` on 200 commands, which kept up to 30 Copies of up
-    to 126 ranges alive on four tenants under long media stalls, and a run with
-    64 KiB pieces, one-block ranges and the media fully stopped in its stalls. The
-    engine's rows are therefore held out of `make mutants` too. Its three later rows, in the
-    spare tags of deallocate requests (m58), the mark of a command's own tag (m57)
-    and the list records (m59), were killed by `space_bringup_dsm` and
-    `space_errors` when run alone with `dv/mutants/run.sh`.
+    it). Of the Copy and space engine's seven rows, m45 (one of the output room
+    checks of the Copy engine's event stage, `&&` to `||`) is killed by
+    `copy_read_backlog`, which trips the walk's output queue overflow assertion
+    once the stopped media has filled the media command queue. It had passed
+    `copy_128`, `copy_128_f1`, `copy_isolation` and `copy_many`, and
+    `copy_read_backlog` could serve as its test only once the design passed it.
+    m46 (the reset value of a register that
+    the list lookup sets again before any read) passes its test and is proved
+    equivalent (`formal/mutants/prove.sh m46`, by a property of the original
+    engine: no reader of the register acts before the first lookup clears it).
+    Run alone with `dv/mutants/run.sh`, the seven rows gave six killed (m43 and
+    m44 by `verify`, m45 by `copy_read_backlog`, m57 and m59 by `space_errors`,
+    m58 by `space_bringup_dsm`) and m46 counted as proved, so the engine's rows now run in
+    `make mutants`.
 19. `fxn_dmov.sv` holds about 1,100 lines of logic and `fxn_track_split.sv`
     about 690, most of them port connections and per-namespace state, past the 600
     lines of logic after which a module is split. Lines of logic here leave out
@@ -396,7 +391,8 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 23. The full design meets the 2,222 ps clock with 34 ps to spare by the synthesis
     estimate (before the 4 KiB host-out turns were merged), and that is the only timing of paths between units. The units
     changed by Copy were also synthesized alone at the slow corner, and by the
-    synthesis estimate they meet the clock with 59 ps (`fxn_cvs`, 54,133 cells),
+    synthesis estimate they meet the clock with 39 ps (`fxn_cvs`, 53,963 cells,
+    59 ps before the event stage held back events of a Copy already in its pipeline),
     39 ps (`fxn_media`, 62,412 cells), 58 ps (`fxn_track`, 86,961 cells) and
     51 ps (`fxn_dmov`, 352,256 cells, before the packing stage of host reads was
     merged) to spare. Synthesis of the full design had stopped at the packing
@@ -471,3 +467,10 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     registers with it, and meets 2,222 ps with 27 ps to spare by the synthesis
     estimate (14 ps before), on the same path from the splitter's chosen
     namespace to the grant ready of the rate limiter.
+32. The Copy engine's event stage compares the slot of a waiting walk start, piece
+    or descriptor with the four stages ahead of the walk record write, but not the
+    slot of a lock grant or media response, which is known only from the tag map
+    one stage later. Such a note can't meet an earlier event of its Copy because
+    it answers a command pushed from the last stage, and only the assertion "two
+    events of one Copy in the pipeline" checks this. A walk start also holds back
+    every piece while it waits, whichever Copy the piece belongs to.
