@@ -237,7 +237,8 @@ module fxn_cvs_walk
   // Collect the slots of the events still ahead of their record write. A note finds its slot only
   // in s0, so s0 is compared for other events alone. A note answers a command that its Copy pushed
   // from the last stage, so it can't meet an earlier event of that Copy.
-  assign s0_slot_known = s0_valid && (s0_event.kind != EVENT_GRANT) && (s0_event.kind != EVENT_DONE);
+  assign s0_slot_known = s0_valid && (s0_event.kind != EVENT_GRANT) &&
+      (s0_event.kind != EVENT_DONE);
   assign busy_slot[0] = s0_event.slot;
   assign busy_slot[1] = s1_event.slot;
   assign busy_slot[2] = s3_slot;
