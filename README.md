@@ -64,7 +64,7 @@ through `sw/fxn_regs.h`.
   chained PRP lists, SGLs with chained segments, bit buckets and a metadata SGL
   (Data Blocks of any size and alignment), 512-byte and 4 KiB blocks with 0 to 64 bytes of metadata,
   extended or separate, a banked 256 KiB buffer, media reads landing out of order,
-  read data sent to the host by tenant in turn, deallocated and uncorrectable
+  read data sent to the host in 4 KiB turns by tenant, deallocated and uncorrectable
   blocks, media error mapping.
 - Region locks: 1024 buckets in per-namespace power-of-two ranges, shared and
   exclusive modes with FIFO waiters, two-bucket pieces, atomic write units (AWUN),
@@ -155,7 +155,7 @@ cells. The flow, its constraints and its results are described in
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.7% of branches, every unit above 90%, from all 157 tests (see known issue 9) | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 88,557 cells, 18,536 registers, 2,222 ps met with 12 ps to spare by the synthesis estimate | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
-| Full design synthesis at the slow corner | 450 MHz | 1,196,918 cells, 265,906 registers, 2,222 ps met with 34 ps to spare by the synthesis estimate, measured before the 4 KiB host-out turns were merged | `make synth` |
+| Full design synthesis at the slow corner | 450 MHz | 1,254,737 cells, 276,833 registers, 2,222 ps met with 13 ps to spare by the synthesis estimate, measured before the Copy engine's event stage fix | `make synth` |
 | `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 180.8 and 539.4 ps, hold 54.2 and 13.2 ps, none, none, proved (54,930 cells routed) | `make pnr UNIT=fxn_hif JOBS=3` |
 | `fxn_decode` laid out, the same figures | the same | setup 189.2 and 550.9 ps, hold 48.6 and 10.0 ps, none, none, proved (38,717 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
 | `fxn_pi` laid out, the same figures | the same | setup 446.5 and 675.1 ps, hold 50.5 and 12.0 ps, none, none, proved (29,393 cells routed) | `make pnr UNIT=fxn_pi JOBS=3` |
@@ -257,17 +257,15 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    granules in 32 buckets, 128 KiB sequential 512 B + 8 B Writes reach 50% of the
    host port, because each piece holds its lock through the 450-cycle media write.
    The sequential figures above are measured with 1024 buckets.
-8. Write Zeroes with PRACT set is sent at the top level only on Type 1
-   namespaces of 4 KiB + 8 B blocks (`victim_zeroes_flood`, `zeroes_pract_turns`),
-   with a reference model of its own in `dv/tb/fxn_tb_zero_flood.svh`. No
-   top-level test sends a fused pair whose Write has PRACT set. `dmov_unit` checks
-   both in the data mover against the reference PI model (zero pieces of Types 1
-   to 3 with 16b and 32b Guards, and pairs with 8 bytes of metadata, extended and
-   separate), and `write_zeroes` still expects the Invalid Protection Information
-   that such a Write Zeroes used to get, so it is listed as known failing. The
-   write region of such a pair keeps the size of the compare region, metadata
-   area included, although it lands data alone. When more than about 10 pairs are
-   in their compare phase at once, lock grants pause until some finish.
+8. Write Zeroes with PRACT set is run at the top level by `wz_pract` on six
+   formats (Types 1 to 3, both Guards, metadata equal to and larger than the PI,
+   extended and separate) and by `victim_zeroes_flood` and `zeroes_pract_turns`,
+   whose reference model is a second one, in `dv/tb/fxn_tb_zero_flood.svh`. The
+   two models should become one. `caw_write_pract` sends fused pairs whose Write
+   has PRACT set only on 8-byte Type 1 metadata. The write region of such a pair
+   keeps the size of the compare region, metadata area included, although it lands
+   data alone. When more than about 10 pairs are in their compare phase at once,
+   lock grants pause until some finish.
 9. Line and branch coverage (`make coverage`) is not yet a CI gate. Its last run
    merged all 157 tests, on models built before the testbench's fix for
    Verilator's random start, so `random_init` failed there after it had written its
@@ -360,7 +358,9 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     Run alone with `dv/mutants/run.sh`, the seven rows gave six killed (m43 and
     m44 by `verify`, m45 by `copy_read_backlog`, m57 and m59 by `space_errors`,
     m58 by `space_bringup_dsm`) and m46 counted as proved, so the engine's rows now run in
-    `make mutants`.
+    `make mutants`. Rows m56 and m60 were placed by hand on new lines, in the
+    table's format, rather than drawn by `dv/mutants/draw.sh`, which picks lines
+    at random across a whole unit.
 19. `fxn_dmov.sv` holds about 1,100 lines of logic and `fxn_track_split.sv`
     about 690, most of them port connections and per-namespace state, past the 600
     lines of logic after which a module is split. Lines of logic here leave out
@@ -388,17 +388,18 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     tracker's block counts, so firmware must keep MCL below that. PRINFOW checks
     are made as the sources land and again on the write stream, and the second
     check can't fail for blocks that passed the first.
-23. The full design meets the 2,222 ps clock with 34 ps to spare by the synthesis
-    estimate (before the 4 KiB host-out turns were merged), and that is the only timing of paths between units. The units
+23. The full design meets the 2,222 ps clock with 13 ps to spare by the synthesis
+    estimate, on the tree before the Copy engine's event stage fix, and that is
+    the only timing of paths between units. Its latest path runs from the host
+    read port's input register to the host landing packing stage. The units
     changed by Copy were also synthesized alone at the slow corner, and by the
     synthesis estimate they meet the clock with 39 ps (`fxn_cvs`, 53,963 cells,
-    59 ps before the event stage held back events of a Copy already in its pipeline),
-    39 ps (`fxn_media`, 62,412 cells), 58 ps (`fxn_track`, 86,961 cells) and
-    51 ps (`fxn_dmov`, 352,256 cells, before the packing stage of host reads was
-    merged) to spare. Synthesis of the full design had stopped at the packing
-    stage's 8 Kib of open lines, an array over the RAM threshold written at a
-    computed index, until its write was split by entry so that it is built as
-    registers.
+    with the event stage fix), 39 ps (`fxn_media`, 62,412 cells), 58 ps
+    (`fxn_track`, 86,961 cells) and 51 ps (`fxn_dmov`, 352,256 cells, before the
+    packing stage of host reads was merged) to spare. Synthesis of the full design
+    had stopped at the packing stage's 8 Kib of open lines, an array over the RAM
+    threshold written at a computed index, until its write was split by entry so
+    that it is built as registers.
 24. The SQ head in a CQE was the fetch head, which moved when a fetch burst was
     granted, while the burst's read was still in flight. A host that refills an
     entry as soon as a CQE shows the head past it could then have its new command
@@ -438,9 +439,15 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     queued commands with the limit lifted, so they simulate about 1.0 and 0.75
     million cycles. They took 170 s and 237 s in the simulator at a load average of
     about 25, and their test lines carry a time limit of 900 s.
-29. No run puts a 256 MiB Verify or a 64 MiB Copy beside a small command of
-    another tenant under a backend shortage, and Copy or the space commands are not
-    run under a controller reset.
+29. `verify_big_shortage` and `copy_big_shortage` check that a small Read of
+   one tenant waits for at most A + 2 pieces of another tenant's 256 MiB Verify or
+   64 MiB of Copies under a backend shortage (A = 155, from Sharing in
+   `doc/interface.rst`), but the cycle bound they check is loose (about 1.26
+   million cycles), because the specification bounds the wait in admissions, not
+   in cycles. The tests end the large commands early, by an uncorrectable block or
+   an SQ deletion, because a namespace entry may not be changed while commands of
+   it are outstanding. In `cvs_ctrl_reset`, the Copy and deallocate of the
+   Hard-limited namespace are only checked to be done whole or not at all.
 30. The rate limiter registers eligibility, and the Soft rule in that register
     looks at tokens one cycle old. A Soft namespace made eligible while no waiting
     namespace held tokens could therefore be selected in the cycle in which another
