@@ -322,13 +322,18 @@
     sgl_submit(cmd, StInvalidField);
     wait_idle();
 
+    // Fail every read of the descriptor's line until the command ends. A segment can share its
+    // first line with the tail of the one before, and a piece that stops short of the descriptor
+    // may read that line first and rightly ignore its error, so a one-shot error can be lost.
     env.note("host read errors on a segment and on the metadata descriptor");
     cmd = make_sgl_io(1, OpRead, 1, 128, 15, '{512}, 4);
-    env.host_read_errors.push_back(make_range(sgl_segments[1], sgl_segments[1] + 16, -1, 1));
+    env.host_read_errors.push_back(make_range(sgl_segments[1], sgl_segments[1] + 16));
     sgl_submit(cmd, StDataTransfer);
     wait_idle();
+    env.host_read_errors.delete();
+
     cmd = make_sgl_io(1, OpWrite, 2, 16, 7, '{4096}, 16, 2'b10, 0, '{16});
-    env.host_read_errors.push_back(make_range(cmd.mptr, cmd.mptr + 16, -1, 1));
+    env.host_read_errors.push_back(make_range(cmd.mptr, cmd.mptr + 16));
     sgl_submit(cmd, StDataTransfer);
     wait_idle();
 
