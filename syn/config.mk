@@ -40,6 +40,8 @@ export PLACE_DENSITY = 0.60
 # Keep RAM macros about 10 um apart. With 2 um halos the macros of fxn_cpl were
 # placed under 1 um apart, with no room for the wires of their M4 pins
 export MACRO_PLACE_HALO = 10 10
+# Centre the macros' edge pins between the tracks of the layer above
+export POST_MACRO_PLACE_TCL = $(FXN_ROOT)/syn/macro_snap.tcl
 export TNS_END_PERCENT = 100
 
 # Repair hold with 10 ps to spare, because the extracted wires of the final
