@@ -1,9 +1,11 @@
 # Macro pin alignment
 
-# Move every macro left by under one track pitch, so that the tracks of the
-# layer above its pin layer fall midway between the pin columns. The router
-# otherwise drops a via on a track just inside a 24 nm edge pin, and its landing
-# reaches the ends of the macro's own M4 power straps.
+# Move every macro left by under one track pitch, so that the nearest track of
+# the layer above its pin layer runs a third of a pitch outside the centre of
+# the edge pins (16 nm on M5). A track inside a 24 nm pin, or just inside its
+# inner edge, lets the router drop a via whose landing reaches the ends of the
+# macro's own M4 power straps. The next track inward then lies within 4 nm of
+# those ends, where no via fits.
 proc snap_macro_pins { } {
   set block [ord::get_db_block]
 
@@ -46,13 +48,18 @@ proc snap_macro_pins { } {
       continue
     }
 
-    # Measure the pin centre against the vertical tracks
+    # Place a track a third of a pitch outside the pin centre
     set tracks [$grid getGridX]
     set origin [lindex $tracks 0]
     set pitch [expr { [lindex $tracks 1] - $origin }]
     set centre [expr { ([$pin_box xMin] + [$pin_box xMax]) / 2 }]
-    set phase [expr { ($centre - $origin) % $pitch }]
-    set shift [expr { ($phase - $pitch / 2 + $pitch) % $pitch }]
+    set macro_box [$inst getBBox]
+    if { 2 * $centre < [$macro_box xMin] + [$macro_box xMax] } {
+      set target [expr { $centre - $pitch / 3 }]
+    } else {
+      set target [expr { $centre + $pitch / 3 }]
+    }
+    set shift [expr { ($target - $origin) % $pitch }]
 
     # Step the macro left by the shift, keeping its status
     set status [$inst getPlacementStatus]
