@@ -92,6 +92,44 @@ after the clock tree, so paths from inputs need delay added for hold. The
 layout of ``fxn_hif`` inserted 13,098 hold buffers, 5,745 port buffers and 2,216
 tie cells, and removed others, which took it from 35,903 cells to 54,930.
 
+RAM macro placement
+-------------------
+
+After the macro placer, ``syn/macro_snap.tcl`` moves every macro left by less
+than one track pitch (48 nm on M5), so that the nearest M5 track runs 16 nm
+outside the centre of the macro's edge pins. The signal pins of
+``fakeregfile_128x64`` are 24 nm squares on M4 along one side edge, and the
+macro's own M4 power straps end 24 nm inside them. Where an M5 track crosses a
+pin, or the gap between the pin and the strap ends, the router drops a via on it
+whose M4 landing comes within spacing of the strap ends, and it cannot repair
+the fault afterwards. With the track 16 nm outside the pin centre, the next
+track inward lies 4 nm from the strap ends, where no via fits, so every pin is
+reached by an M4 wire from outside the macro. This is the access the router
+chose at the six macros of ``fxn_decode``, which routed clean before the
+alignment.
+
+Before the alignment, the macro placer left each macro's pins at an arbitrary
+offset to the M5 tracks. In the failing layout of ``fxn_qctx``, 1,517 of its
+1,528 violations lay at the four of its eight macros that had a track 12 to 22
+nm inside the inner pin edge, and the other four had 2 or none. The table gives
+the layouts of ``fxn_qctx`` with each alignment. The first row is from the
+netlist of 32,937 cells before the latest merge, the others from the current one
+of 33,367 cells.
+
+.. list-table:: Router violations of ``fxn_qctx`` by macro alignment
+   :header-rows: 1
+
+   * - Nearest M5 track to the edge pins
+     - Router violations
+   * - As placed, no alignment
+     - 1,528
+   * - Pin centred between two tracks
+     - 3 (one net, a via between pin and strap)
+   * - Track on the inner pin edge
+     - 674
+   * - Track 16 nm outside the pin centre (``syn/macro_snap.tcl``)
+     - 0
+
 Netlist simulation
 ------------------
 
@@ -187,16 +225,16 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
      - proved
      - 1,087 s
    * - ``fxn_qctx``
-     - 32,937
-     - not reached
-     - not reached
-     - 1,528
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not run
-     - 425 s
+     - 33,367
+     - 46,150
+     - 0
+     - 0
+     - 256.1
+     - 42.8
+     - 661.3
+     - 14.2
+     - proved
+     - 225 s
    * - ``fxn_fetch``
      - 61,172
      - not reached
@@ -237,23 +275,17 @@ the slow corner with 20.2 ps to spare. The ``fxn_cpl`` row is from a run with 2 
 which its macros were placed under 1 um apart. Its run with 10 um halos was
 stopped before routing to free the machine.
 
-``fxn_qctx``, ``fxn_fetch``, ``fxn_walk`` and ``fxn_cpl`` fail in the router.
-Almost every violation (1,465 of 1,477 in ``fxn_fetch``, 6,374 of 6,444 in
-``fxn_walk``) lies within 1 um of the pin edge of a ``fakeregfile_128x64``
-macro. The macro's signal pins are 24 nm squares on M4 at
-the macro edge, 24 nm from the ends of its own M4 power stripes, and the router
-leaves shorts and spacing faults between the wires that reach these pins and the
-stripes. The faults gather at some macros of a unit and miss others of the same
-orientation, and no pattern in the macros' places on the track grid or against
-the power straps has been found. ``fxn_decode`` holds six of these macros and
-routes clean. The router's last round on ``fxn_qctx`` counts 513 violations and
-its final check 1,528. Two reruns of the router alone on the same global routes
-of ``fxn_qctx``, one with vias kept inside pins from M4 up
+The rows of ``fxn_fetch``, ``fxn_walk`` and ``fxn_cpl`` are from layouts before
+the macros were aligned to the tracks. Almost every violation in them (1,465 of
+1,477 in ``fxn_fetch``, 6,374 of 6,444 in ``fxn_walk``) lies within 1 um of the
+pin edge of a ``fakeregfile_128x64`` macro, as it did in ``fxn_qctx``, and the
+flow stops at the extraction of the final report, so they have no slack figures
+and no equivalence check. Before the alignment was found, other changes were
+tried on ``fxn_qctx`` and did not help. Two reruns of the router alone on the
+same global routes, one with vias kept inside pins from M4 up
 (``VIA_IN_PIN_MIN_LAYER = M4``) and one with wires allowed off the tracks, left
-1,528 and 1,538 violations. Whole layouts of ``fxn_qctx`` at 25% and 15% core
-utilization instead of 40% left 625 and 845, so the faults do not come from
-crowding. The flow stops at the extraction of the final
-report, so these units get no slack figures and no equivalence check.
+1,528 and 1,538 violations. Whole layouts at 25% and 15% core utilization
+instead of 40% left 625 and 845.
 
 The units ``fxn_regs``, ``fxn_media``, ``fxn_cvs``, ``fxn_track`` and
 ``fxn_dmov`` have not been laid out. Each of them holds RAMs of the

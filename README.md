@@ -160,7 +160,8 @@ cells. The flow, its constraints and its results are described in
 | `fxn_decode` laid out, the same figures | the same | setup 189.2 and 550.9 ps, hold 48.6 and 10.0 ps, none, none, proved (38,717 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
 | `fxn_pi` laid out, the same figures | the same | setup 446.5 and 675.1 ps, hold 50.5 and 12.0 ps, none, none, proved (29,393 cells routed) | `make pnr UNIT=fxn_pi JOBS=3` |
 | `fxn_rate` laid out, the same figures | the same | setup 20.2 and 831.6 ps, hold 50.4 and 11.1 ps, none, none, proved (105,443 cells routed) | `make pnr UNIT=fxn_rate JOBS=3` |
-| `fxn_qctx`, `fxn_fetch`, `fxn_walk` and `fxn_cpl` laid out, router violations | none | 1,528, 1,477, 6,444 and 2,012, at RAM macro pins, so the flow stops before timing and equivalence (known issue 10) | `make pnr UNIT=fxn_qctx JOBS=3` |
+| `fxn_qctx` laid out, the same figures | the same | setup 256.1 and 661.3 ps, hold 42.8 and 14.2 ps, none, none, proved (46,150 cells routed, with the RAM macros aligned to the tracks) | `make pnr UNIT=fxn_qctx JOBS=3` |
+| `fxn_fetch`, `fxn_walk` and `fxn_cpl` laid out, router violations | none | 1,477, 6,444 and 2,012, at RAM macro pins, before the macros were aligned to the tracks, so the flow stops before timing and equivalence (known issue 10) | `make pnr UNIT=fxn_cpl JOBS=3` |
 | Whole-block netlist from unknown state, control outputs unknown in the 16 cycles after reset | none | none of 19 (17 of 32 payload outputs hold unknown bits while their valids are low) | `make gate-reset` |
 | `smoke` on the whole block's synthesized netlist | passes | passes, in 155 s | `make gate-test TEST=smoke` |
 
@@ -278,12 +279,15 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    ones. The whole `make coverage` has not been run from start to end in one go
    on the final tree.
 10. `make pnr` has been run on eight units (see `doc/implementation.rst`).
-    `fxn_hif`, `fxn_decode`, `fxn_pi` and `fxn_rate` route with every net wired, no
-    router violation and no negative setup or hold slack at either corner, and are
-    proved equal to their RTL. `fxn_qctx`, `fxn_fetch`, `fxn_walk` and `fxn_cpl`
-    fail in the router, with 1,477 to 6,444 violations, nearly all at the pin edges
-    of their `fakeregfile_128x64` RAM macros, so they have no slack figures or
-    equivalence result. `fxn_regs`, `fxn_media`, `fxn_cvs`, `fxn_track` and
+    `fxn_hif`, `fxn_decode`, `fxn_pi`, `fxn_rate` and `fxn_qctx` route with every
+    net wired, no router violation and no negative setup or hold slack at either
+    corner, and are proved equal to their RTL. The router left violations at the
+    pin edges of the `fakeregfile_128x64` RAM macros wherever a track of the layer
+    above crossed a pin or the gap behind it, so the macros are now moved onto a fixed offset to the
+    tracks after placement (`syn/macro_snap.tcl`), which took `fxn_qctx` from
+    1,528 violations to none. `fxn_fetch`, `fxn_walk` and `fxn_cpl` failed in the
+    router with 1,477 to 6,444 violations at those pins before the alignment, and
+    have no slack figures or equivalence result. `fxn_regs`, `fxn_media`, `fxn_cvs`, `fxn_track` and
     `fxn_dmov`, which hold the same macros, have not been laid out, and the wires
     between units are not laid out at all. The whole block's netlist leaves reset
     with every control output known and passes `smoke`, but no other test has been
