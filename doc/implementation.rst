@@ -259,24 +259,32 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
      - 1,002 s
    * - ``fxn_cpl``
      - 68,014
-     - not reached
-     - not reached
-     - 2,012
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not run
-     - 422 s
+     - 104,616
+     - 0
+     - 0
+     - -26.5
+     - 21.9
+     - 591.3
+     - 15.4
+     - proved
+     - 319 s
 
 The times are wall times on the shared 8-core machine at a load average of 25 to
 60, with ``JOBS=3``. ``fxn_rate``, the largest unit that routes, meets setup at
-the slow corner with 20.2 ps to spare. The ``fxn_cpl`` row is from a run with 2 um macro halos, in
-which its macros were placed under 1 um apart. Its run with 10 um halos was
-stopped before routing to free the machine.
+the slow corner with 20.2 ps to spare.
 
-The rows of ``fxn_fetch``, ``fxn_walk`` and ``fxn_cpl`` are from layouts before
-the macros were aligned to the tracks. Almost every violation in them (1,465 of
+``fxn_cpl`` routes clean with the aligned macros (it had 2,012 violations before,
+in a run with 2 um halos), but misses setup at the slow corner by 26.5 ps. Its
+three failing paths run from the input ``msix_function_mask``, which arrives
+650 ps into the cycle, through about 40 cells to the ``owed`` flags of
+``u_msix``. Ten of the cells on the worst path are hold buffers (about 400 ps),
+eight of them just ahead of the flop. They were added because the same input
+reaches those flops by a short path as well, and its minimum input delay of
+40 ps is checked against a clock that arrives 303 ps later at the flops than at
+the port. The router is not the cause.
+
+The rows of ``fxn_fetch`` and ``fxn_walk`` are from layouts before the macros
+were aligned to the tracks. Almost every violation in them (1,465 of
 1,477 in ``fxn_fetch``, 6,374 of 6,444 in ``fxn_walk``) lies within 1 um of the
 pin edge of a ``fakeregfile_128x64`` macro, as it did in ``fxn_qctx``, and the
 flow stops at the extraction of the final report, so they have no slack figures
