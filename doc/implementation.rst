@@ -236,16 +236,16 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
      - proved
      - 225 s
    * - ``fxn_fetch``
-     - 61,172
-     - not reached
-     - not reached
-     - 1,477
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not run
-     - 778 s
+     - 62,036
+     - 81,017
+     - 0
+     - 3
+     - 13.7
+     - 52.9
+     - 825.3
+     - 8.8
+     - proved
+     - 318 s
    * - ``fxn_walk``
      - 88,811
      - not reached
@@ -283,11 +283,16 @@ reaches those flops by a short path as well, and its minimum input delay of
 40 ps is checked against a clock that arrives 303 ps later at the flops than at
 the port. The router is not the cause.
 
-The rows of ``fxn_fetch`` and ``fxn_walk`` are from layouts before the macros
-were aligned to the tracks. Almost every violation in them (1,465 of
-1,477 in ``fxn_fetch``, 6,374 of 6,444 in ``fxn_walk``) lies within 1 um of the
+``fxn_fetch`` had 1,477 violations before the alignment and has 3 with it. All
+three are one end-of-line fault on M5 between the access vias of two
+neighbouring pins (``rdata_out[10]`` and ``rdata_out[11]``) of one macro, which
+the router could not clear in 18 rounds. It meets both corners and is proved
+equal to its RTL, but fails the unit check on those violations.
+
+The row of ``fxn_walk`` is from a layout before the macros were aligned to the
+tracks. Almost every violation in it (6,374 of 6,444) lies within 1 um of the
 pin edge of a ``fakeregfile_128x64`` macro, as it did in ``fxn_qctx``, and the
-flow stops at the extraction of the final report, so they have no slack figures
+flow stops at the extraction of the final report, so it has no slack figures
 and no equivalence check. Before the alignment was found, other changes were
 tried on ``fxn_qctx`` and did not help. Two reruns of the router alone on the
 same global routes, one with vias kept inside pins from M4 up
