@@ -286,7 +286,8 @@ the port. The router is not the cause.
 ``fxn_fetch`` had 1,477 violations before the alignment and has 3 with it. All
 three are one end-of-line fault on M5 between the access vias of two
 neighbouring pins (``rdata_out[10]`` and ``rdata_out[11]``) of one macro, which
-the router could not clear in 18 rounds. It meets both corners and is proved
+the router could not clear in 18 rounds. A second routing call on the routed
+wires left the same 3 after 20 more rounds. The unit meets both corners and is proved
 equal to its RTL, but fails the unit check on those violations.
 
 The row of ``fxn_walk`` is from a layout before the macros were aligned to the
