@@ -250,13 +250,13 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
      - 88,811
      - not reached
      - not reached
-     - 6,444
+     - 27
      - not reached
      - not reached
      - not reached
      - not reached
      - not run
-     - 1,002 s
+     - 635 s
    * - ``fxn_cpl``
      - 68,014
      - 104,616
@@ -290,11 +290,11 @@ the router could not clear in 18 rounds. A second routing call on the routed
 wires left the same 3 after 20 more rounds. The unit meets both corners and is proved
 equal to its RTL, but fails the unit check on those violations.
 
-The row of ``fxn_walk`` is from a layout before the macros were aligned to the
-tracks. Almost every violation in it (6,374 of 6,444) lies within 1 um of the
-pin edge of a ``fakeregfile_128x64`` macro, as it did in ``fxn_qctx``, and the
-flow stops at the extraction of the final report, so it has no slack figures
-and no equivalence check. Before the alignment was found, other changes were
+``fxn_walk``, with 56 macros, had 6,444 violations before the alignment and has
+27 with it, all within 1 um of a macro. In 21 of them the other
+shape belongs to a macro or to a supply net. The flow stops at the extraction of the final report,
+which refuses a layout with faults, so the unit has no slack figures and no
+equivalence check. Before the alignment was found, other changes were
 tried on ``fxn_qctx`` and did not help. Two reruns of the router alone on the
 same global routes, one with vias kept inside pins from M4 up
 (``VIA_IN_PIN_MIN_LAYER = M4``) and one with wires allowed off the tracks, left

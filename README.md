@@ -163,7 +163,7 @@ cells. The flow, its constraints and its results are described in
 | `fxn_qctx` laid out, the same figures | the same | setup 256.1 and 661.3 ps, hold 42.8 and 14.2 ps, none, none, proved (46,150 cells routed, with the RAM macros aligned to the tracks) | `make pnr UNIT=fxn_qctx JOBS=3` |
 | `fxn_cpl` laid out, the same figures | the same | setup -26.5 and 591.3 ps, hold 21.9 and 15.4 ps, none, none, proved (104,616 cells routed). Setup fails at the slow corner on paths from the input `msix_function_mask` that carry hold buffers (known issue 10) | `make pnr UNIT=fxn_cpl JOBS=3` |
 | `fxn_fetch` laid out, the same figures | the same | setup 13.7 and 825.3 ps, hold 52.9 and 8.8 ps, none, 3 (one M5 end-of-line fault between two macro pin vias), proved (81,017 cells routed) | `make pnr UNIT=fxn_fetch JOBS=3` |
-| `fxn_walk` laid out, router violations | none | 6,444, at RAM macro pins, before the macros were aligned to the tracks, so the flow stops before timing and equivalence (known issue 10) | `make pnr UNIT=fxn_walk JOBS=3` |
+| `fxn_walk` laid out, router violations | none | 27, all within 1 um of its 56 RAM macros (6,444 before the macros were aligned to the tracks), so the flow stops before timing and equivalence (known issue 10) | `make pnr UNIT=fxn_walk JOBS=3` |
 | Whole-block netlist from unknown state, control outputs unknown in the 16 cycles after reset | none | none of 19 (17 of 32 payload outputs hold unknown bits while their valids are low) | `make gate-reset` |
 | `smoke` on the whole block's synthesized netlist | passes | passes, in 155 s | `make gate-test TEST=smoke` |
 
@@ -291,9 +291,9 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     its RTL, but misses setup at the slow corner by 26.5 ps on paths from the input
     `msix_function_mask`, on which hold repair placed ten buffers. `fxn_fetch` meets both corners and is
     proved equal to its RTL, but keeps 3 router violations (one end-of-line fault
-    on M5 between the vias of two neighbouring macro pins). `fxn_walk` failed in
-    the router with 6,444 violations at those pins before the alignment, and has
-    no slack figures or equivalence result. `fxn_regs`, `fxn_media`, `fxn_cvs`, `fxn_track` and
+    on M5 between the vias of two neighbouring macro pins). `fxn_walk` keeps 27
+    violations near its 56 macros (6,444 before the alignment), so the flow stops
+    before its slack figures and equivalence check. `fxn_regs`, `fxn_media`, `fxn_cvs`, `fxn_track` and
     `fxn_dmov`, which hold the same macros, have not been laid out, and the wires
     between units are not laid out at all. The whole block's netlist leaves reset
     with every control output known and passes `smoke`, but no other test has been
