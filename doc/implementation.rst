@@ -99,14 +99,14 @@ After the macro placer, ``syn/macro_snap.tcl`` moves every macro left by less
 than one track pitch (48 nm on M5), so that the nearest M5 track runs 16 nm
 outside the centre of the macro's edge pins. The signal pins of
 ``fakeregfile_128x64`` are 24 nm squares on M4 along one side edge, and the
-macro's own M4 power straps end 24 nm inside them. Where an M5 track crosses a
+macro's own M4 power straps end 24 nm behind them. Where an M5 track crosses a
 pin, or the gap between the pin and the strap ends, the router drops a via on it
 whose M4 landing comes within spacing of the strap ends, and it cannot repair
 the fault afterwards. With the track 16 nm outside the pin centre, the next
-track inward lies 4 nm from the strap ends, where no via fits, so every pin is
-reached by an M4 wire from outside the macro. This is the access the router
-chose at the six macros of ``fxn_decode``, which routed clean before the
-alignment.
+track inward lies 4 nm from the strap ends, where no via fits. The pins are then
+reached by an M4 wire from outside the macro, as at the six macros of
+``fxn_decode`` (which routed clean before the alignment), or by a via on the
+outer track whose landing overlaps the pin from outside.
 
 Before the alignment, the macro placer left each macro's pins at an arbitrary
 offset to the M5 tracks. In the failing layout of ``fxn_qctx``, 1,517 of its
