@@ -607,6 +607,26 @@ module tb_rate;
                  end_level[0] - start_level[0] + applied_units[9], 32.0);
     drain("hard bytes");
 
+    // Hard byte ceiling on writes at WRBWR 0.5, where the write bytes bucket binds
+    $display("[%0d] hard write bytes: WRBWR 0.5, writes only", cycle);
+    active_ns = {10};
+    set_limits(10, 1'b1, 1'b1, 2330, 0, 8, 16);
+    piece_min = 512;
+    piece_max = 4096;
+    write_pct = 100;
+    command_pieces = 8;
+    latency_min = 50;
+    latency_max = 200;
+    drive_enable = 1'b1;
+    wait_cycles(5000);
+    reset_measure();
+    start_cycle = cycle;
+    measure = 1'b1;
+    wait_cycles(100000);
+    measure = 1'b0;
+    check_ceiling("hard write bytes", 10, 1, cycle - start_cycle, 4096.0);
+    drain("hard write bytes");
+
     // Hard command ceiling with WRIOPSR 2
     $display("[%0d] hard commands: WRIOPSR 2, writes only", cycle);
     active_ns = {12};
