@@ -468,12 +468,12 @@ Mutants
 random across the units, half of them in control logic, each with the test that
 must catch it. ``make mutants`` applies each one to a copy of the tree and runs its
 test. The table now holds 61 rows, and every unit's rows run in ``make mutants``.
-In the last full run 51 were caught, 7 were proved equivalent to the design (the
+In the last full run 52 were caught, 7 were proved equivalent to the design (the
 proofs are in ``formal/mutants/``), 2 are waived with the reason given in the
-table, and m49 survived. Row m49 stops the write bytes bucket from being charged,
-which only matters when WRBWR is below one, so ``rate_unit`` gained a Hard phase of
-writes at WRBWR 0.5 whose ceiling is checked on that bucket, and it catches m49
-when the row is run alone. Rows were dropped only where their lines were rewritten.
+table, and none survived. Row m49, which stops the write bytes bucket from being
+charged, had survived the run before, because that bucket only binds when WRBWR
+is below one, so ``rate_unit`` gained a Hard phase of writes at WRBWR 0.5 whose
+ceiling is checked on that bucket. Rows were dropped only where their lines were rewritten.
 Rows m56 and m60 were placed by hand on new lines rather than drawn.
 
 The seven rows of the Copy and space engine were last run on their own with

@@ -349,7 +349,10 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 17. The lock table's testbench does not see when a two-bucket piece's second
     request reaches its bucket, so it does not check FIFO order for that request
     except in `track_second_bucket_order`.
-18. Two mutant rows are waived (m12, m22), with their reasons in
+18. `make mutants` runs all 61 rows of `dv/mutants/mutants.tsv`, and in its last
+    run 52 were caught, 7 proved equivalent, 2 waived and none survived. Row m49
+    had survived the run before, and `rate_unit` now has a Hard phase of writes at
+    WRBWR 0.5 that catches it. Two rows are waived (m12, m22), with their reasons in
     `dv/mutants/mutants.tsv`. Row m34 of the protection engine survives its test.
     It changes only when the first PI lane of a 32b Guard block is captured, and
     it is proved equivalent for every input that the engine's own assertions allow
