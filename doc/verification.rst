@@ -607,14 +607,12 @@ exclusions and their reasons are listed in
    * - Code between ```ifndef SYNTHESIS`` and its ```endif``
      - Checker code that only feeds assertions.
 
-The last coverage run reached 99.0% of the lines and 98.7% of the branches, and
-every unit is above 90%. It merges all 157 tests. The models were built by
-``make coverage`` on the tree before the random-start and figure name fixes above,
-so ``random_init`` failed its first-edge assertion there (its coverage file is
-merged, because the run reached its end) and ``perf_seq_512`` failed as listed.
-The tests ran through the same runner in three parts, because the first run was
-stopped to drop its wall clock limit, and the coverage files of its first 16 tests
-were deleted by a ``make -n coverage`` of the old recipe and written again.
+The last coverage run went from start to end on the final RTL: ``make coverage``
+built the 23 coverage models and ran the whole list in 2,321 s of wall time with
+``JOBS=7``, beside a CI run on the same 8 cores. It reached 99.0% of the lines and
+98.8% of the branches, every unit at 95.9% or more, and every cover point was hit.
+It ended with 170 tests passed and 4 known-failing, the three 64 KiB victim runs
+and, on Verilator only, ``perf_seq_512``.
 
 .. list-table:: Coverage of all tests of ``dv/tests.list``, merged
    :header-rows: 1
@@ -626,17 +624,17 @@ were deleted by a ``make -n coverage`` of the old recipe and written again.
      - 292 of 299 (97.7%)
      - 98 of 100 (98.0%)
    * - ``rtl/cvs/``
-     - 732 of 736 (99.5%)
-     - 225 of 232 (97.0%)
+     - 816 of 819 (99.6%)
+     - 263 of 268 (98.1%)
    * - ``rtl/decode/``
-     - 315 of 315 (100.0%)
+     - 316 of 316 (100.0%)
      - 79 of 80 (98.8%)
    * - ``rtl/dmov/``
-     - 1,841 of 1,848 (99.6%)
-     - 654 of 658 (99.4%)
+     - 2,023 of 2,030 (99.7%)
+     - 711 of 714 (99.6%)
    * - ``rtl/fetch/``
-     - 447 of 450 (99.3%)
-     - 172 of 176 (97.7%)
+     - 458 of 461 (99.3%)
+     - 176 of 180 (97.8%)
    * - ``rtl/hif/``
      - 203 of 203 (100.0%)
      - 66 of 66 (100.0%)
@@ -650,7 +648,7 @@ were deleted by a ``make -n coverage`` of the old recipe and written again.
      - 116 of 116 (100.0%)
      - 60 of 60 (100.0%)
    * - ``rtl/qctx/``
-     - 408 of 412 (99.0%)
+     - 409 of 413 (99.0%)
      - 133 of 136 (97.8%)
    * - ``rtl/rate/``
      - 413 of 420 (98.3%)
@@ -662,14 +660,14 @@ were deleted by a ``make -n coverage`` of the old recipe and written again.
      - 3 of 3 (100.0%)
      - 6 of 6 (100.0%)
    * - ``rtl/track/``
-     - 1,064 of 1,077 (98.8%)
-     - 339 of 340 (99.7%)
+     - 1,091 of 1,105 (98.7%)
+     - 356 of 358 (99.4%)
    * - ``rtl/walk/``
      - 581 of 587 (99.0%)
      - 170 of 170 (100.0%)
    * - All
-     - 7,378 of 7,452 (99.0%)
-     - 2,486 of 2,520 (98.7%)
+     - 7,684 of 7,758 (99.0%)
+     - 2,602 of 2,634 (98.8%)
 
 .. list-table:: Cover points, hits summed over all tests
    :header-rows: 1
@@ -678,29 +676,29 @@ were deleted by a ``make -n coverage`` of the old recipe and written again.
      - Hits
      - Tests that hit it
    * - ``nlb_zero``
-     - 24,977
-     - ``atomic_boundary_mam``, ``atomic_boundary_single``, ``atomic_unit1``, ``atomic_unit16`` and 44 more
+     - 32,470
+     - ``atomic_boundary_mam``, ``atomic_boundary_single``, ``atomic_unit1``, ``atomic_unit16`` and 52 more
    * - ``range_ends_at_nsze_minus_1``
-     - 17
-     - ``hard_bytes``, ``lba_range``, ``pi_edges``, ``space_charges`` and 1 more
+     - 16
+     - ``lba_range``, ``pi_edges``, ``space_charges``, ``verify``
    * - ``range_one_past_nsze``
-     - 236
+     - 246
      - ``lba_range``, ``pi_edges``, ``random_1``, ``random_2`` and 8 more
    * - ``copy_fails_at_range_3_of_8``
      - 7
      - ``copy_fail_nsze``, ``copy_fail_pi``, ``copy_fail_read``, ``copy_fail_write``
    * - ``type1_ref_mismatch_later_block``
-     - 9
+     - 10
      - ``pi_type1``, ``random_pi``, ``random_pi_s19``, ``verify``
    * - ``app_tag_ffff_skips_failing_check``
-     - 48
+     - 26
      - ``pi_type1``, ``pi_types``, ``random_pi``, ``random_pi_s19``
    * - ``pract_metadata_larger_than_pi``
-     - 641
-     - ``compare``, ``pi_edges``, ``pi_pract``, ``pi_types`` and 3 more
+     - 626
+     - ``compare``, ``pi_edges``, ``pi_pract``, ``pi_types`` and 4 more
    * - ``caw_miscompare``
-     - 101
-     - ``caw``, ``caw_acwu_writer``, ``fused``, ``random_compare`` and 2 more
+     - 106
+     - ``caw``, ``caw_acwu_writer``, ``caw_write_pract``, ``fused`` and 3 more
    * - ``cq_wraps_while_full``
      - 2
      - ``cq_wrap_full``

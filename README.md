@@ -152,7 +152,7 @@ cells. The flow, its constraints and its results are described in
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,055 against 2,066 cycles, 1.48 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_zeroes_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.18% | `make test TEST=hard_caw` |
-| Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.7% of branches, every unit above 90%, from all 157 tests (see known issue 9) | `make coverage` |
+| Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.8% of branches, every unit at 95.9% or more, every cover point of the corner cases hit, in one run of the whole list (170 passed, 4 known-failing) | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 88,557 cells, 18,536 registers, 2,222 ps met with 12 ps to spare by the synthesis estimate | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
 | Full design synthesis at the slow corner | 450 MHz | 1,254,737 cells, 276,833 registers, 2,222 ps met with 13 ps to spare by the synthesis estimate, measured before the Copy engine's event stage fix | `make synth` |
@@ -269,15 +269,15 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    keeps the size of the compare region, metadata area included, although it lands
    data alone. When more than about 10 pairs are in their compare phase at once,
    lock grants pause until some finish.
-9. Line and branch coverage (`make coverage`) is not yet a CI gate. Its last run
-   merged all 157 tests, on models built before the testbench's fix for
-   Verilator's random start, so `random_init` failed there after it had written its
-   coverage. The tests ran in three parts through the same runner, because the
-   first run was stopped to drop its wall clock limit. Every cover point of the requirement's
-   corner cases was hit (`doc/verification.rst` gives the counts). The lines and
-   branches that no test hit have not been sorted into unreachable and untested
-   ones. The whole `make coverage` has not been run from start to end in one go
-   on the final tree.
+9. Line and branch coverage (`make coverage`) is not yet a CI gate. Its last run,
+   from start to end on the final RTL, built 23 coverage models and ran the whole
+   list in 2,321 s of wall time with `JOBS=7`, beside a CI run on the same 8 cores
+   (load average about 30). It ended with 170 passed and 4 known-failing (the three
+   64 KiB victim runs and, on Verilator only, `perf_seq_512`), and every cover
+   point of the requirement's corner cases was hit (`doc/verification.rst` gives
+   the counts). The lines and branches that no test hit (74 lines and 32
+   branches, listed by the run in `build/coverage/missed.txt`) have not been sorted
+   into unreachable and untested ones.
 10. `make pnr` has been run on eight units (see `doc/implementation.rst`).
     `fxn_hif`, `fxn_decode`, `fxn_pi`, `fxn_rate` and `fxn_qctx` route with every
     net wired, no router violation and no negative setup or hold slack at either
