@@ -411,6 +411,19 @@ module tb_rate;
     ns_cfg[ns].wr_iops_ratio = 8'(wriops);
   endtask
 
+  // Run traffic past a warm-up, then measure it over a window and give the window's length
+  task automatic measure_window(input int warm_cycles, input int window_cycles, output longint span);
+    longint first;
+    drive_enable = 1'b1;
+    wait_cycles(warm_cycles);
+    reset_measure();
+    first = cycle;
+    measure = 1'b1;
+    wait_cycles(window_cycles);
+    measure = 1'b0;
+    span = cycle - first;
+  endtask
+
   task automatic reset_measure();
     for (int n = 0; n < NUM_NS; n++) begin
       measured_bytes[n] = 0;
@@ -485,6 +498,7 @@ module tb_rate;
   initial begin
     int weight[NUM_NS];
     longint start_cycle;
+    longint span;
     real start_level[4];
     real end_level[4];
 
@@ -617,14 +631,8 @@ module tb_rate;
     command_pieces = 8;
     latency_min = 50;
     latency_max = 200;
-    drive_enable = 1'b1;
-    wait_cycles(5000);
-    reset_measure();
-    start_cycle = cycle;
-    measure = 1'b1;
-    wait_cycles(100000);
-    measure = 1'b0;
-    check_ceiling("hard write bytes", 10, 1, cycle - start_cycle, 4096.0);
+    measure_window(5000, 100000, span);
+    check_ceiling("hard write bytes", 10, 1, span, 4096.0);
     drain("hard write bytes");
 
     // Hard command ceiling with WRIOPSR 2
@@ -635,14 +643,8 @@ module tb_rate;
     piece_max = 4096;
     write_pct = 100;
     command_pieces = 1;
-    drive_enable = 1'b1;
-    wait_cycles(5000);
-    reset_measure();
-    start_cycle = cycle;
-    measure = 1'b1;
-    wait_cycles(200000);
-    measure = 1'b0;
-    check_ceiling("hard commands", 12, 2, cycle - start_cycle, 2.0);
+    measure_window(5000, 200000, span);
+    check_ceiling("hard commands", 12, 2, span, 2.0);
     drain("hard commands");
     check_command_shares("hard commands", 12);
 
@@ -654,14 +656,8 @@ module tb_rate;
     piece_max = 65536;
     write_pct = 50;
     command_pieces = 8;
-    drive_enable = 1'b1;
-    wait_cycles(5000);
-    reset_measure();
-    start_cycle = cycle;
-    measure = 1'b1;
-    wait_cycles(200000);
-    measure = 1'b0;
-    check_ceiling("hard command shares", 13, 2, cycle - start_cycle, 2.0);
+    measure_window(5000, 200000, span);
+    check_ceiling("hard command shares", 13, 2, span, 2.0);
     drain("hard command shares");
     check_command_shares("hard command shares", 13);
 
