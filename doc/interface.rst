@@ -911,6 +911,10 @@ Tenant table
      - 19:0
      - READ_CAP, host data-read bytes in flight
      - 40960
+   * - +0xC
+     - 20:0
+     - MEDIA_CAP, data bytes of the tenant's media requests outstanding at the backend
+     - 131072
 
 Events
 ~~~~~~

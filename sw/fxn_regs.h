@@ -218,6 +218,7 @@ enum fxn_move_result {
 #define FXN_TENANT_SLOT_QUOTA    0x0u
 #define FXN_TENANT_CREDIT_CAP    0x4u
 #define FXN_TENANT_READ_CAP      0x8u
+#define FXN_TENANT_MEDIA_CAP     0xCu
 
 /* Vector configuration */
 #define FXN_VEC_THRESHOLD(t)     ((uint32_t)(t) & 0xFFu)

@@ -220,6 +220,7 @@ package fxn_pkg;
     logic [SLOT_W:0] slot_quota;
     logic [CHUNK_W:0] credit_cap;
     logic [19:0] read_cap;
+    logic [20:0] media_cap;
   } tenant_cfg_t;
 
   typedef struct packed {

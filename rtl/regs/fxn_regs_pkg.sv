@@ -6,7 +6,7 @@ package fxn_regs_pkg;
 
   localparam int unsigned INDEX_W = 10;
   localparam int unsigned NS_WORDS = 12;
-  localparam int unsigned TENANT_WORDS = 3;
+  localparam int unsigned TENANT_WORDS = 4;
 
   // Host window offsets
   localparam logic [15:0] OFS_CAP_LOW = 16'h0000;

@@ -49,9 +49,10 @@ module fxn_regs_tables
   localparam logic [31:0] TENANT_BITS[TENANT_WORDS] = '{
       32'h0000_03FF,
       32'h0000_03FF,
-      32'h000F_FFFF
+      32'h000F_FFFF,
+      32'h001F_FFFF
   };
-  localparam logic [31:0] TENANT_RESET[TENANT_WORDS] = '{32'd16, 32'd512, 32'd40960};
+  localparam logic [31:0] TENANT_RESET[TENANT_WORDS] = '{32'd16, 32'd512, 32'd40960, 32'd131072};
 
   logic [31:0] ns_word[NUM_NS][NS_WORDS];
   logic [31:0] tenant_word[NUM_TENANT][TENANT_WORDS];
@@ -178,6 +179,7 @@ module fxn_regs_tables
     assign tenant_cfg[t].slot_quota = tenant_word[t][0][SLOT_W:0];
     assign tenant_cfg[t].credit_cap = tenant_word[t][1][CHUNK_W:0];
     assign tenant_cfg[t].read_cap   = tenant_word[t][2][19:0];
+    assign tenant_cfg[t].media_cap  = tenant_word[t][3][20:0];
   end
 
   for (genvar v = 0; v < NUM_QP; v++) begin : g_vec_cfg
