@@ -2357,7 +2357,9 @@ shared by all vectors, so the message is due on the (TIME + 1)-th period boundar
 after the first CQE. It is never early and at most one period late. A due message
 is sent when
 ``msix_enable`` is set and neither ``msix_function_mask`` nor the vector's mask is
-set, after the write response of the last CQE that it covers. While it can't be
+set, after the write response of the last CQE that it covers. The block registers
+``msix_enable`` and ``msix_function_mask`` on entry, so a change of either takes
+effect one cycle after it is seen at the port. While a message can't be
 sent, the vector's PBA bit is set, and it is sent when the masks clear. Messages
 due on one vector while one is pending merge into it.
 

@@ -133,6 +133,9 @@ module fxn_cpl
     qid_t sqid;
   } cqe_item_t;
 
+  logic msix_enable_q;
+  logic msix_function_mask_q;
+
   // Unused inputs
   logic unused_inputs;
   assign unused_inputs = ^{ctx.opcode, ctx.fuse, ctx.psdt, ctx.nsid, ctx.ns, ctx.mptr, ctx.prp1,
@@ -575,6 +578,18 @@ module fxn_cpl
 
   assign post_valid = rsp_valid && !rsp_err && post_info.irq_en;
 
+  // Register the capability bits at the edge, because the PCIe controller drives them
+  // from its own configuration logic late in the cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msix_enable_q <= 1'b0;
+      msix_function_mask_q <= 1'b1;
+    end else begin
+      msix_enable_q <= msix_enable;
+      msix_function_mask_q <= msix_function_mask;
+    end
+  end
+
   fxn_cpl_msix #(
       .NUM_VEC(CFG.num_qp)
   ) u_msix (
@@ -585,8 +600,8 @@ module fxn_cpl
       .coal_tick(io_cfg.coal_tick),
       .post_valid(post_valid),
       .post_vector(post_info.vector),
-      .msix_enable(msix_enable),
-      .msix_function_mask(msix_function_mask),
+      .msix_enable(msix_enable_q),
+      .msix_function_mask(msix_function_mask_q),
       .msix_mask(msix_mask),
       .msix_rd_valid(msix_rd_valid),
       .msix_rd_vector(msix_rd_vector),
