@@ -77,7 +77,24 @@ fi
 
 mkdir -p "$out"
 
-# Run one test and leave its verdict in DIR/result
+# Set cpu_seconds to the CPU time (user and system) of the finished children of this shell. The
+# builtin writes to a file, because in a pipe or a command substitution it would run in a new
+# process that has no children yet.
+children_cpu() {
+  times > "$1"
+  cpu_seconds=$(awk 'NR == 2 {
+    total = 0
+    for (field = 1; field <= 2; field++) {
+      split($field, part, "m")
+      sub(/s$/, "", part[2])
+      total += part[1] * 60 + part[2]
+    }
+    printf "%.2f", total
+  }' "$1")
+  rm -f "$1"
+}
+
+# Run one test and leave its verdict, wall seconds and CPU seconds in DIR/result
 run_one() {
   local name=$1
   local dir="$out/$name"
@@ -104,13 +121,18 @@ run_one() {
   rm -rf "$dir"
   mkdir -p "$dir"
   local log="$dir/sim.log"
-  local start end rc verdict detail
+  local start end rc verdict detail cpu_start cpu_end cpu cpu_seconds
   start=$(date +%s.%N)
+  children_cpu "$dir/times"
+  cpu_start=$cpu_seconds
 
   if [ "$elab_first" = 1 ]; then
     if ! $elab_command -f "$filelist" --top "$top" > "$dir/elab.log" 2>&1; then
       end=$(date +%s.%N)
-      printf '%s %s %s\n' BUILD-ERROR "$(awk -v a="$start" -v b="$end" 'BEGIN { printf "%.2f", b - a }')" "see $dir/elab.log" > "$dir/result"
+      children_cpu "$dir/times"
+      cpu_end=$cpu_seconds
+      printf '%s %s %s %s\n' BUILD-ERROR "$(awk -v a="$start" -v b="$end" 'BEGIN { printf "%.2f", b - a }')" \
+        "$(awk -v a="$cpu_start" -v b="$cpu_end" 'BEGIN { printf "%.2f", b - a }')" "see $dir/elab.log" > "$dir/result"
       return 0
     fi
   fi
@@ -120,6 +142,9 @@ run_one() {
     $sim_command -f "$filelist" --top "$top" --seed "$seed" "${start_state[@]}" "${plusargs[@]}" \
     > "$log" 2>&1 < /dev/null || rc=$?
   end=$(date +%s.%N)
+  children_cpu "$dir/times"
+  cpu_end=$cpu_seconds
+  cpu=$(awk -v a="$cpu_start" -v b="$cpu_end" 'BEGIN { printf "%.2f", b - a }')
 
   verdict=PASS
   detail=""
@@ -143,7 +168,8 @@ run_one() {
     first=$(grep -m1 -E '^(ERROR|FATAL):|error:' "$log" || true)
     [ -n "$first" ] && detail="$detail: ${first:0:160}"
   fi
-  printf '%s %s %s\n' "$verdict" "$(awk -v a="$start" -v b="$end" 'BEGIN { printf "%.2f", b - a }')" "$detail" > "$dir/result"
+  printf '%s %s %s %s\n' "$verdict" "$(awk -v a="$start" -v b="$end" 'BEGIN { printf "%.2f", b - a }')" "$cpu" "$detail" \
+    > "$dir/result"
 }
 
 if [ ${#names[@]} -eq 0 ]; then
@@ -158,27 +184,30 @@ run_start=$(date +%s)
 passed=0
 failed=0
 known_failed=0
+total_cpu=0
 declare -A pid_name=()
 
 # Report one finished test
 report() {
   local name=$1
-  local verdict seconds detail
-  read -r verdict seconds detail < "$out/$name/result"
+  local verdict seconds cpu detail
+  read -r verdict seconds cpu detail < "$out/$name/result"
   seconds=$(printf '%.1f' "$seconds")
+  cpu=$(printf '%.1f' "$cpu")
+  total_cpu=$(awk -v a="$total_cpu" -v b="$cpu" 'BEGIN { printf "%.1f", a + b }')
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
     if [ -n "${known_reason[$name]+set}" ]; then
-      printf 'PASS        %-36s %7ss  listed as known-failing: remove it from the list\n' "$name" "$seconds"
+      printf 'PASS        %-36s %7ss %7ss cpu  listed as known-failing: remove it from the list\n' "$name" "$seconds" "$cpu"
     else
-      printf 'PASS        %-36s %7ss\n' "$name" "$seconds"
+      printf 'PASS        %-36s %7ss %7ss cpu\n' "$name" "$seconds" "$cpu"
     fi
   elif [ -n "${known_reason[$name]+set}" ]; then
     known_failed=$((known_failed + 1))
-    printf 'KNOWN-FAIL  %-36s %7ss  %s (%s)\n' "$name" "$seconds" "$verdict" "${known_reason[$name]}"
+    printf 'KNOWN-FAIL  %-36s %7ss %7ss cpu  %s (%s)\n' "$name" "$seconds" "$cpu" "$verdict" "${known_reason[$name]}"
   else
     failed=$((failed + 1))
-    printf 'FAIL        %-36s %7ss  %s %s\n' "$name" "$seconds" "$verdict" "$detail"
+    printf 'FAIL        %-36s %7ss %7ss cpu  %s %s\n' "$name" "$seconds" "$cpu" "$verdict" "$detail"
   fi
 }
 
@@ -203,9 +232,9 @@ while [ $running -gt 0 ]; do
 done
 
 # Summarize
-echo "all tests ended after $(( $(date +%s) - run_start )) s"
+echo "all tests ended after $(( $(date +%s) - run_start )) s of wall time and $total_cpu s of CPU time"
 if [ $known_failed -gt 0 ]; then
-  echo ", $known_failed known-failing"
+  echo "$known_failed known-failing"
 fi
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]
