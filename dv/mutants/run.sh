@@ -7,7 +7,11 @@ enabled=dv/mutants/units.enabled
 times=dv/test_times.list
 out=${MUTANT_BUILD:-build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
-timeout_s=${MUTANT_TIMEOUT:-300}
+# A row's wall-clock limit is far above its test's recorded time, so that a mutant that hangs
+# its test is ended by the test's own cycle watchdog and a loaded machine changes no verdict
+timeout_floor=${MUTANT_TIMEOUT:-900}
+timeout_factor=20
+selected=("$@")
 
 # Enabled units
 declare -A unit_on=()
@@ -17,7 +21,7 @@ if [ -f "$enabled" ]; then
     unit_on[$unit]=1
   done < "$enabled"
 fi
-if [ ${#unit_on[@]} -eq 0 ]; then
+if [ ${#unit_on[@]} -eq 0 ] && [ ${#selected[@]} -eq 0 ]; then
   echo "mutants: no unit enabled in $enabled, nothing to run"
   exit 0
 fi
@@ -39,10 +43,18 @@ rows=()
 while IFS= read -r row; do
   case "$row" in ''|'#'*|id$'\t'*) continue ;; esac
   IFS=$'\t' read -r id unit _ _ _ _ _ _ test _ <<< "$row"
+  if [ ${#selected[@]} -gt 0 ]; then
+    [[ " ${selected[*]} " == *" $id "* ]] && rows+=("${seconds[$test]:-0}"$'\t'"$row")
+    continue
+  fi
   [ -n "${unit_on[$unit]+set}" ] && rows+=("${seconds[$test]:-0}"$'\t'"$row")
 done < "$table"
 if [ ${#rows[@]} -gt 0 ]; then
   mapfile -t rows < <(printf '%s\n' "${rows[@]}" | sort -s -t $'\t' -k1,1 -g -r | cut -f2-)
+fi
+if [ ${#selected[@]} -gt 0 ] && [ ${#rows[@]} -ne ${#selected[@]} ]; then
+  echo "mutants: error: some of the rows ${selected[*]} are not in $table" >&2
+  exit 1
 fi
 echo "mutants: ${#rows[@]} rows of units ${!unit_on[*]}, $jobs at a time, in $out"
 mkdir -p "$out"
@@ -80,9 +92,12 @@ run_row() {
     if ($. == $ENV{TARGET}) { my ($lead) = /^(\s*)/; $_ = $lead . $ENV{NEW} . "\n"; }
   ' "$copy/$file"
 
-  local verdict
+  local verdict limit
+  limit=$(awk -v s="${seconds[$test]:-0}" -v f="$timeout_factor" -v m="$timeout_floor" \
+    'BEGIN { l = s * f; if (l < m) l = m; printf "%d", l }')
+  echo "$limit" > "$out/$id.limit"
   make --no-print-directory -C "$copy" test TEST="$test" TEST_ELAB_FIRST=1 JOBS=1 \
-    TEST_TIMEOUT="$timeout_s" > "$out/$id.log" 2>&1 || true
+    TEST_TIMEOUT="$limit" > "$out/$id.log" 2>&1 || true
   if [ ! -f "$copy/build/test/$test/result" ]; then
     echo "NO-RESULT" > "$result"
     return 0
@@ -118,7 +133,12 @@ report() {
     KILLED)
       killed=$((killed + 1))
       printf 'KILLED     %-5s %-8s %s:%s by %s\n' "$id" "$unit" "$file" "$line" "$test" ;;
-    SURVIVED|TIMEOUT)
+    TIMEOUT)
+      # A wall-clock time-out is no kill, whatever the row's waiver says
+      timed_out=$((timed_out + 1))
+      printf 'TIMEOUT    %-5s %-8s %s:%s, %s ran past %s s of wall time without its watchdog ending it\n' \
+        "$id" "$unit" "$file" "$line" "$test" "$(cat "$out/$id.limit")" ;;
+    SURVIVED)
       # A proof of equivalence is no waiver, but its script must be there
       if [[ "$waiver" == equivalent,* ]] && { [ -f "formal/mutants/$id/proof.eqy" ] || [ -f "formal/mutants/$id/proof.sby" ]; }; then
         equivalent=$((equivalent + 1))
@@ -126,9 +146,6 @@ report() {
       elif [ -n "$waiver" ]; then
         waived=$((waived + 1))
         printf 'WAIVED     %-5s %-8s %s:%s %s (%s)\n' "$id" "$unit" "$file" "$line" "$status" "$waiver"
-      elif [ "$status" = TIMEOUT ]; then
-        timed_out=$((timed_out + 1))
-        printf 'TIMEOUT    %-5s %-8s %s:%s, %s ran past %s s\n' "$id" "$unit" "$file" "$line" "$test" "$timeout_s"
       else
         survived=$((survived + 1))
         printf 'SURVIVED   %-5s %-8s %s:%s, %s still passes: %s\n' "$id" "$unit" "$file" "$line" "$test" "$new"

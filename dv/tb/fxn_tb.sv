@@ -410,6 +410,7 @@ module fxn_tb;
     if (finished) return;
     finished = 1;
     env.cover_report(test_name);
+    $display("%0d cycles run of a budget of %0d", env.cycle, budget);
     if (env.errors == 0) $display("TEST PASSED");
     else begin
       $display("%0d mismatches", env.errors);
@@ -465,6 +466,7 @@ module fxn_tb;
     begin
       longint unsigned value;
       if ($value$plusargs("budget=%d", value)) budget = value;
+      if ($value$plusargs("max_cycles=%d", value)) budget = value;
     end
     #0;
     apply_plusargs();

@@ -8,4 +8,5 @@ rtl/cpl/fxn_cpl_wcount.sv
 rtl/cpl/fxn_cpl_park.sv
 rtl/cpl/fxn_cpl_msix.sv
 rtl/cpl/fxn_cpl.sv
+dv/tb/fxn_tb_watchdog.sv
 dv/unit/cpl/tb_cpl.sv

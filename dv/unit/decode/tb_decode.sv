@@ -1007,4 +1007,11 @@ module tb_decode;
     sqe <= send_entry;
   end
 
+  // Cycle watchdog
+  fxn_tb_watchdog #(
+      .DefaultLimit(10_000_000)
+  ) watchdog (
+      .clk(clk)
+  );
+
 endmodule

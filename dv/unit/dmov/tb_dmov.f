@@ -8,4 +8,5 @@ rtl/lib/fxn_lib_skid.sv
 -f rtl/pi/fxn_pi.f
 -f rtl/dmov/fxn_dmov.f
 dv/tb/fxn_tb_pi_ref.sv
+dv/tb/fxn_tb_watchdog.sv
 dv/unit/dmov/tb_dmov.sv

@@ -1830,4 +1830,11 @@ module tb_dmov;
     mbeat <= mbeat_send;
   end
 
+  // Cycle watchdog
+  fxn_tb_watchdog #(
+      .DefaultLimit(10_000_000)
+  ) watchdog (
+      .clk(clk)
+  );
+
 endmodule

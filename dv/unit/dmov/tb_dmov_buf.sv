@@ -291,4 +291,11 @@ module tb_dmov_buf;
     $finish;
   end
 
+  // Cycle watchdog
+  fxn_tb_watchdog #(
+      .DefaultLimit(10_000_000)
+  ) watchdog (
+      .clk(clk)
+  );
+
 endmodule

@@ -7,4 +7,5 @@ rtl/lib/fxn_lib_rr_arb.sv
 rtl/dmov/fxn_dmov_pkg.sv
 rtl/dmov/fxn_dmov_xlate.sv
 rtl/dmov/fxn_dmov_cmp.sv
+dv/tb/fxn_tb_watchdog.sv
 dv/unit/dmov/tb_dmov_cmp.sv

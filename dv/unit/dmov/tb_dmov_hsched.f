@@ -6,4 +6,5 @@ rtl/lib/fxn_lib_rr_arb.sv
 rtl/dmov/fxn_dmov_pkg.sv
 rtl/dmov/fxn_dmov_sring.sv
 rtl/dmov/fxn_dmov_hsched.sv
+dv/tb/fxn_tb_watchdog.sv
 dv/unit/dmov/tb_dmov_hsched.sv

@@ -12,4 +12,5 @@ rtl/hif/fxn_hif_bfifo.sv
 rtl/hif/fxn_hif_rd.sv
 rtl/hif/fxn_hif_wr.sv
 rtl/hif/fxn_hif.sv
+dv/tb/fxn_tb_watchdog.sv
 dv/unit/fetch/tb_fetch.sv

@@ -186,4 +186,11 @@ module tb_fifo;
     $finish;
   end
 
+  // Cycle watchdog
+  fxn_tb_watchdog #(
+      .DefaultLimit(10_000_000)
+  ) watchdog (
+      .clk(clk)
+  );
+
 endmodule

@@ -5,4 +5,5 @@ rtl/lib/fxn_lib_ram_1r1w.sv
 -f rtl/lib/macro/macro_models.f
 -f rtl/pi/fxn_pi.f
 -f rtl/media/fxn_media.f
+dv/tb/fxn_tb_watchdog.sv
 dv/unit/media/tb_media.sv

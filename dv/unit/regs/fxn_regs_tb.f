@@ -21,4 +21,5 @@ rtl/regs/fxn_regs.sv
 rtl/qctx/fxn_qctx_sq.sv
 rtl/qctx/fxn_qctx_cq.sv
 rtl/qctx/fxn_qctx.sv
+dv/tb/fxn_tb_watchdog.sv
 dv/unit/regs/fxn_regs_tb.sv

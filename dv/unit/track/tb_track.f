@@ -5,4 +5,5 @@ rtl/lib/fxn_lib_rr_arb.sv
 rtl/lib/fxn_lib_ram_1r1w.sv
 -f rtl/lib/macro/macro_models.f
 -f rtl/track/fxn_track.f
+dv/tb/fxn_tb_watchdog.sv
 dv/unit/track/tb_track.sv

@@ -1272,4 +1272,11 @@ module tb_track;
     ctx <= ctx_send;
   end
 
+  // Cycle watchdog
+  fxn_tb_watchdog #(
+      .DefaultLimit(10_000_000)
+  ) watchdog (
+      .clk(clk)
+  );
+
 endmodule

@@ -8,4 +8,5 @@ rtl/lib/fxn_lib_ram_sp.sv
 -f rtl/track/fxn_track.f
 +incdir+dv/unit/track
 dv/unit/track/tb_track_lock_model.sv
+dv/tb/fxn_tb_watchdog.sv
 dv/unit/track/tb_track_lock.sv

@@ -561,4 +561,11 @@ module tb_track_lock;
     $finish;
   end
 
+  // Cycle watchdog
+  fxn_tb_watchdog #(
+      .DefaultLimit(10_000_000)
+  ) watchdog (
+      .clk(clk)
+  );
+
 endmodule

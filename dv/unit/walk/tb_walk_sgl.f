@@ -9,4 +9,5 @@ rtl/lib/fxn_lib_rr_arb.sv
 rtl/walk/fxn_walk_sgl_ctx.sv
 rtl/walk/fxn_walk_sgl.sv
 rtl/walk/fxn_walk.sv
+dv/tb/fxn_tb_watchdog.sv
 dv/unit/walk/tb_walk_sgl.sv

@@ -636,4 +636,11 @@ module tb_walk_sgl;
     $finish;
   end
 
+  // Cycle watchdog
+  fxn_tb_watchdog #(
+      .DefaultLimit(10_000_000)
+  ) watchdog (
+      .clk(clk)
+  );
+
 endmodule
