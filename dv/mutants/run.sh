@@ -2,7 +2,7 @@
 # Mutant runs
 set -euo pipefail
 
-table=dv/mutants/mutants.tsv
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 enabled=dv/mutants/units.enabled
 times=dv/test_times.list
 out=${MUTANT_BUILD:-build/mutants}
