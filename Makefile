@@ -32,15 +32,21 @@ GATE_NETLIST ?= $(if $(UNIT),$(BUILD)/pnr/$(UNIT)/synth/$(UNIT).v,$(BUILD)/synth
 
 include tools/tools.mk
 
-.PHONY: ci lint lint-verilator lint-slang test test-verilator test-verilator-all verilator-models coverage-models coverage elab mutants \
+.PHONY: ci ci-targets lint lint-verilator lint-slang test test-verilator test-verilator-all verilator-models coverage-models coverage elab mutants \
   formal model synth pnr gate-reset gate-test clean check-design check-tools
 
-ci: lint test elab mutants
+# CI runs these in order, and .ci/run times each of them
+CI_TARGETS := lint test elab coverage formal mutants
+
+ci: $(CI_TARGETS)
+
+ci-targets:
+	@echo $(CI_TARGETS)
 
 # Fail early on a missing command
 check-tools:
 	@missing=0; \
-	for command in make bash awk sed grep perl shuf timeout rsync nproc verilator slang $(TOOL_COMMANDS); do \
+	for command in make bash awk sed grep perl shuf timeout rsync nproc python3 verilator verilator_coverage slang sby yosys $(TOOL_COMMANDS); do \
 	  if ! command -v $$command > /dev/null; then echo "error: required command $$command is not installed" >&2; missing=1; fi; \
 	done; \
 	exit $$missing
@@ -105,6 +111,8 @@ VERILATOR_BENCHES := $(sort $(shell awk '!/^[[:space:]]*(\#|$$)/ && NF >= 4 { pr
 VERILATOR_TEST_BENCH = $(shell awk -v name=$(VERILATOR_TEST) '$$1 == name { print $$2 ":" $$3 }' $(TEST_LIST))
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_FLAGS := --coverage-line
+COVERAGE_LIST := dv/verilator/coverage.list
+COVERAGE_TEST_LIST := $(COVERAGE_DIR)/tests.list
 
 # Model of a file list and top, FOLDER and LIST:TOP
 verilator_model = $(1)/$(basename $(notdir $(firstword $(subst :, ,$(2)))))/V$(lastword $(subst :, ,$(2)))
@@ -116,9 +124,12 @@ $(call verilator_model,$(1),$(2)): $(firstword $(subst :, ,$(2))) $$(VERILATOR_S
 endef
 
 VERILATOR_MODELS := $(foreach bench,$(VERILATOR_BENCHES),$(call verilator_model,$(VERILATOR_DIR)/models,$(bench)))
-COVERAGE_MODELS := $(foreach bench,$(VERILATOR_BENCHES),$(call verilator_model,$(COVERAGE_DIR)/models,$(bench)))
+# Coverage takes only the tests of its own list, and builds models only for their benches
+COVERAGE_BENCHES := $(sort $(shell awk 'NR == FNR { sub(/\#.*/, ""); if (NF) want[$$1] = 1; next } \
+  { sub(/\#.*/, "") } NF >= 4 && ($$1 in want) { print $$2 ":" $$3 }' $(wildcard $(COVERAGE_LIST)) $(TEST_LIST)))
+COVERAGE_MODELS := $(foreach bench,$(COVERAGE_BENCHES),$(call verilator_model,$(COVERAGE_DIR)/models,$(bench)))
 $(foreach bench,$(VERILATOR_BENCHES),$(eval $(call verilator_model_rule,$(VERILATOR_DIR)/models,$(bench),)))
-$(foreach bench,$(VERILATOR_BENCHES),$(eval $(call verilator_model_rule,$(COVERAGE_DIR)/models,$(bench),$(COVERAGE_FLAGS))))
+$(foreach bench,$(COVERAGE_BENCHES),$(eval $(call verilator_model_rule,$(COVERAGE_DIR)/models,$(bench),$(COVERAGE_FLAGS))))
 
 # Known failures of the Verilator runs: those of every simulator, then those of Verilator alone
 $(VERILATOR_KNOWN_FAILING): $(KNOWN_FAILING) dv/verilator/known_failing.list
@@ -151,9 +162,20 @@ test-verilator-all: $(VERILATOR_KNOWN_FAILING)
 	  $$(dv/verilator/order_tests.sh $(TEST_LIST) $(VERILATOR_DIR)/test $(VERILATOR_TIMES)) || status=$$?; \
 	exit $$status
 
-# Line and branch coverage of every test of the list, merged and summed up per unit, with the
-# requirement's cover points that the tests print
+# Line and branch coverage of the tests of the coverage list, merged and summed up per unit,
+# with the requirement's cover points that the tests print
 COVERAGE_MINIMUM := 90
+
+# Keep the lines of the test list that the coverage list names, and fail on a name it lacks
+$(COVERAGE_TEST_LIST): $(COVERAGE_LIST) $(TEST_LIST)
+	@mkdir -p $(@D)
+	@awk 'NR == FNR { sub(/#.*/, ""); if (NF) { want[$$1] = 1; order[++count] = $$1 }; next } \
+	  { line = $$0; sub(/#.*/, "") } NF >= 4 && ($$1 in want) { print line; found[$$1] = 1 } \
+	  END { status = 0; for (i = 1; i <= count; i++) if (!(order[i] in found)) { \
+	    print "error: $(COVERAGE_LIST) names " order[i] ", which is not in $(TEST_LIST)" > "/dev/stderr"; status = 1 } \
+	    if (count == 0) { print "error: $(COVERAGE_LIST) names no test" > "/dev/stderr"; status = 1 } \
+	    exit status }' $(COVERAGE_LIST) $(TEST_LIST) > $@.new
+	@mv $@.new $@
 
 coverage-models:
 	@start=$$(date +%s); status=0; \
@@ -161,23 +183,23 @@ coverage-models:
 	echo "coverage: $(words $(COVERAGE_MODELS)) models in $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 
-coverage: $(VERILATOR_KNOWN_FAILING)
+coverage: $(VERILATOR_KNOWN_FAILING) $(COVERAGE_TEST_LIST)
 	@mkdir -p $(COVERAGE_DIR)
 	@rm -f $(COVERAGE_DIR)/models.failed
 	@$(MAKE) -s --no-print-directory coverage-models || touch $(COVERAGE_DIR)/models.failed
 	@status=0; \
 	[ ! -f $(COVERAGE_DIR)/models.failed ] || status=1; \
-	rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/annotated; \
+	rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/test; \
 	VERILATOR_CPU_LIMIT=$(VERILATOR_CPU_LIMIT) VERILATOR_COVERAGE_DIR=$(COVERAGE_DIR)/data TEST_COMMAND='$(VERILATOR_RUN) $(COVERAGE_DIR)/models' \
-	  $(TEST_RUNNER) --list $(TEST_LIST) --known $(VERILATOR_KNOWN_FAILING) --out $(COVERAGE_DIR)/test \
+	  $(TEST_RUNNER) --list $(COVERAGE_TEST_LIST) --known $(VERILATOR_KNOWN_FAILING) --out $(COVERAGE_DIR)/test \
 	  --jobs $(JOBS) --timeout $(VERILATOR_TIMEOUT) \
-	  $$(dv/verilator/order_tests.sh $(TEST_LIST) $(VERILATOR_DIR)/test $(VERILATOR_TIMES)) || status=$$?; \
+	  $$(dv/verilator/order_tests.sh $(COVERAGE_TEST_LIST) $(VERILATOR_DIR)/test $(VERILATOR_TIMES)) || status=$$?; \
 	echo "coverage: merging $$(ls $(COVERAGE_DIR)/data | wc -l) coverage files"; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat || status=$$?; \
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null || status=$$?; \
 	dv/verilator/coverage_summary.py --exclusions dv/verilator/coverage_exclusions.txt \
-	  --tests $(COVERAGE_DIR)/test --missed $(COVERAGE_DIR)/missed.txt --minimum $(COVERAGE_MINIMUM) \
-	  $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/summary.txt || status=$$?; \
+	  --tests $(COVERAGE_DIR)/test --cover-points dv/tb/fxn_tb_cover.svh --missed $(COVERAGE_DIR)/missed.txt \
+	  --minimum $(COVERAGE_MINIMUM) $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/summary.txt || status=$$?; \
 	cat $(COVERAGE_DIR)/summary.txt; \
 	echo "coverage: summary in $(COVERAGE_DIR)/summary.txt, lines and branches not hit in $(COVERAGE_DIR)/missed.txt, annotated sources in $(COVERAGE_DIR)/annotated"; \
 	exit $$status
@@ -190,9 +212,9 @@ elab: check-design
 	@cat $(BUILD)/elab/elab.log
 	@echo "elab: clean"
 
-# Mutants of the units listed in dv/mutants/units.enabled
+# Mutants of the units listed in dv/mutants/units.enabled, or MUTANTS="m1 m2" for some rows
 mutants:
-	@dv/mutants/run.sh
+	@dv/mutants/run.sh $(MUTANTS)
 
 # Property proofs of units at small sizes, or FORMAL_JOBS=lock:order for some
 formal:

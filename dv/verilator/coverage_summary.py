@@ -11,17 +11,27 @@ import sys
 CHECKER_START = re.compile(r"^\s*`ifndef\s+SYNTHESIS\b")
 CHECKER_END = re.compile(r"^\s*`endif\b")
 COVER_LINE = re.compile(r"^COVER (\S+) (\d+)\s*$")
+POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
+COVER_NAMES = re.compile(r"function\s+void\s+cover_names\b.*?names\s*=\s*'\{(.*?)\};", re.S)
+
+
+class Unparsed(Exception):
+    """A line of an input that the summary cannot read."""
 
 
 def read_points(path):
-    """Yield the fields and count of every coverage point."""
+    """Yield the fields and count of every coverage point, and fail on a line it cannot read."""
     with open(path, encoding="utf-8", errors="replace") as handle:
-        for line in handle:
-            if not line.startswith("C '"):
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
                 continue
-            key, _, count = line.rstrip("\n").rpartition("' ")
+            match = POINT_LINE.match(line)
+            if not match:
+                raise Unparsed(f"{path}:{number}: not a coverage point: {line[:120]}")
+            key, count = match.group(1), match.group(2)
             fields = {}
-            for item in key[3:].split("\001"):
+            for item in key.split("\001"):
                 if "\002" in item:
                     name, value = item.split("\002", 1)
                     fields[name] = value
@@ -76,9 +86,11 @@ def read_cover_points(folder):
             continue
         with open(log, encoding="utf-8", errors="replace") as handle:
             for line in handle:
+                if not line.startswith("COVER"):
+                    continue
                 match = COVER_LINE.match(line)
                 if not match:
-                    continue
+                    raise Unparsed(f"{log}: cover line not understood: {line.strip()[:120]}")
                 point, count = match.group(1), int(match.group(2))
                 hits[point] = hits.get(point, 0) + count
                 if count > 0:
@@ -86,11 +98,24 @@ def read_cover_points(folder):
     return hits, tests
 
 
+def read_cover_names(path):
+    """Names of the test plan's cover points, from the bench's cover_names function."""
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        match = COVER_NAMES.search(handle.read())
+    if not match:
+        raise Unparsed(f"{path}: no cover_names list found")
+    names = re.findall(r'"([^"]+)"', match.group(1))
+    if not names:
+        raise Unparsed(f"{path}: the cover_names list is empty")
+    return names
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("coverage", help="merged coverage file")
     parser.add_argument("--exclusions", required=True, help="exclusion list")
     parser.add_argument("--tests", help="folder of test logs that print COVER lines")
+    parser.add_argument("--cover-points", help="bench source whose cover_names function lists the cover points")
     parser.add_argument("--missed", help="file to list every line and branch that no test hit")
     parser.add_argument("--minimum", type=float, default=0.0,
                         help="least line and branch coverage of all units together, in percent")
@@ -172,9 +197,10 @@ def main():
 
     # Fail below the minimum or on a cover point that no test hit
     status = 0
-    if total["line"][1] == 0:
-        print("error: the coverage file holds no line of the RTL")
-        status = 1
+    for kind in total:
+        if total[kind][1] == 0:
+            print(f"error: the coverage file holds no {kind} point of the RTL")
+            status = 1
     for kind in total:
         hit, count = total[kind]
         if count and 100.0 * hit / count < args.minimum:
@@ -193,6 +219,11 @@ def main():
         if not hits:
             print("error: no test printed a cover point")
             status = 1
+        if args.cover_points:
+            for point in read_cover_names(args.cover_points):
+                if point not in hits:
+                    print(f"error: cover point {point} of the test plan was printed by no test")
+                    status = 1
         for point, count in hits.items():
             if count == 0:
                 print(f"error: cover point {point} was never hit")
@@ -201,4 +232,8 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    try:
+        sys.exit(main())
+    except (Unparsed, ValueError, OSError) as error:
+        print(f"error: {error}")
+        sys.exit(1)
