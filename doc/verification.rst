@@ -31,7 +31,10 @@ overlapping commands. Protection information is predicted with the bitwise CRC
 and PI model of ``fxn_tb_pi_ref.sv``. The scoreboard checks that every fetched
 command completes exactly once and that the SQ head in CQEs never goes backwards
 and never passes an entry whose fetch read has not yet returned its data.
-A cycle watchdog ends a test that does not finish within its budget.
+A cycle watchdog fails a test that does not finish within its budget. The
+testbench holds a budget for each test, and a ``+max_cycles=N`` on the test's line
+of ``dv/tests.list`` replaces it. The log ends with the cycles the test ran and
+its budget.
 
 The media model records which Write left each version of every block. At the end
 of a test the scoreboard takes every atomic subrange of a successful Write (a Write
@@ -130,6 +133,21 @@ Tests
      - ``soft_share_bytes``, ``soft_share_commands``, ``victim_read_flood``, ``victim_write_flood``, ``victim_zeroes_flood``, ``zeroes_pract_turns``, ``hard_caw``, ``caw_acwu_writer`` (see below)
    * - Units
      - ``lib_ram``, ``lib_fifo``, ``regs_unit``, ``qctx_unit``, ``fetch_hif_s1``, ``fetch_hif_s7``, ``decode_unit``, ``rate_unit``, ``track_unit``, ``track_unit_reduced``, ``walk_unit``, ``dmov_unit``, ``dmov_unit_seed7``, ``dmov_buf_unit``, ``dmov_cmp_unit``, ``dmov_hsched_unit`` and ``dmov_hsched_unit_backlog``, ``dmov_hsched_unit_gate`` (the host-out round robin against a model, with 3,000 pieces over seven tenants, or two tenants with first blocks landing up to 1,500 cycles after grant. The testbench plays host-out and both builders: it pauses two in three held turns of pieces that did not fail, reports each turn's end 1 to 30 cycles after it took the turn, takes some of the piece's segments, and hands back a random remainder of the last one it took, so the checks cover the resumed start block, the hold flag and every segment of a resumed turn, the rest first), ``media_unit``, ``cpl_unit``, and the lock table tests below
+
+Cycle watchdogs
+~~~~~~~~~~~~~~~
+
+Every unit testbench instantiates ``fxn_tb_watchdog``, which fails the test once
+it has run the cycles that ``+max_cycles`` gives (10 million when the line gives
+none) and prints the cycles run at the end. Each unit test line gives about three
+times the cycles that the test ran in the simulator, and at least 10,000. Only
+``pi_ref_model`` has no watchdog, because it runs the PI reference model alone,
+without a clock or any RTL. A test that hangs therefore fails after the same
+simulated time on any machine, whatever its load. The wall-clock limits of the
+test runner (600 s, or the test's ``+timeout``) and of the mutant runs only stop a
+simulator that no longer advances simulated time, and such a stop is a failure of
+the run. A new test line must carry its ``+max_cycles``, or, for a top-level test,
+the testbench's budget table must give it a budget.
 
 Random tests
 ~~~~~~~~~~~~
