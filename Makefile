@@ -214,7 +214,7 @@ elab: check-design
 
 # Mutants of the units listed in dv/mutants/units.enabled, or MUTANTS="m1 m2" for some rows
 mutants:
-	@dv/mutants/run.sh $(MUTANTS)
+	@MUTANT_JOBS=$${MUTANT_JOBS:-$(JOBS)} dv/mutants/run.sh $(MUTANTS)
 
 # Property proofs of units at small sizes, or FORMAL_JOBS=lock:order for some
 formal:
