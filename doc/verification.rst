@@ -494,6 +494,21 @@ is below one, so ``rate_unit`` gained a Hard phase of writes at WRBWR 0.5 whose
 ceiling is checked on that bucket. Rows were dropped only where their lines were rewritten.
 Rows m56 and m60 were placed by hand on new lines rather than drawn.
 
+Each row runs with a wall-clock limit of twenty times its test's recorded CPU
+seconds in ``dv/test_times.list``, and at least 900 s, so a mutant that hangs its
+test is ended by the test's cycle watchdog, which counts as a kill. A row that
+reaches the wall-clock limit instead is a failure of the run and never a kill.
+``make mutants MUTANTS="m37 m50"`` runs chosen rows. Row m37 (the tracker's lock
+request valid inverted), which had run ``track_unit`` past the old limit of 300 s
+on a loaded machine, was caught in 27 CPU seconds by the lock table's assertion
+``bucket out of range``.
+
+Every row compiles the whole design in the simulator again. Its compiled image is
+kept per design, not per module, so a cache shared by the copies and warmed on the
+unmutated tree gave a mutated copy no gain: ``smoke`` cut short after 20 cycles took
+3.6 CPU seconds with the shared cache and 3.9 with an empty one. The copies
+therefore keep their own caches, which are removed with them.
+
 The seven rows of the Copy and space engine were last run on their own with
 ``dv/mutants/run.sh``. Six were caught and m46 counted as proved. Row m45 removes
 the room checks of the walk's output queues whenever its resume queue has room,
@@ -600,8 +615,19 @@ minutes.
 Coverage
 ~~~~~~~~
 
-``make coverage`` builds the models again with ``--coverage-line`` (toggle
-coverage stays off), runs every test, merges the results with
+``make coverage`` runs in CI on the tests named in
+``dv/verilator/coverage.list``, and builds models with ``--coverage-line`` (toggle
+coverage stays off) only for their benches. ``make test`` still runs every test in
+the simulator. The list holds the top-level tests less the long target,
+isolation, Copy and random runs, which would take most of the CPU time of the
+target, and less ``perf_seq_512``, which misses its target on Verilator alone. It
+adds ``random_atomic`` and the unit tests ``dmov_unit``, ``dmov_hsched_unit_gate``,
+``dmov_buf_unit``, ``lib_ram`` and ``walk_sgl_unit``, because each reaches lines or
+branches that no other test of the list reaches (40, 70, 32, 10, 10 and 9 points
+in the coverage files of a run of 152 tests). The other unit benches add at most
+13 points each, and are left out to save the CPU time of their models. With this
+list the coverage target builds 6 models instead of 23. The target merges the
+results with
 ``verilator_coverage`` into ``build/coverage/merged.dat``, annotates the sources in
 ``build/coverage/annotated/`` and writes the summary per unit to
 ``build/coverage/summary.txt``. Each run writes its own coverage file, named by
@@ -612,6 +638,10 @@ and it is hit when any instance hits it. Branches are the arms of ``if`` and
 
 The target fails when a model does not build, a test does not pass, a cover point
 is never hit, or the lines or branches of all units together fall below 90%. The
+summary also fails on a line of the coverage file or a ``COVER`` line that it can't
+read, on a file without line or branch points, and on a cover point of the
+testbench's list (``cover_names`` in ``dv/tb/fxn_tb_cover.svh``) that no test
+printed. The
 exclusions and their reasons are listed in
 ``dv/verilator/coverage_exclusions.txt``:
 
@@ -722,9 +752,18 @@ and, on Verilator only, ``perf_seq_512``.
      - ``cq_wrap_full``
 
 Nothing is excluded beyond the two rules above. The lines and branches that no
-test hit are listed in ``build/coverage/missed.txt`` after a run. They have not
-been sorted into unreachable and untested ones, and no directed test was added for
-them.
+test hit are listed in ``build/coverage/missed.txt`` after a run. With the tests
+of the coverage list, the coverage files of that run of 152 tests leave 93 line
+points and 48 branch points unhit. The largest groups are register reads that
+only ``regs_unit`` makes (ASQ, ACQ, the MSI-X words and most firmware window
+registers), the fused-pair outcomes of ``fxn_decode_route`` where the second
+command fails a check, the error merge of ``fxn_track_event`` when two failures
+meet in one piece, the reserve and admin drop paths of ``fxn_fetch_quota``, and
+the saturating cost branches of ``fxn_rate_cost``. These groups look
+reachable from the ports, so they are taken as untested and need stimulus rather
+than an exclusion. The rest
+have not been sorted into unreachable and untested ones, and no directed test was
+added for them.
 
 What is not run yet
 -------------------
