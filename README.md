@@ -104,21 +104,25 @@ through `sw/fxn_regs.h`.
 
 ## Build and test
 
-The test command is `make ci`, which runs `make lint`, `make test`, `make elab`
-and `make mutants`. `.ci/run` installs what it needs and calls it. The commands
+The test command is `make ci`, which runs `make lint`, `make test`, `make elab`,
+`make coverage`, `make formal` and `make mutants`. `.ci/run` installs what it
+needs, runs each of these targets to its end, prints the wall time and the CPU
+time (user and system of every child) of each and of the whole run, and ends with
+`N passed, N failed`, counting the tests of `make test` and each other target as
+one check. The commands
 of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 (see `tools/README.rst`).
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build, waivers in `rtl/lint.vlt` and `rtl/lint_reduced.vlt` with their reasons |
-| `make test` | every test of `dv/tests.list` (top-level and unit), the longest first by the times in `dv/test_times.list`, ending with `N passed, N failed`. Tests in `dv/known_failing.list` are reported apart |
+| `make test` | every test of `dv/tests.list` (top-level and unit), the longest first by the CPU times in `dv/test_times.list`, each with its wall and CPU seconds, ending with `N passed, N failed`. Tests in `dv/known_failing.list` are reported apart |
 | `make test-verilator TEST=smoke` | one test of `dv/tests.list` on its Verilator model, built first if needed (outside CI) |
 | `make test-verilator-all` | every test of `dv/tests.list` on Verilator models, with the pass rule of `make test`, a limit in CPU seconds, and the known failures of `dv/known_failing.list` and `dv/verilator/known_failing.list` (outside CI) |
-| `make coverage` | every test on Verilator models with line and branch coverage, merged and summed up per unit in `build/coverage/summary.txt` with the hits of the requirement's cover points. It fails below 90% or on a cover point never hit (outside CI) |
+| `make coverage` | the tests of `dv/verilator/coverage.list` on Verilator models with line and branch coverage, merged and summed up per unit in `build/coverage/summary.txt` with the hits of the requirement's cover points. It fails below 90%, on a cover point never hit, or on a line of its inputs that it can't read. The list and its reasons are in `doc/verification.rst` |
 | `make elab` | the synthesis front end reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each in a copy of the tree against its test |
-| `make formal` | property proofs of single units at small sizes with SymbiYosys, one line a task with its depth or unbounded (outside CI, see `doc/verification.rst`) |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each in a copy of the tree against its test, or `MUTANTS="m37 m50"` for some rows. A hung test is ended by its cycle watchdog, and a wall-clock time-out fails the run |
+| `make formal` | property proofs of single units at small sizes with SymbiYosys, one line a task with its depth or unbounded and its CPU time. A task without a verdict, past its limit of 1,800 s, or without its tools fails |
 | `make model` | the Murphi models of the lock protocol (outside CI, needs rumur) |
 | `make synth` | synthesis of the full design at the slow corner (outside CI) |
 | `make pnr UNIT=fxn_rate JOBS=3` | one unit through synthesis, the router, the routed checks at both corners and equivalence (outside CI) |
