@@ -137,10 +137,14 @@ run_one() {
     fi
   fi
 
+  # Limit the simulator's CPU time, which a loaded machine does not stretch, and stop one
+  # that waits without running after ten times as long in wall time
   rc=0
-  timeout --kill-after=10 "$limit" \
-    $sim_command -f "$filelist" --top "$top" --seed "$seed" "${start_state[@]}" "${plusargs[@]}" \
-    > "$log" 2>&1 < /dev/null || rc=$?
+  (
+    ulimit -t "$limit"
+    exec timeout --kill-after=10 "$((limit * 10))" \
+      $sim_command -f "$filelist" --top "$top" --seed "$seed" "${start_state[@]}" "${plusargs[@]}"
+  ) > "$log" 2>&1 < /dev/null || rc=$?
   end=$(date +%s.%N)
   children_cpu "$dir/times"
   cpu_end=$cpu_seconds
@@ -148,9 +152,15 @@ run_one() {
 
   verdict=PASS
   detail=""
-  if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
+  if [ $rc -eq 124 ]; then
     verdict=TIMEOUT
-    detail="no end after ${limit} s"
+    detail="no end after $((limit * 10)) s of wall time"
+  elif [ $rc -eq 152 ]; then
+    verdict=TIMEOUT
+    detail="no end after ${limit} CPU seconds"
+  elif [ $rc -eq 137 ]; then
+    verdict=TIMEOUT
+    detail="killed after ${limit} CPU seconds or $((limit * 10)) s of wall time"
   elif [ $rc -ne 0 ]; then
     verdict=FAIL
     detail="exit code $rc"
