@@ -494,10 +494,11 @@ is below one, so ``rate_unit`` gained a Hard phase of writes at WRBWR 0.5 whose
 ceiling is checked on that bucket. Rows were dropped only where their lines were rewritten.
 Rows m56 and m60 were placed by hand on new lines rather than drawn.
 
-Each row runs with a wall-clock limit of twenty times its test's recorded CPU
-seconds in ``dv/test_times.list``, and at least 900 s, so a mutant that hangs its
-test is ended by the test's cycle watchdog, which counts as a kill. A row that
-reaches the wall-clock limit instead is a failure of the run and never a kill.
+Each row runs with a limit of twenty times its test's recorded CPU seconds in
+``dv/test_times.list``, and at least 900 CPU seconds, with ten times as long in
+wall time as a last stop, so a mutant that hangs its test is ended by the test's
+cycle watchdog, which counts as a kill. A row that reaches either limit instead is
+a failure of the run and never a kill.
 ``make mutants MUTANTS="m37 m50"`` runs chosen rows. Row m37 (the tracker's lock
 request valid inverted), which had run ``track_unit`` past the old limit of 300 s
 on a loaded machine, was caught in 27 CPU seconds by the lock table's assertion
@@ -532,7 +533,7 @@ C++ is compiled at -O1, and the code that runs once at -O0. Each model runs on o
 thread, because the runner runs the tests side by side.
 
 The time limit of a test is counted in CPU seconds of its model: 600, or the
-test's ``+timeout``. The runner's own limit is raised to 5,400 s of wall time for
+test's ``+timeout``. The runner's own limit is raised to 5,400 CPU seconds for
 these runs, so it stops only a model that waits without running. On a shared
 machine the wall time of a test can be several times its CPU time, and a wall
 clock limit then fails long tests that are not stuck. The tests are started

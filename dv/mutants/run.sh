@@ -7,8 +7,9 @@ enabled=dv/mutants/units.enabled
 times=dv/test_times.list
 out=${MUTANT_BUILD:-build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
-# A row's wall-clock limit is far above its test's recorded time, so that a mutant that hangs
-# its test is ended by the test's own cycle watchdog and a loaded machine changes no verdict
+# A row's limit is far above its test's recorded CPU time, so that a mutant that hangs its test
+# is ended by the test's own cycle watchdog. The runner counts it in CPU seconds and stops a
+# simulator at ten times as long in wall time, so a loaded machine changes no verdict.
 timeout_floor=${MUTANT_TIMEOUT:-900}
 timeout_factor=20
 selected=("$@")
@@ -134,9 +135,9 @@ report() {
       killed=$((killed + 1))
       printf 'KILLED     %-5s %-8s %s:%s by %s\n' "$id" "$unit" "$file" "$line" "$test" ;;
     TIMEOUT)
-      # A wall-clock time-out is no kill, whatever the row's waiver says
+      # A time-out is no kill, whatever the row's waiver says
       timed_out=$((timed_out + 1))
-      printf 'TIMEOUT    %-5s %-8s %s:%s, %s ran past %s s of wall time without its watchdog ending it\n' \
+      printf 'TIMEOUT    %-5s %-8s %s:%s, %s ran past %s CPU seconds without its watchdog ending it\n' \
         "$id" "$unit" "$file" "$line" "$test" "$(cat "$out/$id.limit")" ;;
     SURVIVED)
       # A proof of equivalence is no waiver, but its script must be there
