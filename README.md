@@ -273,15 +273,18 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    keeps the size of the compare region, metadata area included, although it lands
    data alone. When more than about 10 pairs are in their compare phase at once,
    lock grants pause until some finish.
-9. Line and branch coverage (`make coverage`) is not yet a CI gate. Its last run,
-   from start to end on the final RTL, built 23 coverage models and ran the whole
-   list in 2,321 s of wall time with `JOBS=7`, beside a CI run on the same 8 cores
-   (load average about 30). It ended with 170 passed and 4 known-failing (the three
-   64 KiB victim runs and, on Verilator only, `perf_seq_512`), and every cover
-   point of the requirement's corner cases was hit (`doc/verification.rst` gives
-   the counts). The lines and branches that no test hit (74 lines and 32
-   branches, listed by the run in `build/coverage/missed.txt`) have not been sorted
-   into unreachable and untested ones.
+9. Line and branch coverage (`make coverage`) is a CI gate, on the tests of
+   `dv/verilator/coverage.list` rather than the whole list, to save CPU time (see
+   Coverage in `doc/verification.rst`). A run of 152 tests on Verilator models,
+   the whole list less 22 long runs, reached 99.0% of the lines and 98.7% of the
+   branches with every cover point hit, and its coverage files give 98.8% and
+   98.2% for the tests of the coverage list alone. The 93 line points and 48
+   branch points that those tests leave unhit have not all been sorted into
+   unreachable and untested ones. The groups that were read (register reads that
+   only `regs_unit` makes, fused pairs whose second command fails a check, two
+   failures merged in one piece, the reserve and admin drops of the fetch quota,
+   the saturating rate costs) look reachable and need stimulus, and no exclusion
+   was added.
 10. `make pnr` has been run on eight units (see `doc/implementation.rst`).
     `fxn_hif`, `fxn_decode`, `fxn_pi`, `fxn_rate` and `fxn_qctx` route with every
     net wired, no router violation and no negative setup or hold slack at either
@@ -314,7 +317,8 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     search grows too slow. The admission bound of the rate limiter and nothing
     lost or duplicated in the tracker's command table and at completion are not
     proved. The completion unit checks in simulation that every slot is freed
-    exactly once. Neither `make formal` nor coverage is part of CI yet.
+    exactly once. `make formal` runs in CI, and fails on a task without a
+    verdict or past its limit of 1,800 s.
 12. Twice, on RTL that was still being changed, `random_2` and `random_3` tripped
     the data mover's chunk ring overrun assertion. It has not been seen since. With
     SGL left out (`+sgl_off`), `random_1`, `random_2` and `random_3` passed on seeds
