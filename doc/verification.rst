@@ -31,7 +31,10 @@ overlapping commands. Protection information is predicted with the bitwise CRC
 and PI model of ``fxn_tb_pi_ref.sv``. The scoreboard checks that every fetched
 command completes exactly once and that the SQ head in CQEs never goes backwards
 and never passes an entry whose fetch read has not yet returned its data.
-A cycle watchdog ends a test that does not finish within its budget.
+A cycle watchdog fails a test that does not finish within its budget. The
+testbench holds a budget for each test, and a ``+max_cycles=N`` on the test's line
+of ``dv/tests.list`` replaces it. The log ends with the cycles the test ran and
+its budget.
 
 The media model records which Write left each version of every block. At the end
 of a test the scoreboard takes every atomic subrange of a successful Write (a Write
@@ -130,6 +133,21 @@ Tests
      - ``soft_share_bytes``, ``soft_share_commands``, ``victim_read_flood``, ``victim_write_flood``, ``victim_zeroes_flood``, ``zeroes_pract_turns``, ``hard_caw``, ``caw_acwu_writer`` (see below)
    * - Units
      - ``lib_ram``, ``lib_fifo``, ``regs_unit``, ``qctx_unit``, ``fetch_hif_s1``, ``fetch_hif_s7``, ``decode_unit``, ``rate_unit``, ``track_unit``, ``track_unit_reduced``, ``walk_unit``, ``dmov_unit``, ``dmov_unit_seed7``, ``dmov_buf_unit``, ``dmov_cmp_unit``, ``dmov_hsched_unit`` and ``dmov_hsched_unit_backlog``, ``dmov_hsched_unit_gate`` (the host-out round robin against a model, with 3,000 pieces over seven tenants, or two tenants with first blocks landing up to 1,500 cycles after grant. The testbench plays host-out and both builders: it pauses two in three held turns of pieces that did not fail, reports each turn's end 1 to 30 cycles after it took the turn, takes some of the piece's segments, and hands back a random remainder of the last one it took, so the checks cover the resumed start block, the hold flag and every segment of a resumed turn, the rest first), ``media_unit``, ``cpl_unit``, and the lock table tests below
+
+Cycle watchdogs
+~~~~~~~~~~~~~~~
+
+Every unit testbench instantiates ``fxn_tb_watchdog``, which fails the test once
+it has run the cycles that ``+max_cycles`` gives (10 million when the line gives
+none) and prints the cycles run at the end. Each unit test line gives about three
+times the cycles that the test ran in the simulator, and at least 10,000. Only
+``pi_ref_model`` has no watchdog, because it runs the PI reference model alone,
+without a clock or any RTL. A test that hangs therefore fails after the same
+simulated time on any machine, whatever its load. The wall-clock limits of the
+test runner (600 s, or the test's ``+timeout``) and of the mutant runs only stop a
+simulator that no longer advances simulated time, and such a stop is a failure of
+the run. A new test line must carry its ``+max_cycles``, or, for a top-level test,
+the testbench's budget table must give it a budget.
 
 Random tests
 ~~~~~~~~~~~~
@@ -476,6 +494,22 @@ is below one, so ``rate_unit`` gained a Hard phase of writes at WRBWR 0.5 whose
 ceiling is checked on that bucket. Rows were dropped only where their lines were rewritten.
 Rows m56 and m60 were placed by hand on new lines rather than drawn.
 
+Each row runs with a limit of twenty times its test's recorded CPU seconds in
+``dv/test_times.list``, and at least 900 CPU seconds, with ten times as long in
+wall time as a last stop, so a mutant that hangs its test is ended by the test's
+cycle watchdog, which counts as a kill. A row that reaches either limit instead is
+a failure of the run and never a kill.
+``make mutants MUTANTS="m37 m50"`` runs chosen rows. Row m37 (the tracker's lock
+request valid inverted), which had run ``track_unit`` past the old limit of 300 s
+on a loaded machine, was caught in 27 CPU seconds by the lock table's assertion
+``bucket out of range``.
+
+Every row compiles the whole design in the simulator again. Its compiled image is
+kept per design, not per module, so a cache shared by the copies and warmed on the
+unmutated tree gave a mutated copy no gain: ``smoke`` cut short after 20 cycles took
+3.6 CPU seconds with the shared cache and 3.9 with an empty one. The copies
+therefore keep their own caches, which are removed with them.
+
 The seven rows of the Copy and space engine were last run on their own with
 ``dv/mutants/run.sh``. Six were caught and m46 counted as proved. Row m45 removes
 the room checks of the walk's output queues whenever its resume queue has room,
@@ -499,7 +533,7 @@ C++ is compiled at -O1, and the code that runs once at -O0. Each model runs on o
 thread, because the runner runs the tests side by side.
 
 The time limit of a test is counted in CPU seconds of its model: 600, or the
-test's ``+timeout``. The runner's own limit is raised to 5,400 s of wall time for
+test's ``+timeout``. The runner's own limit is raised to 5,400 CPU seconds for
 these runs, so it stops only a model that waits without running. On a shared
 machine the wall time of a test can be several times its CPU time, and a wall
 clock limit then fails long tests that are not stuck. The tests are started
@@ -582,8 +616,19 @@ minutes.
 Coverage
 ~~~~~~~~
 
-``make coverage`` builds the models again with ``--coverage-line`` (toggle
-coverage stays off), runs every test, merges the results with
+``make coverage`` runs in CI on the tests named in
+``dv/verilator/coverage.list``, and builds models with ``--coverage-line`` (toggle
+coverage stays off) only for their benches. ``make test`` still runs every test in
+the simulator. The list holds the top-level tests less the long target,
+isolation, Copy and random runs, which would take most of the CPU time of the
+target, and less ``perf_seq_512``, which misses its target on Verilator alone. It
+adds ``random_atomic`` and the unit tests ``dmov_unit``, ``dmov_hsched_unit_gate``,
+``dmov_buf_unit``, ``lib_ram`` and ``walk_sgl_unit``, because each reaches lines or
+branches that no other test of the list reaches (40, 70, 32, 10, 10 and 9 points
+in the coverage files of a run of 152 tests). The other unit benches add at most
+13 points each, and are left out to save the CPU time of their models. With this
+list the coverage target builds 6 models instead of 23. The target merges the
+results with
 ``verilator_coverage`` into ``build/coverage/merged.dat``, annotates the sources in
 ``build/coverage/annotated/`` and writes the summary per unit to
 ``build/coverage/summary.txt``. Each run writes its own coverage file, named by
@@ -594,6 +639,10 @@ and it is hit when any instance hits it. Branches are the arms of ``if`` and
 
 The target fails when a model does not build, a test does not pass, a cover point
 is never hit, or the lines or branches of all units together fall below 90%. The
+summary also fails on a line of the coverage file or a ``COVER`` line that it can't
+read, on a file without line or branch points, and on a cover point of the
+testbench's list (``cover_names`` in ``dv/tb/fxn_tb_cover.svh``) that no test
+printed. The
 exclusions and their reasons are listed in
 ``dv/verilator/coverage_exclusions.txt``:
 
@@ -704,9 +753,18 @@ and, on Verilator only, ``perf_seq_512``.
      - ``cq_wrap_full``
 
 Nothing is excluded beyond the two rules above. The lines and branches that no
-test hit are listed in ``build/coverage/missed.txt`` after a run. They have not
-been sorted into unreachable and untested ones, and no directed test was added for
-them.
+test hit are listed in ``build/coverage/missed.txt`` after a run. With the tests
+of the coverage list, the coverage files of that run of 152 tests leave 93 line
+points and 48 branch points unhit. The largest groups are register reads that
+only ``regs_unit`` makes (ASQ, ACQ, the MSI-X words and most firmware window
+registers), the fused-pair outcomes of ``fxn_decode_route`` where the second
+command fails a check, the error merge of ``fxn_track_event`` when two failures
+meet in one piece, the reserve and admin drop paths of ``fxn_fetch_quota``, and
+the saturating cost branches of ``fxn_rate_cost``. These groups look
+reachable from the ports, so they are taken as untested and need stimulus rather
+than an exclusion. The rest
+have not been sorted into unreachable and untested ones, and no directed test was
+added for them.
 
 What is not run yet
 -------------------

@@ -104,21 +104,25 @@ through `sw/fxn_regs.h`.
 
 ## Build and test
 
-The test command is `make ci`, which runs `make lint`, `make test`, `make elab`
-and `make mutants`. `.ci/run` installs what it needs and calls it. The commands
+The test command is `make ci`, which runs `make lint`, `make test`, `make elab`,
+`make coverage`, `make formal` and `make mutants`. `.ci/run` installs what it
+needs, runs each of these targets to its end, prints the wall time and the CPU
+time (user and system of every child) of each and of the whole run, and ends with
+`N passed, N failed`, counting the tests of `make test` and each other target as
+one check. The commands
 of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 (see `tools/README.rst`).
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build, waivers in `rtl/lint.vlt` and `rtl/lint_reduced.vlt` with their reasons |
-| `make test` | every test of `dv/tests.list` (top-level and unit), the longest first by the times in `dv/test_times.list`, ending with `N passed, N failed`. Tests in `dv/known_failing.list` are reported apart |
+| `make test` | every test of `dv/tests.list` (top-level and unit), the longest first by the CPU times in `dv/test_times.list`, each with its wall and CPU seconds, ending with `N passed, N failed`. Tests in `dv/known_failing.list` are reported apart |
 | `make test-verilator TEST=smoke` | one test of `dv/tests.list` on its Verilator model, built first if needed (outside CI) |
 | `make test-verilator-all` | every test of `dv/tests.list` on Verilator models, with the pass rule of `make test`, a limit in CPU seconds, and the known failures of `dv/known_failing.list` and `dv/verilator/known_failing.list` (outside CI) |
-| `make coverage` | every test on Verilator models with line and branch coverage, merged and summed up per unit in `build/coverage/summary.txt` with the hits of the requirement's cover points. It fails below 90% or on a cover point never hit (outside CI) |
+| `make coverage` | the tests of `dv/verilator/coverage.list` on Verilator models with line and branch coverage, merged and summed up per unit in `build/coverage/summary.txt` with the hits of the requirement's cover points. It fails below 90%, on a cover point never hit, or on a line of its inputs that it can't read. The list and its reasons are in `doc/verification.rst` |
 | `make elab` | the synthesis front end reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each in a copy of the tree against its test |
-| `make formal` | property proofs of single units at small sizes with SymbiYosys, one line a task with its depth or unbounded (outside CI, see `doc/verification.rst`) |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each in a copy of the tree against its test, or `MUTANTS="m37 m50"` for some rows. A hung test is ended by its cycle watchdog, and a wall-clock time-out fails the run |
+| `make formal` | property proofs of single units at small sizes with SymbiYosys, one line a task with its depth or unbounded and its CPU time. A task without a verdict, past its limit of 1,800 s, or without its tools fails |
 | `make model` | the Murphi models of the lock protocol (outside CI, needs rumur) |
 | `make synth` | synthesis of the full design at the slow corner (outside CI) |
 | `make pnr UNIT=fxn_rate JOBS=3` | one unit through synthesis, the router, the routed checks at both corners and equivalence (outside CI) |
@@ -269,15 +273,18 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    keeps the size of the compare region, metadata area included, although it lands
    data alone. When more than about 10 pairs are in their compare phase at once,
    lock grants pause until some finish.
-9. Line and branch coverage (`make coverage`) is not yet a CI gate. Its last run,
-   from start to end on the final RTL, built 23 coverage models and ran the whole
-   list in 2,321 s of wall time with `JOBS=7`, beside a CI run on the same 8 cores
-   (load average about 30). It ended with 170 passed and 4 known-failing (the three
-   64 KiB victim runs and, on Verilator only, `perf_seq_512`), and every cover
-   point of the requirement's corner cases was hit (`doc/verification.rst` gives
-   the counts). The lines and branches that no test hit (74 lines and 32
-   branches, listed by the run in `build/coverage/missed.txt`) have not been sorted
-   into unreachable and untested ones.
+9. Line and branch coverage (`make coverage`) is a CI gate, on the tests of
+   `dv/verilator/coverage.list` rather than the whole list, to save CPU time (see
+   Coverage in `doc/verification.rst`). A run of 152 tests on Verilator models,
+   the whole list less 22 long runs, reached 99.0% of the lines and 98.7% of the
+   branches with every cover point hit, and its coverage files give 98.8% and
+   98.2% for the tests of the coverage list alone. The 93 line points and 48
+   branch points that those tests leave unhit have not all been sorted into
+   unreachable and untested ones. The groups that were read (register reads that
+   only `regs_unit` makes, fused pairs whose second command fails a check, two
+   failures merged in one piece, the reserve and admin drops of the fetch quota,
+   the saturating rate costs) look reachable and need stimulus, and no exclusion
+   was added.
 10. `make pnr` has been run on eight units (see `doc/implementation.rst`).
     `fxn_hif`, `fxn_decode`, `fxn_pi`, `fxn_rate` and `fxn_qctx` route with every
     net wired, no router violation and no negative setup or hold slack at either
@@ -310,7 +317,8 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     search grows too slow. The admission bound of the rate limiter and nothing
     lost or duplicated in the tracker's command table and at completion are not
     proved. The completion unit checks in simulation that every slot is freed
-    exactly once. Neither `make formal` nor coverage is part of CI yet.
+    exactly once. `make formal` runs in CI, and fails on a task without a
+    verdict or past its limit of 1,800 s.
 12. Twice, on RTL that was still being changed, `random_2` and `random_3` tripped
     the data mover's chunk ring overrun assertion. It has not been seen since. With
     SGL left out (`+sgl_off`), `random_1`, `random_2` and `random_3` passed on seeds
