@@ -249,7 +249,7 @@ module fxn_track_table
   end
 
   always_comb begin
-    finish_entry.slot = work_req.slot;
+    finish_entry.slot  = work_req.slot;
     finish_entry.range = '0;
     if ((work_req.kind == OP_ABORT) || ((work_req.kind == OP_END) && work_req.deleted)) begin
       finish_entry.status = STATUS_SQ_DELETED;
@@ -338,6 +338,47 @@ module fxn_track_table
       cpl
   ))
   else $error("fxn_track_table: completion changed while waiting");
+
+  // Follow each finished command to its completion, so every slot is completed exactly once
+  logic [  NUM_SLOT-1:0] owed_slot;
+  logic [  NUM_SLOT-1:0] first_owed;
+  logic [SLOT_IDX_W-1:0] finish_second;
+
+  assign finish_second = SLOT_IDX_W'(finish_entry.second_slot);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_slot  <= '0;
+      first_owed <= '0;
+    end else begin
+      if (cpl_valid && cpl_ready) begin
+        owed_slot[SLOT_IDX_W'(cpl.slot)] <= 1'b0;
+        if (finish_head.fused && !cpl_second) begin
+          first_owed[SLOT_IDX_W'(finish_head.second_slot)] <= 1'b0;
+        end
+      end
+      if (work_valid && finish) begin
+        owed_slot[SLOT_IDX_W'(finish_entry.slot)] <= 1'b1;
+        if (finish_entry.fused) begin
+          owed_slot[finish_second]  <= 1'b1;
+          first_owed[finish_second] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      work_valid && (work_req.kind == OP_INIT || work_req.kind == OP_ABORT)
+      |-> !owed_slot[SLOT_IDX_W'(work_req.slot)]
+      && (!work_req.fused || !owed_slot[SLOT_IDX_W'(work_req.second_slot)]))
+  else $error("fxn_track_table: slot admitted before its last completion left");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      work_valid && finish |-> !owed_slot[SLOT_IDX_W'(finish_entry.slot)]
+      && (!finish_entry.fused || !owed_slot[finish_second]))
+  else $error("fxn_track_table: command finished twice");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid |-> owed_slot[SLOT_IDX_W'(cpl.slot)] && !first_owed[SLOT_IDX_W'(cpl.slot)])
+  else $error("fxn_track_table: completion that is not owed or that passes its Compare");
 `endif
 
 endmodule
