@@ -1,6 +1,3 @@
-[tasks]
-bound
-
 [options]
 mode prove
 depth 4

@@ -137,6 +137,9 @@ module fxn_formal_admit
   assert property (@(posedge clk) !rst_n || (64'(waited[0]) < ADMIT_LIMIT));
   assert property (@(posedge clk) !rst_n || (64'(waited[1]) < ADMIT_LIMIT));
 
+  // At this cost the lemmas below allow at most three
+  assert property (@(posedge clk) !rst_n || ((waited[0] <= 8'd3) && (waited[1] <= 8'd3)));
+
   // Lemmas for the induction. A namespace's deficit, less a charge still on its way, lies in
   // (-COST, CREDIT_CAP]. While the waiting namespace has none, each admission of the other
   // moves their difference down by COST and a refill never moves it up.

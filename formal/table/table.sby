@@ -1,6 +1,3 @@
-[tasks]
-once
-
 [options]
 mode prove
 depth 6
