@@ -510,6 +510,51 @@ module fxn_rate
     else $error("fxn_rate: namespace %0d holds tokens and waited %0d admissions", n, ADMIT_BOUND);
   end
 
+  // Keep the cost of each namespace's last piece and of the cheapest piece admitted during its wait
+  cost_t previous_cost[NUM_NS];
+  cost_t cheapest[NUM_NS];
+  longint unsigned admit_limit[NUM_NS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int n = 0; n < NUM_NS; n++) begin
+        previous_cost[n] <= '0;
+        cheapest[n] <= '1;
+      end
+    end else begin
+      for (int n = 0; n < NUM_NS; n++) begin
+        if (taken[n]) begin
+          previous_cost[n] <= select_entry.cost;
+        end
+        if (taken[n] || !pending[n] || !tokens[n]) begin
+          cheapest[n] <= '1;
+        end else if (select && (select_entry.cost < cheapest[n])) begin
+          cheapest[n] <= select_entry.cost;
+        end
+      end
+    end
+  end
+
+  // Compute A of each wait. A namespace that has had no piece yet is counted as owing one round.
+  always_comb begin
+    for (int n = 0; n < NUM_NS; n++) begin
+      admit_limit[n] = longint'(NUM_NS - 1) * (1 + ((longint'(previous_cost[n])
+          + QUANTUM - 1) / QUANTUM + longint'(previous_cost[n] == '0))
+          * ((CREDIT_CAP + longint'(cheapest[n]) - 1) / longint'(cheapest[n])));
+    end
+  end
+
+  for (genvar n = 0; n < NUM_NS; n++) begin : g_limit
+    assert property (@(posedge clk) disable iff (!rst_n) longint'(waited[n]) < admit_limit[n])
+    else
+      $error(
+          "fxn_rate: namespace %0d holds tokens and waited %0d admissions, past A of %0d",
+          n,
+          waited[n],
+          admit_limit[n]
+      );
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
   else $error("fxn_rate: more than one namespace selected");
   assert property (@(posedge clk) disable iff (!rst_n) select |-> (grant & eligible) != '0)
