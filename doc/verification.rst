@@ -377,6 +377,20 @@ number of cycles from reset breaks the property.
      - PASS
      - (same task)
      - ``rate``
+   * - Every completion that the command table owes is held exactly once in its pipeline and completion FIFO, a completion names only a slot that owes one, and the Compare of a fused pair leaves before its Write
+     - ``fxn_track_table``, 4 slots, up to 3 pieces a command
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 11 s
+     - ``table``
+   * - A namespace whose next piece holds tokens is admitted before the other namespace is admitted A times (A is 5 here, and the lemmas give at most 3)
+     - ``fxn_rate``, reduced build (2 namespaces), every piece at a cost of 2^20
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 8 s
+     - ``admit``
    * - Two tags that hold the same bucket at the ports are both shared, and a grant goes only to a tag that waits
      - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
      - abc bmc3
@@ -431,6 +445,49 @@ refill never takes a bucket past its depth. It proves the debt bound for every
 bucket, Soft ones included, because a piece admitted without tokens is not
 charged.
 
+The table proof follows every slot at the ports of the command table. A slot owes
+a completion once the split has ended its command and every piece is done, or at
+once for a command that is aborted, and both slots of a fused pair owe one at the
+same time. The harness counts the copies of each owed completion in the table's
+read and update stages and in its completion FIFO, and asserts that the count is
+one for a slot that owes a completion and zero for any other, so no completion is
+lost or sent twice. Its lemmas tie each entry of the table RAM, together with the
+operations still in the pipeline, to the counts seen at the ports, and tie each
+FIFO entry to the slots that owe it. The harness assumes what the neighbouring
+units guarantee. A slot is admitted only while it has no open command and owes no
+completion, the split ends a command once and with at least as many pieces as are
+already done, and a piece is reported done only for an open command and never past
+its count. The table asserts each of these in simulation.
+
+A command's slot is covered in parts, which compose as follows. The slot pool
+proof shows that fetch takes a slot only while it is free, given that completion
+frees only a slot in use. The table proof shows that every command admitted to the
+table is completed exactly once, given that a slot is admitted only after its last
+completion has left. The completion unit frees a slot only after it has accepted
+the slot's completion, and only once, so a slot is fetched again, and admitted
+again, only after its completion has left the table. That closes the table's
+assumption and the pool's. The completion unit, decode and the rate limiter's
+intake are not proved formally. That the completion unit frees every slot that it
+accepts exactly once is asserted in ``fxn_cpl``, and that every command that decode
+passes on reaches the table once, and that a command that decode rejects is
+completed by decode alone, is checked only by the scoreboard, which checks that
+every fetched command completes exactly once.
+
+The admission proof gives every piece a cost of 2^20, which is the cost of a 4 KiB
+piece of a namespace with RATE_EN clear, or of a piece whose limits give the same
+cost. With c and m both 2^20 and two namespaces, A of the interface specification
+(Sharing) is 5. The namespace table, the limits and the buckets are free and held
+steady, as in the rate proof, so Hard and Soft namespaces and pieces without tokens
+are included. The lemmas bound every deficit, less a charge still on its way, to
+more than minus one cost and at most 2^20. While the waiting namespace has no
+credit, 2^20 times the admissions it has seen plus the other namespace's deficit
+less its own stays below 2^21, and once it has credit, no refill can come before
+its turn. Together these allow at most 3 admissions of the other namespace, which
+the harness also asserts. Other costs and more namespaces are not proved. In
+simulation, ``fxn_rate`` checks every wait against A computed from the cost of the
+namespace's previous piece and the cheapest piece of another namespace admitted
+during the wait.
+
 Each property also exists as a concurrent assertion in the unit, so every
 simulation checks it at the full size. The grant bound of the lock table is the
 exception, because its harness compares every pair of tags. The completion unit
@@ -451,6 +508,10 @@ carries the slot property at its side, which is not proved formally:
      - ``fxn_track_lock``
    * - Grants of a bucket in the order its requests reached it
      - ``fxn_track_lock_pipe``
+   * - A finished command completes exactly once, only for a slot that owes a completion and never ahead of its Compare, and a slot is admitted again only after its completion has left
+     - ``fxn_track_table``
+   * - A namespace with tokens waits fewer than A admissions of others, with A from the costs of the wait
+     - ``fxn_rate``
    * - A slot completes once between its free and its next use, is freed only after a completion, and gets a CQE only while it completes
      - ``fxn_cpl``
 
@@ -712,8 +773,10 @@ What is not run yet
 -------------------
 
 The lock table's formal proofs, the barrier gate's included, are bounded (see
-Formal proofs), and no proof covers the admission bound of the rate limiter, or
-the tracker's command table and completion. Beyond these, the lock protocol is
+Formal proofs). The admission bound of the rate limiter is proved at one cost and
+two namespaces only, and the completion unit, decode and the rate limiter's intake
+are not proved formally, so the path of a slot from fetch to its free is proved only
+at the slot pool and the command table. Beyond these, the lock protocol is
 checked in the lock table's own unit testbench and in the Murphi models of
 ``make model``.
 No test checks the fairness of weighted round robin at the top level (the unit test
