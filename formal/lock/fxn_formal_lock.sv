@@ -458,6 +458,31 @@ module fxn_formal_lock
     end
   end
 
+  // Every tag that asked is somewhere in the pipeline
+  logic [NUM_TAG-1:0] tag_where;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TAG; t++) begin
+      logic queued;
+      logic starts;
+      logic placed;
+      logic second_placed;
+      logic one_bucket;
+      queued = 1'b0;
+      for (int i = 0; i < NUM_TAG; i++) begin
+        if (second_used[i] && (queued_tag[i] == t)) begin
+          queued = 1'b1;
+        end
+      end
+      starts = u_pipe.b_valid && (u_pipe.b_op == OP_ACQUIRE) && (b_tag == t);
+      placed = starts || waits[t] || hold[t][first_bucket(t)];
+      second_placed = queued || starts || waits[t] || (u_pipe.c_valid && u_pipe.c_grant
+          && (c_tag == t) && (u_pipe.c_bucket == first_bucket(t)));
+      one_bucket = !request[t].two || !hold[t][first_bucket(t)] || hold[t][last_bucket(t)];
+      tag_where[t] = (phase[t] != TAG_ASKED) || (placed && (one_bucket || second_placed));
+    end
+  end
+
   assign pipe_sane[0] = !u_pipe.b_valid || (u_pipe.b_op == 2'd2) || (32'(u_pipe.b_tag) < NUM_TAG);
   assign pipe_sane[1] = !u_pipe.b_valid || (u_pipe.b_op != OP_ACQUIRE)
       || ((phase[b_tag] == TAG_ASKED) && !waits[b_tag] && (u_pipe.b_mode == request[b_tag].mode)
@@ -505,6 +530,7 @@ module fxn_formal_lock
   assert property (@(posedge clk) !rst_n || (second_sane == '1));
   assert property (@(posedge clk) !rst_n || (tag_last == '1));
   assert property (@(posedge clk) !rst_n || second_apart);
+  assert property (@(posedge clk) !rst_n || (tag_where == '1));
   assert property (@(posedge clk) !rst_n || u_pipe.init_active || (u_pipe.u_second.accepting
       && u_pipe.u_cont.accepting));
   assert property (@(posedge clk) !rst_n || ((32'(u_pipe.unused_second_count) <= NUM_TAG)
@@ -524,6 +550,66 @@ module fxn_formal_lock
   // FIFO order on a shared first bucket
   assert property (@(posedge clk) !rst_n || !first_ahead || !gnt_valid
       || (TAG_IDX_W'(gnt_tag) != second_tag));
+`endif
+
+`ifdef CHECK_ORDER_INDUCTION
+  // Lemmas for the order proof, while the first tag is ahead of the second on its first bucket
+  logic [BUCKET_IDX_W-1:0] order_bucket;
+  logic [NUM_TAG-1:0][2:0] position;
+  logic [6:0] order_sane;
+  logic first_waits;
+  logic second_waits;
+  logic second_starts;
+
+  assign order_bucket = first_bucket(first_tag);
+  assign first_waits = waits[first_tag] && (wait_bucket[first_tag] == order_bucket);
+  assign second_waits = waits[second_tag] && (wait_bucket[second_tag] == order_bucket);
+  assign second_starts = u_pipe.b_valid && (u_pipe.b_op == OP_ACQUIRE) && (b_tag == second_tag)
+      && (b_bucket == order_bucket);
+
+  // Place every waiter of the watched bucket in its queue
+  always_comb begin
+    logic [TAG_IDX_W-1:0] walk;
+    logic reached;
+    for (int t = 0; t < NUM_TAG; t++) begin
+      position[t] = 3'd7;
+    end
+    reached = !committed[order_bucket].waiting;
+    walk = TAG_IDX_W'(committed[order_bucket].head);
+    for (int i = 0; i < NUM_TAG; i++) begin
+      if (!reached) begin
+        position[walk] = 3'(i);
+        if (walk == TAG_IDX_W'(committed[order_bucket].tail)) begin
+          reached = 1'b1;
+        end else begin
+          walk = TAG_IDX_W'(link[walk].next);
+        end
+      end
+    end
+  end
+
+  assign order_sane[0] = !first_ahead || ((phase[first_tag] == TAG_ASKED)
+      && (phase[second_tag] == TAG_ASKED) && (request[second_tag].bucket0 == request[first_tag].bucket0)
+      && (!request[first_tag].two || (request[first_tag].mode == LOCK_EXCL)
+      || (request[second_tag].mode == LOCK_EXCL)));
+  assign order_sane[1] = !first_ahead || first_waits || hold[first_tag][order_bucket];
+  assign order_sane[2] = !first_ahead || second_starts || second_waits
+      || hold[second_tag][order_bucket];
+  assign order_sane[3] = !first_ahead || !first_waits || !second_waits
+      || (position[first_tag] < position[second_tag]);
+  assign order_sane[4] = !first_ahead || !hold[second_tag][order_bucket]
+      || (gnt_valid && (TAG_IDX_W'(gnt_tag) == first_tag));
+  assign order_sane[5] = !first_ahead || !first_waits || !hold[second_tag][order_bucket];
+  assign order_sane[6] = !first_ahead || !(u_pipe.b_valid && (u_pipe.b_op == OP_ACQUIRE)
+      && (b_tag == first_tag) && (b_bucket == order_bucket));
+
+  assert property (@(posedge clk) !rst_n || order_sane[0]);
+  assert property (@(posedge clk) !rst_n || order_sane[1]);
+  assert property (@(posedge clk) !rst_n || order_sane[2]);
+  assert property (@(posedge clk) !rst_n || order_sane[3]);
+  assert property (@(posedge clk) !rst_n || order_sane[4]);
+  assert property (@(posedge clk) !rst_n || order_sane[5]);
+  assert property (@(posedge clk) !rst_n || order_sane[6]);
 `endif
 
 `ifdef CHECK_BOUND
