@@ -513,7 +513,9 @@ module fxn_rate
   // Keep the cost of each namespace's last piece and of the cheapest piece admitted during its wait
   cost_t previous_cost[NUM_NS];
   cost_t cheapest[NUM_NS];
-  longint unsigned admit_limit[NUM_NS];
+  longint rounds[NUM_NS];
+  longint turns[NUM_NS];
+  longint admit_limit[NUM_NS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -538,9 +540,11 @@ module fxn_rate
   // Compute A of each wait. A namespace that has had no piece yet is counted as owing one round.
   always_comb begin
     for (int n = 0; n < NUM_NS; n++) begin
-      admit_limit[n] = longint'(NUM_NS - 1) * (1 + ((longint'(previous_cost[n])
-          + QUANTUM - 1) / QUANTUM + longint'(previous_cost[n] == '0))
-          * ((CREDIT_CAP + longint'(cheapest[n]) - 1) / longint'(cheapest[n])));
+      rounds[n] = (longint'(previous_cost[n]) + longint'(QUANTUM) - longint'(1)) / longint'(QUANTUM)
+          + longint'(previous_cost[n] == '0);
+      turns[n] = (longint'(CREDIT_CAP) + longint'(cheapest[n]) - longint'(1))
+          / longint'(cheapest[n]);
+      admit_limit[n] = (longint'(NUM_NS) - longint'(1)) * (longint'(1) + rounds[n] * turns[n]);
     end
   end
 
