@@ -354,7 +354,7 @@ number of cycles from reset breaks the property.
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 17 s
+     - 19 s
      - ``slots``
    * - A slot is never offered while in use, and a free slot is offered within 2 cycles
      - ``fxn_fetch_slot_pool``, 8 slots
@@ -389,50 +389,67 @@ number of cycles from reset breaks the property.
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 8 s
+     - 9 s
      - ``admit``
    * - Two tags that hold the same bucket at the ports are both shared, and a grant goes only to a tag that waits
      - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
-     - abc bmc3
-     - 14 cycles
+     - smtbmc bitwuzla
+     - unbounded
      - PASS
-     - 5 s
+     - 18 s
      - ``lock:exclusive``
    * - Of two requests for the same first bucket, the later one is never granted first when the earlier one takes a single bucket or either is exclusive
      - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
-     - abc bmc3
-     - 15 cycles
+     - smtbmc bitwuzla
+     - unbounded
      - PASS
-     - 33 s
+     - 25 s
      - ``lock:order``
    * - A waiting request is granted within 16 cycles once no conflicting piece asks for or holds its buckets
      - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
      - abc bmc3
      - 26 cycles
      - PASS
-     - 10 s
+     - 11 s
      - ``lock:bound``
    * - No acquire passes the gate while its namespace's barrier is raised, and a barrier is reported clear only when its namespace holds no lock
      - ``fxn_track_lock_gate``, 4 tags, 2 namespaces
      - abc bmc3
      - 12 cycles
      - PASS
-     - 4 s
+     - 5 s
      - ``barrier``
 
-The times are from one ``make formal`` run of 80 s. On a machine loaded by other
-jobs the same run took 227 s, 128 s of it for ``lock:order``, and the bounded
-searches vary a good deal from run to run, because the last cycle of each takes
-most of the time (one cycle more than the stated depth of ``lock:exclusive`` took
-over 5 minutes). The lock table proofs are bounded because PDR did not close on the lock
-pipeline or on the barrier gate within 10 minutes, and an inductive invariant of its buckets, links and
-queues for k-induction is not written. Each further cycle of the bounded search
-takes several times longer than the one before. The lock pipeline takes 3 cycles
-after reset to clear its buckets, so the searches cover about 11, 12 and 23
-cycles of traffic. Within the 12 cycles of the gate's search a barrier can be
-raised, reported clear and lowered by cycle 5. A bound of 14 cycles is broken at this size (a two-bucket
-request queued behind three others), so the stated bound of 16 is close to the
-real one.
+The times are user and system CPU seconds of each task, measured with ``make formal
+FORMAL_JOBS=task`` one task at a time on a machine shared with other jobs. Together
+they come to 108 s, and one ``make formal`` run of all eight tasks took 129 s of wall
+time. The bounded searches vary a good deal from run to run, because the last cycle
+of each takes most of the time. The grant bound of the lock table and
+the barrier gate are still proved to a bounded depth only. PDR did not close on
+either within 10 minutes, and no inductive invariant of them is written. The lock
+pipeline takes 3 cycles after reset to clear its buckets, so the grant bound's
+search covers about 23 cycles of traffic. Within the 12 cycles of the gate's
+search a barrier can be raised, reported clear and lowered by cycle 5. A bound of
+14 cycles is broken at this size (a two-bucket request queued behind three
+others), so the stated bound of 16 is close to the real one.
+
+The exclusive and order proofs of the lock table follow, in the harness, which
+buckets each tag holds and which one it waits for, as the pipeline's middle stage
+decides each operation. The lemmas tie every bucket's state, as it stands once the
+operation in the last stage is written, to that record. The writer bit is set
+exactly when one exclusive holder exists, the reader count equals the shared
+holders, and a waiting bucket's head and tail are waiters of that bucket. Walking
+the links from the head reaches the tail after exactly as many tags as wait for
+the bucket, and every waiter that is not the tail links to another waiter with
+that waiter's mode. The entry that the middle stage reads equals the bucket's
+state after forwarding. Every operation in flight, every entry of the second
+bucket queue and every grant leaving the pipeline belongs to a tag in the matching
+state, a tag is in the second bucket queue at most once, and every tag that asked
+is at the middle stage, waits, or holds its first bucket. For the order proof,
+while the first watched tag is ahead of the second, the first waits for or holds
+the shared bucket, the second stands behind it in that bucket's queue or is about
+to join it, and the second holds the bucket only while the first one's grant is
+already leaving the pipeline.
 
 The slot pool proof counts, for every slot, the copies of it in the pool's RAM
 between its pointers, in the read register, in the look-ahead FIFO, among the
@@ -463,10 +480,10 @@ A command's slot is covered in parts, which compose as follows. The slot pool
 proof shows that fetch takes a slot only while it is free, given that completion
 frees only a slot in use. The table proof shows that every command admitted to the
 table is completed exactly once, given that a slot is admitted only after its last
-completion has left. The completion unit frees a slot only after it has accepted
-the slot's completion, and only once, so a slot is fetched again, and admitted
-again, only after its completion has left the table. That closes the table's
-assumption and the pool's. The completion unit, decode and the rate limiter's
+completion has left. The completion unit asserts that it frees a slot only after
+it has accepted the slot's completion, and only once, so a slot is fetched again,
+and admitted again, only after its completion has left the table. That closes the
+table's assumption and the pool's, as far as those assertions hold. The completion unit, decode and the rate limiter's
 intake are not proved formally. That the completion unit frees every slot that it
 accepts exactly once is asserted in ``fxn_cpl``, and that every command that decode
 passes on reaches the table once, and that a command that decode rejects is
@@ -772,8 +789,8 @@ them.
 What is not run yet
 -------------------
 
-The lock table's formal proofs, the barrier gate's included, are bounded (see
-Formal proofs). The admission bound of the rate limiter is proved at one cost and
+The lock table's grant bound and the barrier gate are proved only to a bounded
+depth (see Formal proofs). The admission bound of the rate limiter is proved at one cost and
 two namespaces only, and the completion unit, decode and the rate limiter's intake
 are not proved formally, so the path of a slot from fetch to its free is proved only
 at the slot pool and the command table. Beyond these, the lock protocol is

@@ -302,15 +302,19 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     read hold register, because they take each word in the cycle after its read. The
     buffer's read results keep four entries (see the issue on three read results
     below).
-11. `make formal` proves the command slot pool and the rate limiter's bucket
-    debt without bound, but the lock table and its barrier gate only to a bounded
-    depth (14 cycles for exclusive ownership, 15 for FIFO order, 26 for the grant
-    bound of 16 cycles and 12 for the barrier), because PDR did not close on
-    either in 10 minutes, no inductive invariant of them is written, and a deeper
-    search grows too slow. The admission bound of the rate limiter and nothing
-    lost or duplicated in the tracker's command table and at completion are not
-    proved. The completion unit checks in simulation that every slot is freed
-    exactly once. Neither `make formal` nor coverage is part of CI yet.
+11. `make formal` proves without bound the command slot pool, the rate limiter's
+    bucket debt and admission bound, the command table's completion of every
+    admitted command exactly once, and the lock table's exclusive ownership and
+    FIFO order. The lock table's grant bound and the barrier gate are proved only
+    to a bounded depth (26 cycles for the grant bound of 16 cycles, 12 for the
+    barrier), because PDR did not close on either in 10 minutes and no inductive
+    invariant of them is written. The admission bound is proved only at two
+    namespaces with every piece at a cost of 2^20, and the command table at 4
+    slots with at most 3 pieces a command. Decode, the rate limiter's intake and
+    the completion unit are not proved formally, so the path of a slot from fetch
+    to its free is proved only at the slot pool and the command table. The
+    completion unit checks in simulation that every slot is freed exactly once.
+    Neither `make formal` nor coverage is part of CI yet.
 12. Twice, on RTL that was still being changed, `random_2` and `random_3` tripped
     the data mover's chunk ring overrun assertion. It has not been seen since. With
     SGL left out (`+sgl_off`), `random_1`, `random_2` and `random_3` passed on seeds
