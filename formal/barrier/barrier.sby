@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 12
+mode prove
+depth 4
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS --top fxn_formal_barrier fxn_pkg.sv fxn_lib_ram_1r1w.sv fxn_lib_rr_arb.sv fxn_track_lock_gate.sv fxn_formal_barrier.sv

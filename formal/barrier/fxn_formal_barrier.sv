@@ -38,6 +38,8 @@ module fxn_formal_barrier
   logic raise_held;
   ns_t raise_last;
   logic [NUM_TAG-1:0] in_gate;
+  logic [NUM_TAG-1:0][NS_IDX_W-1:0] gate_ns;
+  logic gate_hold;
   logic [NUM_NS-1:0] raised;
   logic [NUM_NS-1:0] cleared;
   logic [COUNT_W-1:0] live[NUM_NS];
@@ -83,7 +85,10 @@ module fxn_formal_barrier
   assign in_take = in_valid && in_ready;
   assign raise_take = raise_valid && raise_ready;
 
-  // Follow tags in_gate the gate, barriers, and pieces passed and not released
+  // An acquire is held when it is taken and does not leave in the same cycle
+  assign gate_hold = in_take && !(out_valid && (out_acq.tag == in_acq.tag));
+
+  // Follow tags held in the gate, barriers, and pieces passed and not released
   always_ff @(posedge clk) begin
     in_held <= rst_n && in_valid && !in_ready;
     raise_held <= rst_n && raise_valid && !raise_ready;
@@ -98,8 +103,9 @@ module fxn_formal_barrier
       end
     end else begin
       for (int t = 0; t < NUM_TAG; t++) begin
-        if (in_take && (in_acq.tag == tag_t'(t))) begin
+        if (gate_hold && (in_acq.tag == tag_t'(t))) begin
           in_gate[t] <= 1'b1;
+          gate_ns[t] <= NS_IDX_W'(in_acq.ns);
         end else if (out_valid && (out_acq.tag == tag_t'(t))) begin
           in_gate[t] <= 1'b0;
         end
@@ -143,5 +149,88 @@ module fxn_formal_barrier
 
   // A barrier is reported clear only when its namespace holds no lock
   assert property (@(posedge clk) !rst_n || !clear_with_live);
+
+  // Lemmas for the induction, the gate's counts, lists and replay stage agree with the record
+  logic [NS_IDX_W-1:0] replay_ns;
+  logic [TAG_IDX_W-1:0] replay_tag;
+  lock_acq_t held_acq[NUM_TAG];
+  tag_t held_next[NUM_TAG];
+  logic [NUM_NS-1:0][4:0] ns_sane;
+  logic [NUM_TAG-1:0] tag_sane;
+  logic [3:0] replay_sane;
+
+  assign replay_ns  = u_gate.replay_ns;
+  assign replay_tag = TAG_IDX_W'(u_gate.replay_tag);
+
+  for (genvar t = 0; t < NUM_TAG; t++) begin : g_held
+    assign held_acq[t]  = u_gate.u_held.g_flops.storage[t];
+    assign held_next[t] = u_gate.u_held_next.g_flops.storage[t];
+  end
+
+  always_comb begin
+    for (int n = 0; n < NUM_NS; n++) begin
+      logic [COUNT_W-1:0] members;
+      logic [COUNT_W-1:0] chain;
+      logic [TAG_IDX_W-1:0] walk;
+      logic reached;
+      members = '0;
+      for (int t = 0; t < NUM_TAG; t++) begin
+        if (in_gate[t] && (gate_ns[t] == NS_IDX_W'(n))) begin
+          members = members + 1'b1;
+        end
+      end
+
+      // Walk the held list from its head to its tail
+      chain = '0;
+      reached = (u_gate.held_count[n] == '0);
+      walk = TAG_IDX_W'(u_gate.held_head[n]);
+      for (int i = 0; i < NUM_TAG; i++) begin
+        if (!reached) begin
+          chain = chain + 1'b1;
+          if (!in_gate[walk] || (gate_ns[walk] != NS_IDX_W'(n))) begin
+            chain   = '1;
+            reached = 1'b1;
+          end else if (walk == TAG_IDX_W'(u_gate.held_tail[n])) begin
+            reached = 1'b1;
+          end else if (32'(held_next[walk]) >= NUM_TAG) begin
+            chain   = '1;
+            reached = 1'b1;
+          end else begin
+            walk = TAG_IDX_W'(held_next[walk]);
+          end
+        end
+      end
+
+      ns_sane[n][0] = (raised[n] == u_gate.barrier_up[n]) && (cleared[n] == u_gate.clear_sent[n]);
+      ns_sane[n][1] = (live[n] == u_gate.live_count[n]);
+      ns_sane[n][2] = (u_gate.held_count[n] == members);
+      ns_sane[n][3] = reached && ((u_gate.held_count[n] == '0) || (chain == members));
+      ns_sane[n][4] = (u_gate.held_count[n] == '0) || ((32'(u_gate.held_head[n]) < NUM_TAG)
+          && (32'(u_gate.held_tail[n]) < NUM_TAG));
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TAG; t++) begin
+      tag_sane[t] = !in_gate[t] || ((held_acq[t].tag == tag_t'(t))
+          && (held_acq[t].ns == ns_t'(gate_ns[t])));
+    end
+  end
+
+  assign replay_sane[0] = !u_gate.replay_valid || ((u_gate.held_count[replay_ns] != '0)
+      && (u_gate.held_head[replay_ns] == u_gate.replay_tag));
+  assign replay_sane[1] = !u_gate.replay_valid || (u_gate.replay_acq == held_acq[replay_tag]);
+  assign replay_sane[2] = !u_gate.replay_valid || (u_gate.held_count[replay_ns] < 2)
+      || (u_gate.replay_next == held_next[replay_tag]);
+  assign replay_sane[3] = !u_gate.clear_valid
+      || (u_gate.barrier_up[NS_IDX_W'(clear_ns)] && (u_gate.live_count[NS_IDX_W'(clear_ns)] == '0));
+
+  assert property (@(posedge clk) !rst_n || (ns_sane[0] == '1));
+  assert property (@(posedge clk) !rst_n || (ns_sane[1] == '1));
+  assert property (@(posedge clk) !rst_n || (tag_sane == '1));
+  assert property (@(posedge clk) !rst_n || replay_sane[0]);
+  assert property (@(posedge clk) !rst_n || replay_sane[1]);
+  assert property (@(posedge clk) !rst_n || replay_sane[2]);
+  assert property (@(posedge clk) !rst_n || replay_sane[3]);
 
 endmodule
