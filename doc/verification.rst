@@ -414,24 +414,30 @@ number of cycles from reset breaks the property.
      - ``lock:bound``
    * - No acquire passes the gate while its namespace's barrier is raised, and a barrier is reported clear only when its namespace holds no lock
      - ``fxn_track_lock_gate``, 4 tags, 2 namespaces
-     - abc bmc3
-     - 12 cycles
+     - smtbmc bitwuzla
+     - unbounded
      - PASS
-     - 5 s
+     - 3 s
      - ``barrier``
 
 The times are user and system CPU seconds of each task, measured with ``make formal
 FORMAL_JOBS=task`` one task at a time on a machine shared with other jobs. Together
-they come to 108 s, and one ``make formal`` run of all eight tasks took 129 s of wall
-time. The bounded searches vary a good deal from run to run, because the last cycle
-of each takes most of the time. The grant bound of the lock table and
-the barrier gate are still proved to a bounded depth only. PDR did not close on
-either within 10 minutes, and no inductive invariant of them is written. The lock
-pipeline takes 3 cycles after reset to clear its buckets, so the grant bound's
-search covers about 23 cycles of traffic. Within the 12 cycles of the gate's
-search a barrier can be raised, reported clear and lowered by cycle 5. A bound of
-14 cycles is broken at this size (a two-bucket request queued behind three
-others), so the stated bound of 16 is close to the real one.
+they come to 106 s, and one ``make formal`` run of all eight tasks took 129 s of wall
+time. The grant bound of the lock table is still proved to a bounded depth only.
+PDR did not close on it within 10 minutes, and no inductive invariant of it is
+written. The lock pipeline takes 3 cycles after reset to clear its buckets, so the
+search covers about 23 cycles of traffic. A bound of 14 cycles is broken at this
+size (a two-bucket request queued behind three others), so the stated bound of 16
+is close to the real one.
+
+The barrier proof counts a tag as held in the gate from the cycle the gate keeps
+it to the cycle it leaves, so a tag that passes straight through can be offered
+again at once. Its lemmas tie each namespace's raised and cleared bits and live
+count to the harness's own, its held count to the tags held for it, and its held
+list to those tags, walking the links from head to tail. The stored acquire of
+every held tag names that tag and its namespace, the replay stage holds the head
+of its namespace's list with the acquire and the next link of that head, and a
+clear is sent only for a raised barrier whose namespace has no live piece.
 
 The exclusive and order proofs of the lock table follow, in the harness, which
 buckets each tag holds and which one it waits for, as the pipeline's middle stage
@@ -789,8 +795,8 @@ them.
 What is not run yet
 -------------------
 
-The lock table's grant bound and the barrier gate are proved only to a bounded
-depth (see Formal proofs). The admission bound of the rate limiter is proved at one cost and
+The lock table's grant bound is proved only to a bounded depth (see Formal
+proofs). The admission bound of the rate limiter is proved at one cost and
 two namespaces only, and the completion unit, decode and the rate limiter's intake
 are not proved formally, so the path of a slot from fetch to its free is proved only
 at the slot pool and the command table. Beyond these, the lock protocol is

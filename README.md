@@ -304,11 +304,10 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     below).
 11. `make formal` proves without bound the command slot pool, the rate limiter's
     bucket debt and admission bound, the command table's completion of every
-    admitted command exactly once, and the lock table's exclusive ownership and
-    FIFO order. The lock table's grant bound and the barrier gate are proved only
-    to a bounded depth (26 cycles for the grant bound of 16 cycles, 12 for the
-    barrier), because PDR did not close on either in 10 minutes and no inductive
-    invariant of them is written. The admission bound is proved only at two
+    admitted command exactly once, the lock table's exclusive ownership and FIFO
+    order, and the barrier gate. The lock table's grant bound of 16 cycles is
+    proved only to a depth of 26 cycles, because PDR did not close on it in 10
+    minutes and no inductive invariant of it is written. The admission bound is proved only at two
     namespaces with every piece at a cost of 2^20, and the command table at 4
     slots with at most 3 pieces a command. Decode, the rate limiter's intake and
     the completion unit are not proved formally, so the path of a slot from fetch
