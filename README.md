@@ -307,13 +307,13 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     admitted command exactly once, the lock table's exclusive ownership and FIFO
     order, and the barrier gate. The lock table's grant bound of 16 cycles is
     proved only to a depth of 26 cycles, because PDR did not close on it in 10
-    minutes and no inductive invariant of it is written. The admission bound is proved only at two
-    namespaces with every piece at a cost of 2^20, and the command table at 4
-    slots with at most 3 pieces a command. Decode, the rate limiter's intake and
-    the completion unit are not proved formally, so the path of a slot from fetch
-    to its free is proved only at the slot pool and the command table. The
-    completion unit checks in simulation that every slot is freed exactly once.
-    Neither `make formal` nor coverage is part of CI yet.
+    minutes and no inductive invariant of it is written. The admission bound is
+    proved only at two namespaces with every piece at a cost of 2^20, and the
+    command table at 4 slots with at most 3 pieces a command. Decode, the rate
+    limiter's intake and the completion unit are not proved formally, so the path
+    of a slot from fetch to its free is proved only at the slot pool and the
+    command table. The completion unit checks in simulation that every slot is
+    freed exactly once. Neither `make formal` nor coverage is part of CI yet.
 12. Twice, on RTL that was still being changed, `random_2` and `random_3` tripped
     the data mover's chunk ring overrun assertion. It has not been seen since. With
     SGL left out (`+sgl_off`), `random_1`, `random_2` and `random_3` passed on seeds
