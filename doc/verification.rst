@@ -422,8 +422,8 @@ number of cycles from reset breaks the property.
 
 The times are user and system CPU seconds of each task, measured with ``make formal
 FORMAL_JOBS=task`` one task at a time on a machine shared with other jobs. Together
-they come to 106 s, and one ``make formal`` run of all eight tasks took 129 s of wall
-time. The grant bound of the lock table is still proved to a bounded depth only.
+they come to 106 s, and one whole ``make formal`` run of the eight tasks used 125 s
+of CPU time, so the target fits in a few minutes on a machine of two cores. The grant bound of the lock table is still proved to a bounded depth only.
 PDR did not close on it within 10 minutes, and no inductive invariant of it is
 written. The lock pipeline takes 3 cycles after reset to clear its buckets, so the
 search covers about 23 cycles of traffic. A bound of 14 cycles is broken at this
