@@ -372,7 +372,7 @@ number of cycles from reset breaks the property.
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 17 s
+     - 19 s
      - ``slots``
    * - A slot is never offered while in use, and a free slot is offered within 2 cycles
      - ``fxn_fetch_slot_pool``, 8 slots
@@ -395,48 +395,85 @@ number of cycles from reset breaks the property.
      - PASS
      - (same task)
      - ``rate``
+   * - Every completion that the command table owes is held exactly once in its pipeline and completion FIFO, a completion names only a slot that owes one, and the Compare of a fused pair leaves before its Write
+     - ``fxn_track_table``, 4 slots, up to 3 pieces a command
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 11 s
+     - ``table``
+   * - A namespace whose next piece holds tokens is admitted before the other namespace is admitted A times (A is 5 here, and the lemmas give at most 3)
+     - ``fxn_rate``, reduced build (2 namespaces), every piece at a cost of 2^20
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 9 s
+     - ``admit``
    * - Two tags that hold the same bucket at the ports are both shared, and a grant goes only to a tag that waits
      - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
-     - abc bmc3
-     - 14 cycles
+     - smtbmc bitwuzla
+     - unbounded
      - PASS
-     - 5 s
+     - 18 s
      - ``lock:exclusive``
    * - Of two requests for the same first bucket, the later one is never granted first when the earlier one takes a single bucket or either is exclusive
      - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
-     - abc bmc3
-     - 15 cycles
+     - smtbmc bitwuzla
+     - unbounded
      - PASS
-     - 33 s
+     - 25 s
      - ``lock:order``
    * - A waiting request is granted within 16 cycles once no conflicting piece asks for or holds its buckets
      - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
      - abc bmc3
      - 26 cycles
      - PASS
-     - 10 s
+     - 11 s
      - ``lock:bound``
    * - No acquire passes the gate while its namespace's barrier is raised, and a barrier is reported clear only when its namespace holds no lock
      - ``fxn_track_lock_gate``, 4 tags, 2 namespaces
-     - abc bmc3
-     - 12 cycles
+     - smtbmc bitwuzla
+     - unbounded
      - PASS
-     - 4 s
+     - 3 s
      - ``barrier``
 
-The times are from one ``make formal`` run of 80 s. On a machine loaded by other
-jobs the same run took 227 s, 128 s of it for ``lock:order``, and the bounded
-searches vary a good deal from run to run, because the last cycle of each takes
-most of the time (one cycle more than the stated depth of ``lock:exclusive`` took
-over 5 minutes). The lock table proofs are bounded because PDR did not close on the lock
-pipeline or on the barrier gate within 10 minutes, and an inductive invariant of its buckets, links and
-queues for k-induction is not written. Each further cycle of the bounded search
-takes several times longer than the one before. The lock pipeline takes 3 cycles
-after reset to clear its buckets, so the searches cover about 11, 12 and 23
-cycles of traffic. Within the 12 cycles of the gate's search a barrier can be
-raised, reported clear and lowered by cycle 5. A bound of 14 cycles is broken at this size (a two-bucket
-request queued behind three others), so the stated bound of 16 is close to the
-real one.
+The times are user and system CPU seconds of each task, measured with ``make formal
+FORMAL_JOBS=task`` one task at a time on a machine shared with other jobs. Together
+they come to 106 s, and one whole ``make formal`` run of the eight tasks used 125 s
+of CPU time, so the target fits in a few minutes on a machine of two cores. The grant bound of the lock table is still proved to a bounded depth only.
+PDR did not close on it within 10 minutes, and no inductive invariant of it is
+written. The lock pipeline takes 3 cycles after reset to clear its buckets, so the
+search covers about 23 cycles of traffic. A bound of 14 cycles is broken at this
+size (a two-bucket request queued behind three others), so the stated bound of 16
+is close to the real one.
+
+The barrier proof counts a tag as held in the gate from the cycle the gate keeps
+it to the cycle it leaves, so a tag that passes straight through can be offered
+again at once. Its lemmas tie each namespace's raised and cleared bits and live
+count to the harness's own, its held count to the tags held for it, and its held
+list to those tags, walking the links from head to tail. The stored acquire of
+every held tag names that tag and its namespace, the replay stage holds the head
+of its namespace's list with the acquire and the next link of that head, and a
+clear is sent only for a raised barrier whose namespace has no live piece.
+
+The exclusive and order proofs of the lock table follow, in the harness, which
+buckets each tag holds and which one it waits for, as the pipeline's middle stage
+decides each operation. The lemmas tie every bucket's state, as it stands once the
+operation in the last stage is written, to that record. The writer bit is set
+exactly when one exclusive holder exists, the reader count equals the shared
+holders, and a waiting bucket's head and tail are waiters of that bucket. Walking
+the links from the head reaches the tail after exactly as many tags as wait for
+the bucket, and every waiter that is not the tail links to another waiter with
+that waiter's mode. The entry that the middle stage reads equals the bucket's
+state after forwarding. Every operation in flight, every entry of the second
+bucket queue and every grant leaving the pipeline belongs to a tag in the matching
+state, a tag is in the second bucket queue at most once, and every tag that asked
+is at the middle stage, waits, or holds its first bucket. For the order proof,
+while the first watched tag is ahead of the second, the first waits for or holds
+the shared bucket, the second stands behind it in that bucket's queue or is about
+to join it, and the second holds the bucket only while the first one's grant is
+already leaving the pipeline.
 
 The slot pool proof counts, for every slot, the copies of it in the pool's RAM
 between its pointers, in the read register, in the look-ahead FIFO, among the
@@ -448,6 +485,49 @@ at zero or above, that the above-zero bits agree with the levels, and that a
 refill never takes a bucket past its depth. It proves the debt bound for every
 bucket, Soft ones included, because a piece admitted without tokens is not
 charged.
+
+The table proof follows every slot at the ports of the command table. A slot owes
+a completion once the split has ended its command and every piece is done, or at
+once for a command that is aborted, and both slots of a fused pair owe one at the
+same time. The harness counts the copies of each owed completion in the table's
+read and update stages and in its completion FIFO, and asserts that the count is
+one for a slot that owes a completion and zero for any other, so no completion is
+lost or sent twice. Its lemmas tie each entry of the table RAM, together with the
+operations still in the pipeline, to the counts seen at the ports, and tie each
+FIFO entry to the slots that owe it. The harness assumes what the neighbouring
+units guarantee. A slot is admitted only while it has no open command and owes no
+completion, the split ends a command once and with at least as many pieces as are
+already done, and a piece is reported done only for an open command and never past
+its count. The table asserts each of these in simulation.
+
+A command's slot is covered in parts, which compose as follows. The slot pool
+proof shows that fetch takes a slot only while it is free, given that completion
+frees only a slot in use. The table proof shows that every command admitted to the
+table is completed exactly once, given that a slot is admitted only after its last
+completion has left. The completion unit asserts that it frees a slot only after
+it has accepted the slot's completion, and only once, so a slot is fetched again,
+and admitted again, only after its completion has left the table. That closes the
+table's assumption and the pool's, as far as those assertions hold. The completion unit, decode and the rate limiter's
+intake are not proved formally. That the completion unit frees every slot that it
+accepts exactly once is asserted in ``fxn_cpl``, and that every command that decode
+passes on reaches the table once, and that a command that decode rejects is
+completed by decode alone, is checked only by the scoreboard, which checks that
+every fetched command completes exactly once.
+
+The admission proof gives every piece a cost of 2^20, which is the cost of a 4 KiB
+piece of a namespace with RATE_EN clear, or of a piece whose limits give the same
+cost. With c and m both 2^20 and two namespaces, A of the interface specification
+(Sharing) is 5. The namespace table, the limits and the buckets are free and held
+steady, as in the rate proof, so Hard and Soft namespaces and pieces without tokens
+are included. The lemmas bound every deficit, less a charge still on its way, to
+more than minus one cost and at most 2^20. While the waiting namespace has no
+credit, 2^20 times the admissions it has seen plus the other namespace's deficit
+less its own stays below 2^21, and once it has credit, no refill can come before
+its turn. Together these allow at most 3 admissions of the other namespace, which
+the harness also asserts. Other costs and more namespaces are not proved. In
+simulation, ``fxn_rate`` checks every wait against A computed from the cost of the
+namespace's previous piece and the cheapest piece of another namespace admitted
+during the wait.
 
 Each property also exists as a concurrent assertion in the unit, so every
 simulation checks it at the full size. The grant bound of the lock table is the
@@ -469,6 +549,10 @@ carries the slot property at its side, which is not proved formally:
      - ``fxn_track_lock``
    * - Grants of a bucket in the order its requests reached it
      - ``fxn_track_lock_pipe``
+   * - A finished command completes exactly once, only for a slot that owes a completion and never ahead of its Compare, and a slot is admitted again only after its completion has left
+     - ``fxn_track_table``
+   * - A namespace with tokens waits fewer than A admissions of others, with A from the costs of the wait
+     - ``fxn_rate``
    * - A slot completes once between its free and its next use, is freed only after a completion, and gets a CQE only while it completes
      - ``fxn_cpl``
 
@@ -769,9 +853,11 @@ added for them.
 What is not run yet
 -------------------
 
-The lock table's formal proofs, the barrier gate's included, are bounded (see
-Formal proofs), and no proof covers the admission bound of the rate limiter, or
-the tracker's command table and completion. Beyond these, the lock protocol is
+The lock table's grant bound is proved only to a bounded depth (see Formal
+proofs). The admission bound of the rate limiter is proved at one cost and
+two namespaces only, and the completion unit, decode and the rate limiter's intake
+are not proved formally, so the path of a slot from fetch to its free is proved only
+at the slot pool and the command table. Beyond these, the lock protocol is
 checked in the lock table's own unit testbench and in the Murphi models of
 ``make model``.
 No test checks the fairness of weighted round robin at the top level (the unit test
