@@ -95,7 +95,8 @@ Decode's I/O commands pass through the rate limiter's intake into the tracker's
 namespace queues in arrival order. The tracker splits each namespace's oldest
 command into pieces that each lie inside one lock granule and hold at most 64 KiB,
 and asks the rate limiter to admit every piece. An admitted piece gets a media tag
-and goes to the data mover, whose ready means that buffer credit was granted.
+and goes to the data mover, which queues it by tenant until it is granted buffer
+credit and then reports the grant back to the tracker.
 
 A write piece asks the walker for its host segments, reads them into the buffer,
 and reports that its data has landed. Up to eight consecutive one-block 512-byte
@@ -263,23 +264,17 @@ is issued, so responses may come back in any order. Media data is kept in media
 format, with a block's metadata in the metadata lanes of its last lines.
 
 Credit for a whole piece, all its regions included, is reserved at grant. The
-allocator (``fxn_dmov_alloc``) sizes pieces in four pipeline stages. A one-block
-Read or Write is granted in the cycle the tracker presents it while 45 chunks stay
-free, in the ring and under the tenant's cap, for it and the four pieces that may
-still be in the sizing stages. A one-block Read is also handed to the streams in
-that cycle, because the tracker sends its media read at once. Every other piece is
-granted when its size is known, four cycles after it is presented, against the
-exact free count and the tenant rule of the interface specification. A stream of
-one-block pieces is therefore granted at one piece a cycle. Granted pieces enter the
-host-in and host-out queues one cycle after the grant. Only the media landing table
-is written in the grant cycle itself.
+allocator (``fxn_dmov_alloc``) takes every piece the tracker offers, sizes it in
+four pipeline stages and queues it by tenant until the credit stage grants it (see
+Credit order). Granted pieces enter the host-in and host-out queues one cycle after
+the grant. Only the media landing table is written in the grant cycle itself.
 
 A command with PRACT set whose metadata is exactly the PI (8 bytes, or 16 with a
 32-bit guard) moves no metadata with the host. The allocator keeps this flag per
 slot beside the host alignment and sizes the host side of such a piece as a format
-without metadata. A one-block Read granted on sight learns the flag from the slot
-table in the next cycle, which is why the queues are filled a cycle late. Its media
-region is unchanged, because the PI still travels in the metadata lanes.
+without metadata. The first sizing stage reads the flag, so every piece is queued
+with its host side already sized. Its media region is unchanged, because the PI
+still travels in the metadata lanes.
 
 A Write whose command has PRP1 on a 64-byte line lands without a spare line, so an
 aligned one-block 512-byte write takes one chunk. Its 8 metadata bytes go to the
@@ -410,6 +405,82 @@ The settings of the write half of a Compare-and-Write come from the Write's slot
 for one cycle while the slot table is read again. The media port gets only the
 Compare's settings, and the media write stream gets the Write's.
 
+Credit order
+~~~~~~~~~~~~
+
+Pieces wait for buffer credit in one list per tenant, so a piece that waits for its
+own tenant's cap holds back only that tenant. When a piece leaves the sizing stages,
+its sized record (the granted piece without its virtual base, and its walker
+request) is written into a RAM by tag, and the piece is linked to the tail of its
+tenant's list. A second RAM by tag holds each piece's successor together with the
+successor's chunk count, turn count and Copy flag, so a head that leaves is
+replaced with one read. The heads, tails and lengths of the 32 lists are registers,
+and nothing is searched.
+
+A tenant is ready when its head is loaded and fits:
+
+- its chunks are within the free count and the ring's free positions, less the
+  chunks of a reservation held by another tenant;
+- the tenant rule of the interface specification holds (the tenant holds nothing
+  but kept lists, or its chunks plus the piece's stay within CREDIT_CAP);
+- a Copy destination head also needs room for the Copy engine's notice.
+
+The ready bits are computed a cycle ahead from the next values of the counters and
+the head registers, so the pick reads only flops. Every grant also needs room in
+the data mover's piece queues and in the tracker's read lock queue.
+
+The pick is a deficit round robin in turns of 4 KiB. A piece costs one turn for
+every 4 KiB of its data, counted as one block of 4 KiB, eight blocks of 512 bytes
+or 4,096 list bytes, and at least one turn, so a 64 KiB piece costs sixteen. A
+tenant is granted at most once a round, and a grant leaves it with a debt of its
+piece's turns less one, which it pays at one turn a round. A tenant with debt takes
+no part in the round. The round ends when no ready tenant is left that has no debt
+and has not been served, and the next round starts in the same cycle, so a tenant
+alone is granted as soon as its head is loaded. If every ready tenant has debt, the
+cycle only ends the round.
+
+A head that meets its tenant rule but finds too few free chunks or ring positions
+takes the reservation, if no other tenant holds it (in round robin among such
+tenants). While it is held, every other tenant's head must fit beside the reserved
+chunks, so small pieces of other tenants can't keep a large piece out for good. The
+reservation ends when its head is granted, or when its tenant rule no longer holds
+after a cap is rewritten.
+
+The stage runs in three steps, and picks one piece a cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Work
+   * - Pick
+     - Round robin over the ready tenants. The free count, the ring head, the
+       tenant's chunk count, the round and the reservation are updated.
+   * - Read
+     - The picked tag reads its record and its successor.
+   * - Grant
+     - The grant and the walker request are sent with the virtual base kept from
+       the pick. The credit report goes to the tracker, and the tenant's next head
+       is loaded from the successor.
+
+A tenant is ready again in the cycle after its next head is loaded, so each tenant
+is granted at most once every three cycles, and all tenants together once a cycle.
+A one-block piece is granted six cycles after the tracker offers it to an empty
+list. No piece is granted on sight any more.
+
+The credit report (``credit_valid``, ``credit`` of type ``piece_credit_t``) carries
+the tag, tenant and op of each grant. The tracker keeps the shared lock request of
+each read piece in a RAM by tag, written when it offers the piece, and pushes it to
+its read lock queue in the cycle after the report. That queue holds eight entries,
+and ``credit_room`` is low while it holds more than four, the most that the three
+steps and the RAM read can still push.
+
+An instance reset clears the lists, counters, rounds and reservation. The two RAMs
+are not cleared, because an entry is read only after it has been written. A
+controller reset or SQ deletion removes nothing from the lists. Every piece in
+them has been issued, so its command runs to its end, and the piece is granted in
+its turn as usual.
+
 Host-out order
 ~~~~~~~~~~~~~~
 
@@ -477,7 +548,7 @@ Region locks
 ------------
 
 Pieces take region locks in the tracker, as ``ordering.rst`` specifies. A read
-locks its buckets shared once it holds buffer credit, and a write locks them
+locks its buckets shared once the data mover reports its credit grant, and a write locks them
 exclusive once its data has landed. Each sends its media command on the grant and
 releases at its media response, so a lock covers the media access and nothing
 longer. Compare pieces lock shared like reads, and a fused Compare-and-Write holds
@@ -508,7 +579,10 @@ Resource order
 
 Resources are taken in one order: command slot, admission, buffer credit and read
 IDs, region locks, media tag. A holder waits only for resources later in that order
-or for port responses, so no wait cycle can form. A first fused command holds a
+or for port responses, so no wait cycle can form. A piece in a credit list holds
+its command slot, its admission bytes and its media tag, and no buffer chunk. Only
+pieces of its own tenant are ahead of it in the list, and the credit stage never
+waits on a later resource, so the lists add no wait cycle. A first fused command holds a
 slot while it waits for the next entry of its SQ. Each tenant has one slot in
 reserve for that entry, outside its quota, so first fused commands that fill a
 quota can't keep their second halves out.
@@ -555,10 +629,8 @@ landing failed, because host landing never frees a list region. The credit is
 taken under the command's own tenant cap, so a list never holds a store that other
 tenants share.
 
-Behind admission, the tenant round robin is built only on the host-out side. The
-tracker still presents pieces for buffer credit in its own order, one at a time,
-and the data mover's ready on that channel is the credit grant, so the allocator
-has no second piece to choose. Host-in takes the walker's answers in grant order
+Behind admission, the credit stage and host-out serve tenants in round robin, and
+a list waits for credit only behind the pieces of its own tenant. Host-in takes the walker's answers in grant order
 and issues its reads from one request register, so a read that waits for its
 tenant's READ_CAP holds back the reads of every piece behind it.
 

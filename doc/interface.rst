@@ -2531,8 +2531,9 @@ asserts that no such wait reaches 1,024 admissions, so a configuration whose A i
 larger is outside what the block is verified for.
 
 A command of such a namespace completes within the sum, over its pieces, of that
-wait, the time the window takes to free the piece's bytes, and the latency of one
-piece at the backend and the host. With the testbench models and a 4 KiB piece,
+wait, the time the window takes to free the piece's bytes, the wait for buffer
+credit W (see Buffer credit order), and the latency of one piece at the backend and
+the host. With the testbench models and a 4 KiB piece,
 that latency is about 1,400 cycles for a Read and 1,000 for a Write.
 
 The tracker requests at most two pieces of a namespace ahead of their admission. If
@@ -2554,11 +2555,79 @@ cap, of any tenant) is in flight.
 List pieces follow the same rule. A list over the cap is granted as soon as its
 tenant holds nothing but kept lists, because the pieces that would release its
 credit may be queued behind it. A piece over the cap therefore waits at the head of
-the credit channel only until the pieces its tenant has in flight end, and never
-for a list to be given back. The kept lists of one tenant can then exceed its
+its tenant's credit list only until the pieces its tenant has in flight end, and
+never for a list to be given back. The kept lists of one tenant can then exceed its
 CREDIT_CAP by up to 11 chunks for each Copy or Dataset Management command it has
-in flight. The order in which the credit stage grants pieces is the order in which
-the tracker presents them, and a piece over its cap is not passed over.
+in flight.
+
+Buffer credit order
+~~~~~~~~~~~~~~~~~~~
+
+Every piece that needs buffer credit (Read, Write, Compare, Compare-and-Write,
+Copy destination and list pieces) waits in its tenant's credit list. The pieces of
+one tenant are granted in the order the tracker issued them, and a piece is never
+passed over by a later piece of its own tenant. Between tenants the order is free
+within the rules below, so a piece that waits for its tenant's CREDIT_CAP holds
+back no other tenant.
+
+The credit stage grants at most one piece a cycle, and a tenant at most one piece
+every three cycles. Among the tenants whose oldest piece fits (its chunks are free,
+and the tenant rule above allows it), it takes turns in rounds. A piece costs one
+turn for each 4 KiB of its data, at least one and at most sixteen (a 64 KiB piece
+costs sixteen, a piece of one 512-byte block costs one). In each round every tenant
+whose oldest piece fits is granted once, except that a tenant whose last granted
+piece cost k turns sits out the k - 1 rounds that follow it.
+
+A piece that its tenant rule allows but that finds too few free chunks reserves
+them when no other tenant holds the reservation. While the reservation is held,
+the pieces of other tenants are granted only where they fit beside the reserved
+chunks. When the sum of the CREDIT_CAP values, plus 11 chunks for each Copy and
+Dataset Management command in flight, stays below the buffer's 512 chunks less
+those of the largest piece, a piece that its tenant rule allows finds its chunks
+free unless the ring of virtual chunk positions is held up by a long-lived piece.
+
+A piece at the head of its tenant's list whose tenant rule allows it is therefore
+granted within the following bound, in cycles:
+
+   W = R + k x (T + 16) + 3,
+
+where k is the turn cost of its tenant's previous piece (1 to 16), T is the number
+of other tenants with a piece waiting for credit (at most 31), and R is the time
+that pieces already granted take to free the chunks it needs, counted twice when
+another tenant holds the reservation, and zero when its chunks are free. With 4 KiB
+pieces and one other tenant, W is at most 20 cycles beyond R. A piece of one block
+reaches the head of an empty list six cycles after the tracker issues it.
+
+While a piece waits for credit it holds the resources below, and the credit stage
+adds nothing else to them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Held while waiting for credit
+     - Bound per tenant
+   * - Command slot
+     - yes, its command's
+     - SLOT_QUOTA, and one more for the second command of a fused pair
+   * - Admission window
+     - yes, its data bytes
+     - none of its own, ADMIT_WINDOW is shared
+   * - Media tag
+     - yes, the piece's tag
+     - none of its own, one tag per admitted piece
+   * - Buffer chunks
+     - none
+     - CREDIT_CAP, plus up to 11 chunks of kept lists per Copy or Dataset
+       Management command
+   * - Place in a credit list
+     - yes
+     - the tenant's issued pieces, a list entry per media tag
+
+At an instance reset the lists are emptied with the rest of the block. A
+controller reset (CC.EN cleared) and an SQ deletion remove nothing from the lists.
+Every piece in a list has been issued, so its command runs to its end (see
+Controller enable and SQ deletion) and the piece is granted in its turn.
 
 Host writes of Read data
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2618,6 +2687,8 @@ Ordering where requests meet
      - Each source read is seen as a Read piece and each destination write as a Write piece. The Copy as a whole is not atomic, and another command may run between its pieces and between a piece's reads and its write.
    * - Two Compares, or a Compare and a Read, that overlap
      - Order free, and they may run at the same time.
+   * - Buffer credit of pieces of different tenants
+     - Order free between tenants, within the turns and the bound of Buffer credit order. The pieces of one tenant are granted in the order the tracker issued them.
    * - Read data of pieces of different tenants
      - Tenants take turns of 4 KiB of data once a piece's first block has landed. The pieces of one tenant go whole in the order of their buffer credit grants, and the writes of one piece go in transfer order.
    * - Completions of commands from one SQ
