@@ -26,6 +26,10 @@ module fxn_dmov
     input  logic                      piece_valid,
     output logic                      piece_ready,
     input  PIECE_T                    piece,
+    // Credit grants reported to the tracker
+    output logic                      credit_valid,
+    output piece_credit_t             credit,
+    input  logic                      credit_room,
     output logic                      evt_valid,
     input  logic                      evt_ready,
     output PEVT_T                     evt,
@@ -239,6 +243,12 @@ module fxn_dmov
       .map_tail(map_tail),
       .map_filled(map_filled)
   );
+
+  // Report each grant to the tracker
+  assign credit_valid = grant_valid;
+  assign credit.tag = granted.tag;
+  assign credit.tenant = granted.tenant;
+  assign credit.op = granted.op;
 
   // Tell the Copy engine where each destination piece stages its blocks
   assign copy_piece_valid = grant_valid && (granted.op == POP_COPY_WRITE);
@@ -1246,7 +1256,7 @@ module fxn_dmov
                           hout_free_start, cmp_free_start, summary_count, served_summary_take};
 
   logic unused_inputs;
-  assign unused_inputs = ^{ctx.prp1[ADDR_W-1:6], ctx.mptr[ADDR_W-1:6], ctx};
+  assign unused_inputs = ^{ctx.prp1[ADDR_W-1:6], ctx.mptr[ADDR_W-1:6], ctx, credit_room};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) evt_valid && !evt_ready |=> evt_valid && $stable(

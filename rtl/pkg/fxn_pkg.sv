@@ -482,6 +482,13 @@ package fxn_pkg;
     logic last;
   } piece_t;
 
+  // Buffer credit grant, reported back to the tracker
+  typedef struct packed {
+    tag_t tag;
+    tenant_t tenant;
+    piece_op_e op;
+  } piece_credit_t;
+
   // Piece events toward the tracker
   typedef enum logic [2:0] {
     PEV_WR_LANDED = 3'd0,

@@ -255,6 +255,9 @@ module fxn_top
   // Pieces and media
   logic piece_valid;
   logic piece_ready;
+  logic credit_valid;
+  piece_credit_t credit;
+  logic credit_room;
   piece_t piece;
   logic dmov_evt_valid;
   logic dmov_evt_ready;
@@ -692,6 +695,9 @@ module fxn_top
       .piece_valid(piece_valid),
       .piece_ready(piece_ready),
       .piece(piece),
+      .credit_valid(credit_valid),
+      .credit(credit),
+      .credit_room(credit_room),
       .dmov_evt_valid(dmov_evt_valid),
       .dmov_evt_ready(dmov_evt_ready),
       .dmov_evt(dmov_evt),
@@ -886,6 +892,9 @@ module fxn_top
       .piece_valid(piece_valid),
       .piece_ready(piece_ready),
       .piece(piece),
+      .credit_valid(credit_valid),
+      .credit(credit),
+      .credit_room(credit_room),
       .evt_valid(dmov_evt_valid),
       .evt_ready(dmov_evt_ready),
       .evt(dmov_evt),

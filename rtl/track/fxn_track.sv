@@ -34,6 +34,9 @@ module fxn_track
     output logic     piece_valid,
     input  logic     piece_ready,
     output PIECE_T   piece,
+    input  logic     credit_valid,
+    input  piece_credit_t credit,
+    output logic     credit_room,
     input  logic     dmov_evt_valid,
     output logic     dmov_evt_ready,
     input  PEVT_T    dmov_evt,
@@ -217,6 +220,11 @@ module fxn_track
 
   // Keep the command fields the splitter needs
   assign unused_ctx_fields = ^ctx;
+
+  // Take credit reports
+  logic unused_credit;
+  assign unused_credit = ^{credit_valid, credit};
+  assign credit_room = 1'b1;
 
   // A Copy keeps its list length in bytes, minus one, where other commands keep NLB
   assign copy_ranges = 10'(ctx.cdw12[7:0]) + 10'd1;

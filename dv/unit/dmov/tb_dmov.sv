@@ -22,6 +22,10 @@ module tb_dmov;
   cmd_ctx_t ctx = '0;
   logic piece_valid = 1'b0;
   logic piece_ready;
+  logic credit_valid;
+  piece_credit_t credit;
+  logic credit_room;
+  assign credit_room = 1'b1;
   piece_t piece = '0;
   logic evt_valid;
   logic evt_ready = 1'b0;
@@ -94,6 +98,9 @@ module tb_dmov;
       .piece_valid(piece_valid),
       .piece_ready(piece_ready),
       .piece(piece),
+      .credit_valid(credit_valid),
+      .credit(credit),
+      .credit_room(credit_room),
       .evt_valid(evt_valid),
       .evt_ready(evt_ready),
       .evt(evt),

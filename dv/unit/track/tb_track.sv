@@ -126,6 +126,11 @@ module tb_track;
   ns_t piece_gnt_ns;
   logic piece_valid;
   logic piece_ready;
+  logic credit_valid;
+  piece_credit_t credit;
+  logic credit_room;
+  assign credit_valid = 1'b0;
+  assign credit = '0;
   piece_t piece;
   logic dmov_evt_valid;
   logic dmov_evt_ready;
@@ -183,6 +188,9 @@ module tb_track;
       .piece_valid(piece_valid),
       .piece_ready(piece_ready),
       .piece(piece),
+      .credit_valid(credit_valid),
+      .credit(credit),
+      .credit_room(credit_room),
       .dmov_evt_valid(dmov_evt_valid),
       .dmov_evt_ready(dmov_evt_ready),
       .dmov_evt(dmov_evt),
