@@ -3,6 +3,7 @@ rtl/dmov/fxn_dmov_bank.sv
 rtl/dmov/fxn_dmov_buf.sv
 rtl/dmov/fxn_dmov_xlate.sv
 rtl/dmov/fxn_dmov_pictl.sv
+rtl/dmov/fxn_dmov_credit.sv
 rtl/dmov/fxn_dmov_alloc.sv
 rtl/dmov/fxn_dmov_wreq.sv
 rtl/dmov/fxn_dmov_hseg.sv

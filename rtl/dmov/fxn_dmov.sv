@@ -123,7 +123,6 @@ module fxn_dmov
   logic grant_media_in;
   logic grant_host_out;
   logic [VCHUNK_W-1:0] grant_media_vbase;
-  logic grant_strip;
   logic ctx_strip;
   logic pi_ctl_valid;
   logic queue_valid;
@@ -212,13 +211,13 @@ module fxn_dmov
       .piece(piece),
       .sink_room(sink_room),
       .copy_room(copy_piece_room),
+      .credit_room(credit_room),
       .grant_valid(grant_valid),
       .grant(granted),
       .grant_host_in(grant_host_in),
       .grant_media_in(grant_media_in),
       .grant_host_out(grant_host_out),
       .grant_media_vbase(grant_media_vbase),
-      .grant_strip(grant_strip),
       .job_valid(alloc_job_valid),
       .job(alloc_job),
       .free_valid(free_valid),
@@ -371,8 +370,7 @@ module fxn_dmov
       .ctl(pi_set_ctl)
   );
 
-  // Queue granted pieces a cycle after the grant, once a Read granted on sight knows whether its
-  // command strips the PI
+  // Queue granted pieces a cycle after the grant
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_valid <= 1'b0;
@@ -391,16 +389,7 @@ module fxn_dmov
     end
   end
 
-  always_comb begin
-    queue_piece = queue_held;
-    if (grant_strip) begin
-      queue_piece.md8 = '0;
-      queue_piece.extended = 1'b0;
-      queue_piece.has_meta = 1'b0;
-      queue_piece.meta_packed = 1'b0;
-      queue_piece.meta_side = 1'b0;
-    end
-  end
+  assign queue_piece = queue_held;
 
   // Queue granted pieces per direction
   logic write_piece_valid;
@@ -1256,7 +1245,7 @@ module fxn_dmov
                           hout_free_start, cmp_free_start, summary_count, served_summary_take};
 
   logic unused_inputs;
-  assign unused_inputs = ^{ctx.prp1[ADDR_W-1:6], ctx.mptr[ADDR_W-1:6], ctx, credit_room};
+  assign unused_inputs = ^{ctx.prp1[ADDR_W-1:6], ctx.mptr[ADDR_W-1:6], ctx};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) evt_valid && !evt_ready |=> evt_valid && $stable(

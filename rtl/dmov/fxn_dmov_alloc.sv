@@ -27,6 +27,7 @@ module fxn_dmov_alloc
     input  piece_t                                       piece,
     input  logic                                         sink_room,
     input  logic                                         copy_room,
+    input  logic                                         credit_room,
     // Granted piece
     output logic                                         grant_valid,
     output dmov_piece_t                                  grant,
@@ -34,7 +35,6 @@ module fxn_dmov_alloc
     output logic                                         grant_media_in,
     output logic                                         grant_host_out,
     output logic        [    VCHUNK_W-1:0]               grant_media_vbase,
-    output logic                                         grant_strip,
     // Walker request of the granted piece, a cycle later
     output logic                                         job_valid,
     output dmov_job_t                                    job,
@@ -79,12 +79,7 @@ module fxn_dmov_alloc
   localparam int unsigned RELEASE_DEPTH = 4;
   localparam int unsigned ALIGN_W = 7;
   localparam int unsigned SLOT_INFO_W = ALIGN_W + 2;
-  // A one-block Read or Write needs at most 9 chunks (4 KiB with 64 metadata bytes and two spare
-  // lines). A piece is granted on sight while this much room stays for it and the four pieces still
-  // in the sizing stages.
-  localparam int unsigned FAST_MAX_NEED = 9;
-  localparam int unsigned PENDING_MAX = 4;
-  localparam int unsigned FAST_RESERVE = (PENDING_MAX + 1) * FAST_MAX_NEED;
+  localparam int unsigned TURN_W = 4;
 
   // Piece fields carried down the sizing stages
   typedef struct packed {
@@ -101,12 +96,35 @@ module fxn_dmov_alloc
     logic [3:0] md8;
     logic extended;
     logic has_meta;
-    logic [CHUNK_W:0] credit_cap;
   } carry_t;
+
+  // Sized piece as it waits for credit
+  typedef struct packed {
+    dmov_piece_t piece;
+    bytes_t data_offset;
+    bytes_t data_length;
+    bytes_t meta_offset;
+    bytes_t meta_length;
+  } record_t;
+
+  // Count a piece's turns of 4 KiB of data, less one
+  function automatic logic [TURN_W-1:0] piece_turns(logic is_list, blkcnt_t list_bytes,
+                                                    logic [NBLK_W-1:0] blocks, logic lba_4k);
+    blkcnt_t extra;
+    if (is_list) begin
+      extra = (list_bytes == '0) ? '0 : (list_bytes - 1'b1) >> 12;
+    end else if (blocks == '0) begin
+      extra = '0;
+    end else if (lba_4k) begin
+      extra = blkcnt_t'(blocks) - 1'b1;
+    end else begin
+      extra = (blkcnt_t'(blocks) - 1'b1) >> 3;
+    end
+    return (extra > blkcnt_t'((1 << TURN_W) - 1)) ? '1 : TURN_W'(extra);
+  endfunction
 
   // Stage A: piece, namespace and tenant fields, host alignment
   logic a_valid;
-  logic a_granted;
   carry_t a_carry;
   carry_t a_piece;
   logic a_strip;
@@ -114,7 +132,6 @@ module fxn_dmov_alloc
 
   // Stage B: products and line counts
   logic b_valid;
-  logic b_granted;
   carry_t b_carry;
   logic [LINES_W-1:0] b_block_lines;
   logic [LINES_W-1:0] b_md_lines;
@@ -126,7 +143,6 @@ module fxn_dmov_alloc
 
   // Stage C: region sizes
   logic c_valid;
-  logic c_granted;
   carry_t c_carry;
   logic [NCHUNK_W-1:0] c_data_chunks;
   dmov_layout_t c_layout;
@@ -137,13 +153,12 @@ module fxn_dmov_alloc
   bytes_t c_meta_offset;
   bytes_t c_meta_length;
 
-  // Stage D: total and grant
+  // Stage D: total, then into the tenant's credit list
   logic d_valid;
-  logic d_granted;
+  logic [TURN_W-1:0] d_turns;
   carry_t d_carry;
   logic [NCHUNK_W-1:0] d_data_chunks;
   dmov_layout_t d_layout;
-  logic [VCHUNK_W-1:0] d_media_first;
   logic [NCHUNK_W-1:0] d_need;
   logic d_meta_packed;
   logic d_meta_side;
@@ -152,27 +167,23 @@ module fxn_dmov_alloc
   bytes_t d_meta_offset;
   bytes_t d_meta_length;
 
-  logic entered;
   logic enter;
-  logic fast_kind;
-  logic fast_grant;
-  logic read_grant;
-  logic pipe_granted;
-  logic [NCHUNK_W-1:0] read_need;
-  logic slow_grant;
-  logic exact_room;
   logic emit;
-  logic [NCHUNK_W-1:0] emit_need;
-  tenant_t emit_tenant;
   dmov_job_t emit_job;
   carry_t enter_carry;
   ns_cfg_t enter_ns;
   logic [SLOT_INFO_W-1:0] align_read;
   logic a_meta_sgl;
-  logic late_fast;
-  bytes_t late_plain_offset;
-  bytes_t late_plain_length;
   dmov_job_t job_held;
+  record_t d_record;
+  record_t grant_record;
+  logic pick_valid;
+  tenant_t pick_tenant;
+  logic [NCHUNK_W-1:0] pick_need;
+  logic [VCHUNK_W-1:0] read_vbase;
+  logic [VCHUNK_W-1:0] grant_vbase;
+  logic [COUNT_W-1:0] tenant_kept_next[CFG.num_tenant];
+  logic [VCHUNK_W:0] ring_free_next;
   logic [5:0] meta_address;
   logic [PRODUCT_W-1:0] a_md_product;
   logic [LINES_W-1:0] host_data_lines;
@@ -187,11 +198,7 @@ module fxn_dmov_alloc
   logic [NUM_VCHUNK-1:0] vchunk_released;
   logic [COUNT_W-1:0] tenant_used[CFG.num_tenant];
   logic [COUNT_W-1:0] tenant_used_next[CFG.num_tenant];
-  logic [CFG.num_tenant-1:0] tenant_fast;
-  logic fast_room;
-  logic [COUNT_W-1:0] used_now;
   logic [COUNT_W-1:0] tenant_kept[CFG.num_tenant];
-  logic only_kept;
   logic tail_advance;
 
   logic [COUNT_W-1:0] fresh_count;
@@ -241,38 +248,10 @@ module fxn_dmov_alloc
   logic [VCHUNK_W-1:0] release_vchunk;
   logic [PCHUNK_W-1:0] release_chunk;
 
-  // Take each presented piece into the sizing stages once
-  assign enter = piece_valid && !entered;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entered <= 1'b0;
-    end else begin
-      entered <= piece_valid && !piece_ready;
-    end
-  end
-
-  // Grant one-block pieces on sight while the reserve holds, and size the rest before the grant
+  // Take every piece the tracker offers, one a cycle
+  assign piece_ready = 1'b1;
+  assign enter = piece_valid;
   assign enter_ns = ns_cfg[piece.ns[NS_AW-1:0]];
-  assign fast_kind = (piece.nblk == BLKCNT_W'(1)) && (piece.op == POP_READ || piece.op == POP_WRITE);
-  assign pipe_granted = (a_valid && a_granted) || (b_valid && b_granted) || (c_valid && c_granted) ||
-      (d_valid && d_granted);
-
-  // A one-block Read is handed out in the cycle of its grant, because the tracker sends its media
-  // read at once and the landing table must hold the piece before the first beat. It waits while
-  // granted pieces are still being sized, so grants stay in order.
-  assign read_need = enter_ns.lba_4k ? NCHUNK_W'(8) : NCHUNK_W'(1);
-  assign read_grant = piece_valid && fast_kind && (piece.op == POP_READ) && !pipe_granted &&
-      fast_room && tenant_fast[piece.tenant[TENANT_AW-1:0]] && sink_room;
-  assign fast_grant = enter && fast_kind && (piece.op == POP_WRITE) && fast_room &&
-      tenant_fast[piece.tenant[TENANT_AW-1:0]] && sink_room;
-  // A Copy destination piece is granted only while the Copy engine can take its notice
-  assign slow_grant = d_valid && !d_granted && piece_valid && !read_grant && exact_room && sink_room &&
-      ((d_carry.op != POP_COPY_WRITE) || copy_room);
-  assign piece_ready = read_grant || fast_grant || slow_grant;
-  assign emit = read_grant || (d_valid && (d_granted || slow_grant));
-  assign emit_need = read_grant ? read_need : d_need;
-  assign emit_tenant = read_grant ? piece.tenant : d_carry.tenant;
 
   always_comb begin
     enter_carry.tag = piece.tag;
@@ -298,7 +277,6 @@ module fxn_dmov_alloc
       enter_carry.extended = 1'b0;
       enter_carry.has_meta = 1'b0;
     end
-    enter_carry.credit_cap = tenant_cfg[piece.tenant[TENANT_AW-1:0]].credit_cap;
   end
 
   // Host buffer alignment of every slot, and whether its command strips the PI on the host side
@@ -323,34 +301,25 @@ module fxn_dmov_alloc
       c_valid <= 1'b0;
       d_valid <= 1'b0;
     end else begin
-      // Drop the sizing copies of a Read granted on sight
-      a_valid <= enter && !read_grant;
-      b_valid <= a_valid && !read_grant;
-      c_valid <= b_valid && !read_grant;
-      if (c_valid && !read_grant) begin
-        d_valid <= 1'b1;
-      end else if (emit) begin
-        d_valid <= 1'b0;
-      end
+      a_valid <= enter;
+      b_valid <= a_valid;
+      c_valid <= b_valid;
+      d_valid <= c_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (enter) begin
-      a_granted <= fast_grant;
-      a_carry   <= enter_carry;
+      a_carry <= enter_carry;
     end
     if (a_valid) begin
-      b_granted <= a_granted;
-      b_carry   <= a_piece;
+      b_carry <= a_piece;
     end
     if (b_valid) begin
-      c_granted <= b_granted;
-      c_carry   <= b_carry;
+      c_carry <= b_carry;
     end
     if (c_valid) begin
-      d_granted <= c_granted;
-      d_carry   <= c_carry;
+      d_carry <= c_carry;
     end
   end
 
@@ -445,91 +414,109 @@ module fxn_dmov_alloc
       d_data_length <= c_data_length;
       d_meta_offset <= c_meta_offset;
       d_meta_length <= c_meta_length;
+      d_turns <= piece_turns(c_carry.is_list, c_carry.list_bytes, c_carry.blocks, c_carry.lba_4k);
     end
   end
 
-  // Check a sized piece against the counters, which hold every earlier grant by now
-  // A tenant that holds only kept lists still gets one piece over its cap, lists included. A list
-  // held back until its tenant holds nothing would hang the channel behind it, because a kept list
-  // is given back only after pieces that may be queued behind the list.
-  assign used_now = tenant_used[d_carry.tenant[TENANT_AW-1:0]];
-  assign only_kept = (used_now == tenant_kept[d_carry.tenant[TENANT_AW-1:0]]);
-  assign exact_room = (COUNT_W'(d_need) <= free_total) &&
-      ((VCHUNK_W + 1)'(d_need) <= (VCHUNK_W + 1)'(NUM_VCHUNK) - (vring_head - vring_tail)) &&
-      ((used_now == '0) || only_kept || ((CHUNK_W + 2)'(used_now) + (CHUNK_W + 2)'(d_need) <=
-                                         (CHUNK_W + 2)'(d_carry.credit_cap)));
+  // Keep the sized piece until its tenant's turn
+  always_comb begin
+    d_record = '0;
+    d_record.piece.tag = d_carry.tag;
+    d_record.piece.slot = d_carry.slot;
+    d_record.piece.second_slot = d_carry.second_slot;
+    d_record.piece.tenant = d_carry.tenant;
+    d_record.piece.op = d_carry.op;
+    d_record.piece.chunks = d_need;
+    d_record.piece.data_chunks = d_data_chunks;
+    d_record.piece.layout = d_layout;
+    d_record.piece.blocks = d_carry.blocks;
+    d_record.piece.lba_4k = d_carry.lba_4k;
+    d_record.piece.md8 = d_carry.md8;
+    d_record.piece.extended = d_carry.extended;
+    d_record.piece.has_meta = d_carry.has_meta;
+    d_record.piece.meta_packed = d_meta_packed;
+    d_record.piece.meta_side = d_meta_side;
+    d_record.data_offset = d_data_offset;
+    d_record.data_length = d_data_length;
+    d_record.meta_offset = d_meta_offset;
+    d_record.meta_length = d_meta_length;
+  end
+
+  // Grant among the tenants whose oldest piece fits
+  assign ring_free_next = (VCHUNK_W + 1)'(NUM_VCHUNK) - (vring_head_next - vring_tail_next);
+
+  fxn_dmov_credit #(
+      .CFG(CFG),
+      .RECORD_T(record_t)
+  ) u_credit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tenant_cfg(tenant_cfg),
+      .append_valid(d_valid),
+      .append_tag(d_carry.tag),
+      .append_tenant(d_carry.tenant),
+      .append_need(d_need),
+      .append_turns(d_turns),
+      .append_copy(d_carry.op == POP_COPY_WRITE),
+      .append_record(d_record),
+      .free_next(free_total_next),
+      .ring_free_next(ring_free_next),
+      .used_next(tenant_used_next),
+      .kept_next(tenant_kept_next),
+      .sink_room(sink_room),
+      .copy_room(copy_room),
+      .credit_room(credit_room),
+      .pick_valid(pick_valid),
+      .pick_tenant(pick_tenant),
+      .pick_need(pick_need),
+      .grant_valid(emit),
+      .grant_record(grant_record)
+  );
+
+  // Keep the ring position of each pick until its grant
+  always_ff @(posedge clk) begin
+    read_vbase  <= vring_head[VCHUNK_W-1:0];
+    grant_vbase <= read_vbase;
+  end
 
   // Count each tenant's chunks held in kept lists
+  always_comb begin
+    for (int tenant = 0; tenant < CFG.num_tenant; tenant++) begin
+      tenant_kept_next[tenant] = tenant_kept[tenant] +
+          ((range_accept && accept_detach && (grant_tenant == TENANT_W'(tenant))) ?
+           COUNT_W'(grant_count) : '0) -
+          COUNT_W'(loose_take && (loose_free_tenant == TENANT_W'(tenant)));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int tenant = 0; tenant < CFG.num_tenant; tenant++) begin
         tenant_kept[tenant] <= '0;
       end
     end else begin
-      for (int tenant = 0; tenant < CFG.num_tenant; tenant++) begin
-        tenant_kept[tenant] <= tenant_kept[tenant] +
-            ((range_accept && accept_detach && (grant_tenant == TENANT_W'(tenant))) ?
-             COUNT_W'(grant_count) : '0) -
-            COUNT_W'(loose_take && (loose_free_tenant == TENANT_W'(tenant)));
-      end
+      tenant_kept <= tenant_kept_next;
     end
   end
 
   // Hand out the granted piece
   assign grant_valid = emit;
-  assign grant_host_in = !read_grant && ((d_carry.op == POP_WRITE) || (d_carry.op == POP_COMPARE) ||
-                                          (d_carry.op == POP_CAW) || (d_carry.op == POP_LIST));
-  assign grant_media_in = read_grant || (d_carry.op == POP_READ) || (d_carry.op == POP_COMPARE) ||
-      (d_carry.op == POP_CAW) || (d_carry.op == POP_COPY_WRITE);
-  assign grant_host_out = read_grant || (d_carry.op == POP_READ);
-  assign d_media_first = VCHUNK_W'(dmov_region_first(d_carry.op, d_layout, REGION_MEDIA));
-  assign grant_media_vbase = vring_head[VCHUNK_W-1:0] + (read_grant ? '0 : d_media_first);
+  assign grant_host_in = (grant.op == POP_WRITE) || (grant.op == POP_COMPARE) ||
+      (grant.op == POP_CAW) || (grant.op == POP_LIST);
+  assign grant_media_in = (grant.op == POP_READ) || (grant.op == POP_COMPARE) ||
+      (grant.op == POP_CAW) || (grant.op == POP_COPY_WRITE);
+  assign grant_host_out = (grant.op == POP_READ);
+  assign grant_media_vbase = grant_vbase +
+      VCHUNK_W'(dmov_region_first(grant.op, grant.layout, REGION_MEDIA));
 
   always_comb begin
-    grant = '0;
-    grant.vbase = DMOV_VCHUNK_W'(vring_head[VCHUNK_W-1:0]);
-    grant.chunks = emit_need;
+    grant = grant_record.piece;
+    grant.vbase = DMOV_VCHUNK_W'(grant_vbase);
     emit_job = '0;
-    if (read_grant) begin
-      grant.tag = piece.tag;
-      grant.slot = piece.slot;
-      grant.second_slot = piece.second_slot;
-      grant.tenant = piece.tenant;
-      grant.op = POP_READ;
-      grant.data_chunks = read_need;
-      grant.layout.media_chunks = read_need;
-      grant.blocks = NBLK_W'(1);
-      grant.lba_4k = enter_ns.lba_4k;
-      grant.md8 = enter_ns.md_bytes[6:3];
-      grant.extended = enter_ns.extended;
-      grant.has_meta = !enter_ns.extended && (enter_ns.md_bytes[6:3] != '0);
-      emit_job.data_offset = (enter_ns.lba_4k ? (bytes_t'(piece.blk_offset) << 12) :
-                                                (bytes_t'(piece.blk_offset) << 9)) +
-          (enter_ns.extended ? (bytes_t'(piece.blk_offset) << 3) * bytes_t'(enter_ns.md_bytes[6:3]) : '0);
-      emit_job.data_length = (enter_ns.lba_4k ? bytes_t'(4096) : bytes_t'(512)) +
-          (enter_ns.extended ? bytes_t'(enter_ns.md_bytes) : '0);
-      emit_job.meta_offset = (bytes_t'(piece.blk_offset) << 3) * bytes_t'(enter_ns.md_bytes[6:3]);
-      emit_job.meta_length = bytes_t'(enter_ns.md_bytes[6:3]) << 3;
-    end else begin
-      grant.tag = d_carry.tag;
-      grant.slot = d_carry.slot;
-      grant.second_slot = d_carry.second_slot;
-      grant.tenant = d_carry.tenant;
-      grant.op = d_carry.op;
-      grant.data_chunks = d_data_chunks;
-      grant.layout = d_layout;
-      grant.blocks = d_carry.blocks;
-      grant.lba_4k = d_carry.lba_4k;
-      grant.md8 = d_carry.md8;
-      grant.extended = d_carry.extended;
-      grant.has_meta = d_carry.has_meta;
-      grant.meta_packed = d_meta_packed;
-      grant.meta_side = d_meta_side;
-      emit_job.data_offset = d_data_offset;
-      emit_job.data_length = d_data_length;
-      emit_job.meta_offset = d_meta_offset;
-      emit_job.meta_length = d_meta_length;
-    end
+    emit_job.data_offset = grant_record.data_offset;
+    emit_job.data_length = grant_record.data_length;
+    emit_job.meta_offset = grant_record.meta_offset;
+    emit_job.meta_length = grant_record.meta_length;
     emit_job.tag = grant.tag;
     emit_job.slot = grant.slot;
     emit_job.second_slot = grant.second_slot;
@@ -544,40 +531,17 @@ module fxn_dmov_alloc
       job_valid <= 1'b0;
     end else begin
       // A Copy destination piece stages media blocks and moves nothing with the host
-      job_valid <= emit && (read_grant || (d_carry.op != POP_COPY_WRITE));
+      job_valid <= emit && (grant.op != POP_COPY_WRITE);
     end
   end
 
   always_ff @(posedge clk) begin
     if (emit) begin
       job_held <= emit_job;
-      late_plain_offset <= enter_ns.lba_4k ? (bytes_t'(piece.blk_offset) << 12) :
-                                             (bytes_t'(piece.blk_offset) << 9);
-      late_plain_length <= enter_ns.lba_4k ? bytes_t'(4096) : bytes_t'(512);
     end
   end
 
-  // A Read granted on sight learns from the slot table a cycle later whether it strips the PI
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      late_fast <= 1'b0;
-    end else begin
-      late_fast <= read_grant;
-    end
-  end
-
-  assign grant_strip = late_fast && align_read[ALIGN_W];
-
-  always_comb begin
-    job = job_held;
-    if (grant_strip) begin
-      job.has_meta = 1'b0;
-      job.data_offset = late_plain_offset;
-      job.data_length = late_plain_length;
-      job.meta_offset = '0;
-      job.meta_length = '0;
-    end
-  end
+  assign job = job_held;
 
   // Take one freed or detached range a cycle, and return the credit of a freed one at once
   assign range_request = {detach_valid, free_valid} & {NUM_RANGE_SRC{release_in_ready}};
@@ -725,22 +689,22 @@ module fxn_dmov_alloc
 
   // Next counter values
   assign tail_advance = (vring_tail != fill_ptr) && vchunk_released[vring_tail[VCHUNK_W-1:0]];
-  assign free_total_next = free_total - (emit ? COUNT_W'(emit_need) : '0) +
+  assign free_total_next = free_total - (pick_valid ? COUNT_W'(pick_need) : '0) +
       (free_accept ? COUNT_W'(accept_range.count) : '0) + COUNT_W'(loose_take);
-  assign vring_head_next = vring_head + (emit ? (VCHUNK_W + 1)'(emit_need) : '0);
+  assign vring_head_next = vring_head + (pick_valid ? (VCHUNK_W + 1)'(pick_need) : '0);
   assign vring_tail_next = vring_tail + (VCHUNK_W + 1)'(tail_advance);
 
   always_comb begin
     for (int tenant = 0; tenant < CFG.num_tenant; tenant++) begin
       tenant_used_next[tenant] = tenant_used[tenant] +
-          ((emit && emit_tenant == TENANT_W'(tenant)) ? COUNT_W'(emit_need) : '0) -
+          ((pick_valid && pick_tenant == TENANT_W'(tenant)) ? COUNT_W'(pick_need) : '0) -
           ((free_accept && accept_range.tenant == TENANT_W'(tenant)) ?
            COUNT_W'(accept_range.count) : '0) -
           COUNT_W'(loose_take && (loose_free_tenant == TENANT_W'(tenant)));
     end
   end
 
-  // Counters, ring pointers and the fast-grant reserve
+  // Counters and ring pointers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_total <= COUNT_W'(NUM_CHUNK);
@@ -749,8 +713,6 @@ module fxn_dmov_alloc
       fill_ptr <= '0;
       fresh_count <= '0;
       vchunk_released <= '0;
-      fast_room <= 1'b0;
-      tenant_fast <= '0;
       for (int tenant = 0; tenant < CFG.num_tenant; tenant++) begin
         tenant_used[tenant] <= '0;
       end
@@ -766,11 +728,7 @@ module fxn_dmov_alloc
       end
       for (int tenant = 0; tenant < CFG.num_tenant; tenant++) begin
         tenant_used[tenant] <= tenant_used_next[tenant];
-        tenant_fast[tenant] <= (CHUNK_W + 2)'(tenant_used_next[tenant]) + (CHUNK_W + 2)'(FAST_RESERVE) <=
-            (CHUNK_W + 2)'(tenant_cfg[tenant].credit_cap);
       end
-      fast_room <= (free_total_next >= COUNT_W'(FAST_RESERVE)) &&
-          ((vring_head_next - vring_tail_next) <= (VCHUNK_W + 1)'(NUM_VCHUNK - FAST_RESERVE));
       for (int vchunk = 0; vchunk < NUM_VCHUNK; vchunk++) begin
         if (release_push && release_vchunk == VCHUNK_W'(vchunk)) begin
           vchunk_released[vchunk] <= 1'b1;
@@ -783,7 +741,7 @@ module fxn_dmov_alloc
 
   logic unused_status;
   assign unused_status = ^{release_count, list_count, release_head.tenant, free_grant_index, d_carry.blk_offset,
-                          d_carry.second_slot, d_carry.slot, d_carry.is_list, d_carry.list_bytes, enter_ns};
+                          d_carry.is_list, d_carry.list_bytes, enter_ns};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) list_push || loose_take |-> list_in_ready)
@@ -795,20 +753,19 @@ module fxn_dmov_alloc
       piece
   ))
   else $error("fxn_dmov_alloc: piece changed before it was taken");
-  assert property (@(posedge clk) disable iff (!rst_n) slow_grant |-> piece_valid && piece.tag == d_carry.tag)
-  else $error("fxn_dmov_alloc: sized piece is not the one presented");
-  assert property (@(posedge clk) disable iff (!rst_n) c_valid |-> !d_valid || emit)
-  else $error("fxn_dmov_alloc: sizing stage overrun");
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> !read_grant || !(d_valid && d_granted))
-  else $error("fxn_dmov_alloc: two pieces handed out in one cycle");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      emit && !read_grant && d_granted |-> d_need <= NCHUNK_W'(FAST_MAX_NEED))
-  else $error("fxn_dmov_alloc: piece granted on sight needs more than the reserve allows");
-  assert property (@(posedge clk) disable iff (!rst_n) emit && !read_grant |->
-      d_carry.op inside {POP_READ, POP_WRITE, POP_COMPARE, POP_CAW, POP_LIST, POP_COPY_WRITE})
+  assert property (@(posedge clk) disable iff (!rst_n) emit |->
+      grant.op inside {POP_READ, POP_WRITE, POP_COMPARE, POP_CAW, POP_LIST, POP_COPY_WRITE})
   else $error("fxn_dmov_alloc: piece op moves no data");
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> COUNT_W'(emit_need) <= free_total)
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> COUNT_W'(pick_need) <= free_total)
   else $error("fxn_dmov_alloc: grant past the free chunks");
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |->
+      (VCHUNK_W + 1)'(pick_need) <= (VCHUNK_W + 1)'(NUM_VCHUNK) - (vring_head - vring_tail))
+  else $error("fxn_dmov_alloc: grant past the free ring positions");
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |->
+      (tenant_used[pick_tenant[TENANT_AW-1:0]] == tenant_kept[pick_tenant[TENANT_AW-1:0]]) ||
+      ((CHUNK_W + 2)'(tenant_used[pick_tenant[TENANT_AW-1:0]]) + (CHUNK_W + 2)'(pick_need) <=
+       (CHUNK_W + 2)'(tenant_cfg[pick_tenant[TENANT_AW-1:0]].credit_cap)))
+  else $error("fxn_dmov_alloc: grant over the tenant's cap");
   assert property (@(posedge clk) disable iff (!rst_n) free_total <= COUNT_W'(NUM_CHUNK))
   else $error("fxn_dmov_alloc: more free chunks than exist");
   assert property (@(posedge clk) disable iff (!rst_n) (vring_head - vring_tail) <= (VCHUNK_W + 1)'(NUM_VCHUNK))

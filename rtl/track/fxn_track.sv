@@ -221,11 +221,6 @@ module fxn_track
   // Keep the command fields the splitter needs
   assign unused_ctx_fields = ^ctx;
 
-  // Take credit reports
-  logic unused_credit;
-  assign unused_credit = ^{credit_valid, credit};
-  assign credit_room = 1'b1;
-
   // A Copy keeps its list length in bytes, minus one, where other commands keep NLB
   assign copy_ranges = 10'(ctx.cdw12[7:0]) + 10'd1;
   assign dsm_list_bytes = (NLB_W'(ctx.cdw10[7:0]) + 1'b1) << DSM_ENTRY_SHIFT;
@@ -448,7 +443,8 @@ module fxn_track
   assign win_release_bytes = release_free ? bytes_t'(release_bytes) : bytes_t'(drop_held_bytes);
 
   fxn_track_issue #(
-      .NUM_NS(NUM_NS)
+      .NUM_NS (NUM_NS),
+      .NUM_TAG(CFG.num_tag)
   ) u_issue (
       .clk(clk),
       .rst_n(rst_n),
@@ -459,6 +455,9 @@ module fxn_track
       .piece_valid(piece_valid),
       .piece_ready(piece_ready),
       .piece(piece_out),
+      .credit_valid(credit_valid),
+      .credit(credit),
+      .credit_room(credit_room),
       .space_valid(space_valid),
       .space_ready(space_ready),
       .space_piece(space_piece_out),

@@ -4,7 +4,8 @@ module fxn_track_issue
   import fxn_pkg::*;
   import fxn_track_pkg::*;
 #(
-    parameter int unsigned NUM_NS = 32
+    parameter int unsigned NUM_NS  = 32,
+    parameter int unsigned NUM_TAG = 512
 ) (
     input  logic          clk,
     input  logic          rst_n,
@@ -17,6 +18,10 @@ module fxn_track_issue
     output logic          piece_valid,
     input  logic          piece_ready,
     output piece_t        piece,
+    // Credit grants of the data mover
+    input  logic          credit_valid,
+    input  piece_credit_t credit,
+    output logic          credit_room,
     // Verify and barrier pieces toward the space engine, with the lock a Verify piece takes
     output logic          space_valid,
     input  logic          space_ready,
@@ -49,14 +54,26 @@ module fxn_track_issue
 );
 
   localparam int unsigned NS_IDX_W = (NUM_NS > 1) ? $clog2(NUM_NS) : 1;
-  localparam int unsigned READ_DEPTH = 4;
+  localparam int unsigned TAG_AW = $clog2(NUM_TAG);
+  // The data mover can still report four grants after it sees the room go
+  localparam int unsigned READ_DEPTH = 8;
+  localparam int unsigned READ_SLACK = 4;
   localparam int unsigned READ_COUNT_W = $clog2(READ_DEPTH + 1);
   localparam int unsigned FOLD_PARTS = (GRANULE_W + BUCKET_W - 1) / BUCKET_W;
+
+  // Lock request of a read piece, kept by tag until its grant
+  typedef struct packed {
+    ns_t ns;
+    trk_lock_t lock;
+  } read_lock_t;
 
   logic split_flush;
   lba_t split_slba;
   logic [NLB_W-1:0] split_nlb;
-  logic read_room;
+  logic credit_read;
+  read_lock_t read_lock_in;
+  read_lock_t read_lock;
+  tag_t read_tag;
   logic to_mover;
   logic to_media;
   piece_t split_out;
@@ -78,7 +95,6 @@ module fxn_track_issue
   bucket_t first_bucket;
   bucket_t next_bucket;
   trk_lock_t split_lock;
-  trk_lock_t piece_lock;
   logic unused_split_fields;
 
   // Hash a granule index into the namespace's own bucket range
@@ -120,17 +136,15 @@ module fxn_track_issue
     end
   end
 
-  assign unused_split_fields = ^{split_cfg, split_piece.second_slot};
+  assign unused_split_fields = ^{split_cfg, split_piece.second_slot, credit.tenant, credit.tag};
 
-  // Reserve a read command entry before the piece is offered
-  assign read_room = (read_count <= READ_COUNT_W'(READ_DEPTH - 2));
+  // Offer data pieces to the data mover, and the rest to the space engine or the media
   assign mover_free = !piece_valid || piece_ready;
   assign split_space = (split_piece.op == POP_VERIFY) || (split_piece.op == POP_WRITE_ZEROES)
       || (split_piece.op == POP_WRITE_UNCORR) || (split_piece.op == POP_DEALLOCATE);
   assign space_free = !space_valid || space_ready;
   assign to_space = split_valid && split_space && space_free;
-  assign to_mover = split_valid && !split_flush && !split_space && mover_free
-      && ((split_piece.op != POP_READ) || read_room);
+  assign to_mover = split_valid && !split_flush && !split_space && mover_free;
   assign to_media = split_valid && split_flush && media_free && media_grant[1];
   assign split_ready = to_mover || to_media || to_space;
 
@@ -182,7 +196,6 @@ module fxn_track_issue
   always_ff @(posedge clk) begin
     if (to_mover) begin
       piece <= split_out;
-      piece_lock <= split_lock;
     end
   end
 
@@ -207,17 +220,49 @@ module fxn_track_issue
     end
   end
 
-  // Ask for the shared lock once the buffer credit is granted
-  assign read_push = piece_valid && piece_ready && (piece.op == POP_READ);
+  // Keep a read piece's lock request until the data mover grants its credit
+  assign read_lock_in.ns = split_piece.ns;
+  assign read_lock_in.lock = split_lock;
+  assign credit_read = credit_valid && (credit.op == POP_READ);
+
+  fxn_lib_ram_1r1w #(
+      .DEPTH(NUM_TAG),
+      .WIDTH($bits(read_lock_t))
+  ) u_read_locks (
+      .clk(clk),
+      .write_en(to_mover && (split_piece.op == POP_READ)),
+      .write_addr(split_piece.tag[TAG_AW-1:0]),
+      .write_data(read_lock_in),
+      .read_en(credit_read),
+      .read_addr(credit.tag[TAG_AW-1:0]),
+      .read_data(read_lock)
+  );
+
+  // Ask for the shared lock in the cycle after the grant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_push <= 1'b0;
+    end else begin
+      read_push <= credit_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (credit_read) begin
+      read_tag <= credit.tag;
+    end
+  end
 
   always_comb begin
-    read_entry.tag = piece.tag;
-    read_entry.ns = piece.ns;
+    read_entry.tag = read_tag;
+    read_entry.ns = read_lock.ns;
     read_entry.mode = LOCK_SHARED;
-    read_entry.two = piece_lock.two;
-    read_entry.bucket0 = piece_lock.bucket0;
-    read_entry.bucket1 = piece_lock.bucket1;
+    read_entry.two = read_lock.lock.two;
+    read_entry.bucket0 = read_lock.lock.bucket0;
+    read_entry.bucket1 = read_lock.lock.bucket1;
   end
+
+  assign credit_room = (read_count <= READ_COUNT_W'(READ_DEPTH - READ_SLACK));
 
   fxn_lib_fifo #(
       .T(lock_acq_t),

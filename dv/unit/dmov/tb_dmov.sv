@@ -520,10 +520,21 @@ module tb_dmov;
     while (!piece_ready) @(posedge clk);
     if (!keep_valid) piece_send_valid = 1'b0;
     pieces_sent++;
-    if (model[tag].op == POP_READ) begin
-      start_media_read(tag);
-    end
   endtask
+
+  // Send a Read's media blocks once its credit is reported, as the tracker would
+  int credits_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && credit_valid) begin
+      credits_seen++;
+      if (!u_dut.grant_valid || credit.tag != u_dut.granted.tag) begin
+        $error("credit report of tag %0d outside its grant", credit.tag);
+        errors++;
+      end
+      if (credit.op == POP_READ) start_media_read(int'(credit.tag));
+    end
+  end
 
   task automatic send_op(piece_op_e op, int fmt, int nblk, int blk_offset);
     int tag;
@@ -1323,7 +1334,7 @@ module tb_dmov;
           grants_seen++;
         end
       end
-      if (piece_valid && piece_ready) begin
+      if (u_dut.grant_valid) begin
         grant_cycles.push_back(clock_count);
       end
     end
@@ -1654,10 +1665,13 @@ module tb_dmov;
     inject_errors = 0;
     $display("  %0d pieces done, %0d errors", pieces_done, errors);
 
-    $display("phase 5: back-to-back one-block pieces, one grant a cycle");
+    $display("phase 5: back-to-back one-block pieces, one grant a cycle, one every three per tenant");
     begin
       int tags[$];
       int tag;
+      int per_tenant[4];
+      int most;
+      int bound;
       for (int round = 0; round < 2; round++) begin
         tags.delete();
         if (round == 0) begin
@@ -1675,13 +1689,22 @@ module tb_dmov;
           end
         end
         grant_cycles.delete();
+        per_tenant = '{0, 0, 0, 0};
+        foreach (tags[index]) begin
+          per_tenant[model[tags[index]].fmt%4]++;
+        end
+        most = 0;
+        foreach (per_tenant[tenant]) begin
+          if (per_tenant[tenant] > most) most = per_tenant[tenant];
+        end
+        bound = (3 * most > tags.size()) ? 3 * most : tags.size();
         foreach (tags[index]) begin
           offer_piece(tags[index], index != tags.size() - 1);
         end
-        @(posedge clk);
-        if (grant_cycles.size() != tags.size() || grant_cycles[$] - grant_cycles[0] != tags.size() - 1) begin
-          $error("%0d one-block %s granted in %0d cycles, expected %0d", tags.size(),
-                 round ? "reads" : "writes", grant_cycles[$] - grant_cycles[0] + 1, tags.size());
+        repeat (12) @(posedge clk);
+        if (grant_cycles.size() != tags.size() || grant_cycles[$] - grant_cycles[0] + 1 > bound + 2) begin
+          $error("%0d one-block %s granted in %0d cycles, expected at most %0d", tags.size(),
+                 round ? "reads" : "writes", grant_cycles[$] - grant_cycles[0] + 1, bound + 2);
           errors++;
         end
         $display("  %0d one-block %s granted in %0d cycles", tags.size(), round ? "reads" : "writes",
@@ -1710,7 +1733,7 @@ module tb_dmov;
       repeat (3000) @(posedge clk);
       $display("  %0d of 5 pieces of 129 chunks granted with writes held, %0d chunks held",
                grants_seen - granted_before, held_total);
-      if (grants_seen - granted_before != 3 || !piece_valid) begin
+      if (grants_seen - granted_before != 3 || u_dut.u_alloc.u_credit.list_count[1] != 2) begin
         $error("a full buffer granted %0d of 5 pieces of 129 chunks, expected 3",
                grants_seen - granted_before);
         errors++;

@@ -129,8 +129,6 @@ module tb_track;
   logic credit_valid;
   piece_credit_t credit;
   logic credit_room;
-  assign credit_valid = 1'b0;
-  assign credit = '0;
   piece_t piece;
   logic dmov_evt_valid;
   logic dmov_evt_ready;
@@ -615,6 +613,11 @@ module tb_track;
     end
   end
 
+  // Pieces taken and waiting for their credit report
+  piece_credit_t credit_wait[$];
+  int credits_reported = 0;
+  int credits_passed = 0;
+
   // Data mover model: credit stalls, then landed events
   always @(posedge clk) begin
     piece_ready <= ($urandom_range(0, 99) >= busy_pct);
@@ -688,7 +691,30 @@ module tb_track;
       tags[tag].fua = cmds[slot].fua;
       tags[tag].lr = cmds[slot].lr;
       tags[tag].accepted = 1'b1;
-      if (piece.op != POP_READ) begin
+      credit_wait.push_back('{tag: tag_t'(tag), tenant: piece.tenant, op: piece.op});
+    end
+  end
+
+  // Grant credit out of order between tenants and in order within one, then land write data
+  always @(posedge clk) begin
+    credit_valid <= 1'b0;
+    if (rst_n && credit_room && (credit_wait.size() != 0) && ($urandom_range(0, 99) >= busy_pct)) begin
+      int pick;
+      int tag;
+      timed_evt_t plan;
+      pick = $urandom_range(0, credit_wait.size() - 1);
+      for (int index = 0; index < pick; index++) begin
+        if (credit_wait[index].tenant == credit_wait[pick].tenant) begin
+          pick = index;
+          break;
+        end
+      end
+      if (pick != 0) credits_passed++;
+      credits_reported++;
+      credit_valid <= 1'b1;
+      credit <= credit_wait[pick];
+      tag = int'(credit_wait[pick].tag);
+      if (credit_wait[pick].op != POP_READ) begin
         plan.due = cycle + $urandom_range(2, 120);
         plan.evt.tag = tag_t'(tag);
         plan.evt.kind = PEV_WR_LANDED;
@@ -699,6 +725,7 @@ module tb_track;
         tags[tag].host_blk = int'(plan.evt.blk);
         dmov_plan.push_back(plan);
       end
+      credit_wait.delete(pick);
     end
   end
 
@@ -1255,6 +1282,11 @@ module tb_track;
     $display("compares %0d, fused pairs %0d, miscompares %0d, lock checks %0d, barriers %0d",
              compares, caws, miscompares, lock_checks, barriers);
     $display("atomic granule-spanning writes %0d", atomic_writes);
+    $display("credit reports %0d, %0d of them ahead of an older piece of another tenant",
+             credits_reported, credits_passed);
+    if (credits_reported != pieces_seen || credits_passed == 0) begin
+      fail("credit reports do not match the pieces, or no report passed another tenant's piece");
+    end
     if (errors == 0 && completed == commands_sent) begin
       $display("TEST PASSED");
     end else begin
