@@ -463,8 +463,10 @@ The stage runs in three steps, and picks one piece a cycle:
        the pick. The credit report goes to the tracker, and the tenant's next head
        is loaded from the successor.
 
-A tenant is ready again in the cycle after its next head is loaded, so each tenant
-is granted at most once every three cycles, and all tenants together once a cycle.
+A tenant is ready again in the cycle after its next head is loaded, so a tenant
+with several pieces waiting is granted at most once every three cycles, and all
+tenants together once a cycle. A piece that joins a list as its only piece becomes
+the head at once.
 A one-block piece is granted six cycles after the tracker offers it to an empty
 list. No piece is granted on sight any more.
 

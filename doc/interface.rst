@@ -2570,8 +2570,8 @@ passed over by a later piece of its own tenant. Between tenants the order is fre
 within the rules below, so a piece that waits for its tenant's CREDIT_CAP holds
 back no other tenant.
 
-The credit stage grants at most one piece a cycle, and a tenant at most one piece
-every three cycles. Among the tenants whose oldest piece fits (its chunks are free,
+The credit stage grants at most one piece a cycle, and a tenant with several
+pieces waiting at most one piece every three cycles. Among the tenants whose oldest piece fits (its chunks are free,
 and the tenant rule above allows it), it takes turns in rounds. A piece costs one
 turn for each 4 KiB of its data, at least one and at most sixteen (a 64 KiB piece
 costs sixteen, a piece of one 512-byte block costs one). In each round every tenant
