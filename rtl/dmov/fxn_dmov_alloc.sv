@@ -28,6 +28,7 @@ module fxn_dmov_alloc
     input  logic                                         sink_room,
     input  logic                                         copy_room,
     input  logic                                         credit_room,
+    output logic        [  CFG.num_tenant-1:0]           tenant_hold,
     // Granted piece
     output logic                                         grant_valid,
     output dmov_piece_t                                  grant,
@@ -470,7 +471,8 @@ module fxn_dmov_alloc
       .pick_tenant(pick_tenant),
       .pick_need(pick_need),
       .grant_valid(emit),
-      .grant_record(grant_record)
+      .grant_record(grant_record),
+      .backlog(tenant_hold)
   );
 
   // Keep the ring position of each pick until its grant

@@ -10,7 +10,8 @@ module fxn_dmov_credit
     localparam int unsigned RING_W = COUNT_W + 1,
     localparam int unsigned NCHUNK_W = DMOV_NCHUNK_W,
     localparam int unsigned TURN_W = 4,
-    localparam int unsigned CMP_W = NCHUNK_W + RING_W
+    localparam int unsigned CMP_W = NCHUNK_W + RING_W,
+    localparam int unsigned NUM_TENANT_PORT = CFG.num_tenant
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -38,13 +39,18 @@ module fxn_dmov_credit
     output logic        [NCHUNK_W-1:0] pick_need,
     // Granted piece, two cycles after its pick
     output logic                       grant_valid,
-    output RECORD_T                    grant_record
+    output RECORD_T                    grant_record,
+    // Tenants whose lists hold back their admissions
+    output logic        [NUM_TENANT_PORT-1:0] backlog
 );
 
   localparam int unsigned NUM_TENANT = CFG.num_tenant;
   localparam int unsigned TENANT_AW = (NUM_TENANT > 1) ? $clog2(NUM_TENANT) : 1;
   localparam int unsigned TAG_AW = $clog2(CFG.num_tag);
   localparam int unsigned LIST_W = TAG_AW + 1;
+  // A tenant with this many pieces waiting gets no more admitted, so its waiting pieces can't
+  // fill the shared admission window
+  localparam int unsigned HOLD_PIECES = 2;
 
   // Successor of a piece in its list, with the fields its pick needs
   typedef struct packed {
@@ -55,6 +61,7 @@ module fxn_dmov_credit
   } next_t;
 
   logic [LIST_W-1:0] list_count[NUM_TENANT];
+  logic [LIST_W-1:0] list_count_next[NUM_TENANT];
   logic [TAG_AW-1:0] head_tag[NUM_TENANT];
   logic [TAG_AW-1:0] tail_tag[NUM_TENANT];
   logic [NUM_TENANT-1:0] head_ok;
@@ -229,18 +236,26 @@ module fxn_dmov_credit
     end
   end
 
+  always_comb begin
+    for (int tenant = 0; tenant < NUM_TENANT; tenant++) begin
+      list_count_next[tenant] = list_count[tenant] +
+          LIST_W'(append_valid && (append_index == TENANT_AW'(tenant))) -
+          LIST_W'(pick_valid && (pick_index == TENANT_AW'(tenant)));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_ok <= '0;
+      backlog <= '0;
       for (int tenant = 0; tenant < NUM_TENANT; tenant++) begin
         list_count[tenant] <= '0;
       end
     end else begin
       head_ok <= head_ok_next;
       for (int tenant = 0; tenant < NUM_TENANT; tenant++) begin
-        list_count[tenant] <= list_count[tenant] +
-            LIST_W'(append_valid && (append_index == TENANT_AW'(tenant))) -
-            LIST_W'(pick_valid && (pick_index == TENANT_AW'(tenant)));
+        list_count[tenant] <= list_count_next[tenant];
+        backlog[tenant] <= (list_count_next[tenant] >= LIST_W'(HOLD_PIECES));
       end
     end
   end

@@ -15,6 +15,8 @@ module fxn_rate
     input  ns_cfg_t                     ns_cfg           [CFG.num_ns],
     input  io_cfg_t                     io_cfg,
     input  logic       [CFG.num_qp-1:0] sq_deleting,
+    // Tenants whose credit lists are full enough to hold their admissions
+    input  logic   [CFG.num_tenant-1:0] tenant_hold,
     // Commands from decode
     input  logic                        adm_req_valid,
     output logic                        adm_req_ready,
@@ -37,6 +39,7 @@ module fxn_rate
 
   localparam int unsigned NUM_NS = CFG.num_ns;
   localparam int unsigned NS_IDX_W = (NUM_NS > 1) ? $clog2(NUM_NS) : 1;
+  localparam int unsigned TENANT_AW = (CFG.num_tenant > 1) ? $clog2(CFG.num_tenant) : 1;
   localparam int unsigned QP_IDX_W = $clog2(CFG.num_qp);
   localparam int unsigned NUM_KIND = 4;
   localparam int unsigned MANT_W = 17;
@@ -123,6 +126,7 @@ module fxn_rate
   logic [NUM_NS-1:0] tokens_next;
   logic any_tokens;
   logic [NUM_NS-1:0] admissible;
+  logic [NUM_NS-1:0] held;
   logic [NUM_NS-1:0] admissible_next;
   deficit_t deficit[NUM_NS];
   logic [LINGER_W-1:0] linger[NUM_NS];
@@ -295,17 +299,19 @@ module fxn_rate
       tokens[n] = ((head[n].mask & ~positive[n]) == '0);
       tokens_next[n] = ((head_next[n].mask & ~positive_next[n]) == '0);
       credit[n] = !deficit[n][DEFICIT_W-1] && (deficit[n] != '0);
+      held[n] = tenant_hold[TENANT_AW'(ns_cfg[n].tenant)];
     end
   end
 
   // The registered eligibility sees the Soft rule one cycle late, so a Soft namespace without
   // tokens can still be selected in the first cycle in which another waiting piece holds them
-  assign any_tokens = ((pending & tokens) != '0);
+  assign any_tokens = ((pending & tokens & ~held) != '0);
 
   always_comb begin
     for (int n = 0; n < NUM_NS; n++) begin
-      admissible[n] = pending[n] && (tokens[n] || (soft_limit[n] && !any_tokens));
-      admissible_next[n] = (count_next[n] != '0) && (tokens_next[n] || (soft_limit[n] && !any_tokens));
+      admissible[n] = pending[n] && !held[n] && (tokens[n] || (soft_limit[n] && !any_tokens));
+      admissible_next[n] = (count_next[n] != '0) && !held[n] &&
+          (tokens_next[n] || (soft_limit[n] && !any_tokens));
     end
   end
 
@@ -496,7 +502,7 @@ module fxn_rate
       end
     end else begin
       for (int n = 0; n < NUM_NS; n++) begin
-        if (taken[n] || !pending[n] || !tokens[n]) begin
+        if (taken[n] || !pending[n] || !tokens[n] || held[n]) begin
           waited[n] <= '0;
         end else if (select && (waited[n] != WAIT_W'(ADMIT_BOUND))) begin
           waited[n] <= waited[n] + 1'b1;

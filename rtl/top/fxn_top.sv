@@ -258,6 +258,7 @@ module fxn_top
   logic credit_valid;
   piece_credit_t credit;
   logic credit_room;
+  logic [CFG.num_tenant-1:0] tenant_hold;
   piece_t piece;
   logic dmov_evt_valid;
   logic dmov_evt_ready;
@@ -630,6 +631,7 @@ module fxn_top
       .ns_cfg(ns_cfg),
       .io_cfg(io_cfg),
       .sq_deleting(rate_abort),
+      .tenant_hold(tenant_hold),
       .adm_req_valid(adm_req_valid),
       .adm_req_ready(adm_req_ready),
       .adm_req(adm_req),
@@ -895,6 +897,7 @@ module fxn_top
       .credit_valid(credit_valid),
       .credit(credit),
       .credit_room(credit_room),
+      .tenant_hold(tenant_hold),
       .evt_valid(dmov_evt_valid),
       .evt_ready(dmov_evt_ready),
       .evt(dmov_evt),

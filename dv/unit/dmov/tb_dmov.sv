@@ -25,6 +25,7 @@ module tb_dmov;
   logic credit_valid;
   piece_credit_t credit;
   logic credit_room;
+  logic [CFG.num_tenant-1:0] tenant_hold;
   assign credit_room = 1'b1;
   piece_t piece = '0;
   logic evt_valid;
@@ -101,6 +102,7 @@ module tb_dmov;
       .credit_valid(credit_valid),
       .credit(credit),
       .credit_room(credit_room),
+      .tenant_hold(tenant_hold),
       .evt_valid(evt_valid),
       .evt_ready(evt_ready),
       .evt(evt),
