@@ -477,6 +477,20 @@ its read lock queue in the cycle after the report. That queue holds eight entrie
 and ``credit_room`` is low while it holds more than four, the most that the three
 steps and the RAM read can still push.
 
+A tenant whose list holds two pieces or more is held at admission. The allocator
+sends the rate limiter one registered bit per tenant (``tenant_hold``), and the
+rate limiter treats every namespace of a held tenant as one that may not be
+admitted, as if it had no tokens. This keeps a tenant that waits at its cap from
+filling the shared admission window and the media tags with waiting pieces. A held
+tenant's list drains without any further admission of its own, because each of its
+pieces is granted once its tenant's granted pieces end, as the tenant rule allows.
+
+The virtual ring has two positions for every chunk (1,024 in the full build), and
+its tail passes only released positions. A granted piece that lives long, such as
+a Copy destination piece while it reads its sources one after another, therefore
+stops the grants of every tenant once the ring has wrapped round to it. The lists
+don't remove this coupling.
+
 An instance reset clears the lists, counters, rounds and reservation. The two RAMs
 are not cleared, because an entry is read only after it has been written. A
 controller reset or SQ deletion removes nothing from the lists. Every piece in
@@ -579,12 +593,13 @@ both cases.
 Resource order
 --------------
 
-Resources are taken in one order: command slot, admission, buffer credit and read
-IDs, region locks, media tag. A holder waits only for resources later in that order
-or for port responses, so no wait cycle can form. A piece in a credit list holds
-its command slot, its admission bytes and its media tag, and no buffer chunk. Only
-pieces of its own tenant are ahead of it in the list, and the credit stage never
-waits on a later resource, so the lists add no wait cycle. A first fused command holds a
+Resources are taken in one order: command slot, admission with its media tag,
+buffer credit and read IDs, region locks. A holder waits only for resources later
+in that order or for port responses, so no wait cycle can form, and a granted
+piece never waits for a tag. A piece in a credit list holds its command slot, its
+admission bytes and its media tag, and no buffer chunk. Only pieces of its own
+tenant are ahead of it in the list, and the credit stage never waits on a later
+resource, so the lists add no wait cycle. A first fused command holds a
 slot while it waits for the next entry of its SQ. Each tenant has one slot in
 reserve for that entry, outside its quota, so first fused commands that fill a
 quota can't keep their second halves out.

@@ -2367,8 +2367,9 @@ Admission and isolation
 Every I/O command that passes decode waits in its namespace's queue, and the
 commands of one namespace start in arrival order. A command runs as pieces, each
 inside one lock granule and at most 64 KiB, and every piece is admitted on its own.
-A piece is admitted when its namespace's token buckets allow it and its bytes fit
-the admission window. The window is the data bytes of pieces admitted and not yet
+A piece is admitted when its namespace's token buckets allow it, its bytes fit
+the admission window, and its tenant has fewer than two pieces waiting for buffer
+credit (see Buffer credit order). The window is the data bytes of pieces admitted and not yet
 finished, plus the new piece's, at most ADMIT_WINDOW. A piece is always admitted
 when no other piece is in progress. At most one piece is admitted a cycle, and a
 namespace is never admitted in two consecutive cycles.
@@ -2585,6 +2586,10 @@ chunks. When the sum of the CREDIT_CAP values, plus 11 chunks for each Copy and
 Dataset Management command in flight, stays below the buffer's 512 chunks less
 those of the largest piece, a piece that its tenant rule allows finds its chunks
 free unless the ring of virtual chunk positions is held up by a long-lived piece.
+The ring has two positions for every chunk of the buffer, and a granted piece
+keeps its positions until it ends, so R also covers the rest of the life of the
+oldest granted piece of any tenant. For a Copy destination piece that is one media
+read for each of its source ranges, up to 128, one after another.
 
 A piece at the head of its tenant's list whose tenant rule allows it is therefore
 granted within the following bound, in cycles:
@@ -2598,8 +2603,14 @@ another tenant holds the reservation, and zero when its chunks are free. With 4 
 pieces and one other tenant, W is at most 20 cycles beyond R. A piece of one block
 reaches the head of an empty list six cycles after the tracker issues it.
 
-While a piece waits for credit it holds the resources below, and the credit stage
-adds nothing else to them:
+A tenant with two pieces or more waiting for credit gets no piece admitted until
+its list is shorter. Pieces admitted before the hold took effect still join the
+list. The hold reaches admission two cycles after the list grows, and an admitted
+piece reaches the list about ten cycles after its admission, with at most one
+admission a cycle, so a tenant has at most P = 14 pieces waiting for credit. They
+hold at most P x 64 KiB of the admission window and P media tags.
+
+While a piece waits for credit it holds the resources below:
 
 .. list-table::
    :header-rows: 1
@@ -2612,17 +2623,17 @@ adds nothing else to them:
      - SLOT_QUOTA, and one more for the second command of a fused pair
    * - Admission window
      - yes, its data bytes
-     - none of its own, ADMIT_WINDOW is shared
+     - the bytes of P pieces
    * - Media tag
      - yes, the piece's tag
-     - none of its own, one tag per admitted piece
+     - P tags
    * - Buffer chunks
      - none
      - CREDIT_CAP, plus up to 11 chunks of kept lists per Copy or Dataset
        Management command
    * - Place in a credit list
      - yes
-     - the tenant's issued pieces, a list entry per media tag
+     - P entries
 
 At an instance reset the lists are emptied with the rest of the block. A
 controller reset (CC.EN cleared) and an SQ deletion remove nothing from the lists.
