@@ -241,9 +241,18 @@
     set_vector(1, 64'hFEE0_1000, 32'h101);
     host_enable();
     set_tenant(0, 16);
-    // Give the flood most slots, and with +flood_caps half the buffer and half the host read cap
-    if ($test$plusargs("flood_caps")) set_tenant(1, 192, 256, 20480);
-    else set_tenant(1, 192);
+    // Give the flood most slots, and with +flood_caps half the buffer and half the host read cap,
+    // or the caps that +flood_credit_cap and +flood_read_cap name
+    if ($test$plusargs("flood_caps")) begin
+      int credit_cap = 256;
+      int read_cap = 20480;
+      void'($value$plusargs("flood_credit_cap=%d", credit_cap));
+      void'($value$plusargs("flood_read_cap=%d", read_cap));
+      $display("flood tenant caps: %0d chunks, %0d read bytes", credit_cap, read_cap);
+      set_tenant(1, 192, credit_cap, read_cap);
+    end else begin
+      set_tenant(1, 192);
+    end
     set_namespace(0, 1, 0, 0, 0, 1 << 16);
     set_namespace(1, 1, 0, 0, 1, 1 << 16);
     env.preload_blocks(0, 0, 256);
