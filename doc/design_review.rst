@@ -231,3 +231,31 @@ Review of the changes of this release
      - question
      - No design change was needed. Completion counts each host write of a slot as it is issued and each response as it returns, and writes the CQE only when the count is zero. The specification now says so.
      - The host memory model fails any CQE issued before a data write of its command has its response. Top-level test ``victim_64k_beside_4k_flood`` starts every other victim Read 32 bytes into its page, so its paused pieces write shared lines twice. Its run reported no CQE ahead of a response (it fails only its latency figure).
+
+Review of the per-tenant shared stages
+--------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R27
+     - Tenant 1 floods 64 KiB Writes over 64 SQs with SLOT_QUOTA 192, CREDIT_CAP 64 chunks and READ_CAP 8 KiB, so one flood piece is granted at a time and each takes about 5,600 cycles. Admission sees no credit state and admits flood pieces until the 1 MiB window holds 16 of them, 15 of which wait in tenant 1's credit list. A 4 KiB Read of tenant 0 then waits up to about 11,200 cycles for admission, against a solo latency of about 2,490 cycles.
+     - high
+     - A tenant whose credit list holds two pieces or more is held at admission. The allocator sends the rate limiter a registered bit per tenant (``tenant_hold``), and the rate limiter treats the namespaces of a held tenant as not admissible, as if they had no tokens. The specification bounds a tenant's waiting pieces, and the window bytes and media tags they hold, by 14 pieces. That bound is derived from the pipeline and not checked by an assertion.
+     - Top-level run ``victim_write_flood_64k_small_caps`` (the review's case: 64 KiB Writes, CREDIT_CAP 64, READ_CAP 8 KiB). Its figure is in the README's known issues.
+   * - R28
+     - Tenant 1 runs a Copy whose destination is one 64 KiB piece with 128 one-block sources, read one after another for at least 115,200 cycles, while tenant 2 floods 4 KiB Reads. Once the grants after the Copy piece have used the rest of the ring of virtual chunk positions, no piece of any tenant fits, and tenant 0's Read waits until the Copy piece is written, up to about 110,000 cycles. The bound W hid this in R.
+     - high
+     - Not fixed. The specification now gives the ring's size (two positions per chunk), says that R covers the rest of the life of the oldest granted piece of any tenant, and names the Copy destination piece as the long-lived case. Releasing a Copy staging region's ring positions at grant, as kept lists do, or cutting Copy destination pieces after a fixed number of source reads, was not built.
+     - Not covered. No run holds a Copy destination piece beside a flood. Listed in the README's known issues.
+   * - R29
+     - The resource order listed the media tag after region locks, while a piece gets its tag at admission and holds it in the credit list. No wait cycle follows, but the stated rule was false.
+     - low
+     - No design change was needed. The design guide now gives the order as command slot, admission with its media tag, buffer credit and read IDs, region locks, and says that a granted piece never waits for a tag.
+     - Not covered by a test of its own.

@@ -2569,7 +2569,8 @@ Copy destination and list pieces) waits in its tenant's credit list. The pieces 
 one tenant are granted in the order the tracker issued them, and a piece is never
 passed over by a later piece of its own tenant. Between tenants the order is free
 within the rules below, so a piece that waits for its tenant's CREDIT_CAP holds
-back no other tenant.
+back no other tenant at the credit stage. The exception is the ring of virtual
+chunk positions described below.
 
 The credit stage grants at most one piece a cycle, and a tenant with several
 pieces waiting at most one piece every three cycles. Among the tenants whose oldest piece fits (its chunks are free,

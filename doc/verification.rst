@@ -222,6 +222,8 @@ the table says otherwise, so every piece is 4 KiB.
      - One-block fused pairs on a Hard namespace at RATE_IOPS 4,551 with WRIOPSR 2, then beside 4 KiB Writes at RATE_BW 18,204 with WRBWR 1.5. A pair's media read and write are charged 1 and WRIOPSR commands, or its bytes once and WRBWR times, which adds up to the pair's charge in the specification. The figure is the error of the charge against the ceiling over 200,000 cycles, within 3%, and every pair must complete with success.
    * - ``victim_read_flood_64k``, ``victim_write_flood_64k``
      - The victim runs above, with the flood tenant sending 64 KiB Reads or Writes on a namespace whose lock granule is 16 blocks of 4 KiB, so every flood command is one 64 KiB piece. Each flood command reuses one of 160 host buffers of 16 pages behind a PRP list, so at most 160 flood commands are outstanding. Same figures and target.
+   * - ``victim_write_flood_64k_small_caps``
+     - ``victim_write_flood_64k`` with the flood tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB (plusargs ``+flood_caps +flood_credit_cap=64 +flood_read_cap=8192``), so every flood piece is over its tenant's cap and is granted only when the piece before it has ended. It shows whether the waiting flood pieces keep the victim out at admission. Same figures and target.
    * - ``victim_64k_beside_4k_flood``
      - The victim and flood queues of ``victim_read_flood``, with tenant 0 sending 64 KiB Reads at queue depth 1 on a namespace whose lock granule is 16 blocks of 4 KiB, so each is one piece held over 16 turns. Every other victim Read starts 32 bytes into its first page, so its paused turns share host lines. Same figures and target, and the victim's mean time before its media request.
    * - ``verify_big_shortage``, ``copy_big_shortage``
@@ -729,6 +731,17 @@ sends write go only for a Compare-and-Write that matched, and checks the engine'
 frees against its credit model. The tracker's unit testbench models the data
 mover's side of the Compare contract, so a Compare that fails to land gets its
 ``PEV_CMP_DONE`` there from the model.
+
+The tracker's unit testbench also plays the data mover's credit stage. It takes
+each piece and reports its credit grant later, picking a waiting piece at random
+and then the oldest waiting piece of the same tenant, so grants pass other tenants'
+older pieces while each tenant's stay in order. It fails unless every piece gets
+one report and some report passes another tenant's piece. ``dmov_unit`` starts a
+Read's media blocks on its credit report, checks that each report matches the
+grant of that cycle, and in its back-to-back phase expects 32 one-block pieces to
+be granted within the larger of 32 cycles and three cycles for each piece of the
+busiest tenant, plus two. Its full-buffer phase expects the two pieces that don't
+fit to wait in their tenant's credit list.
 
 The last phase of ``dmov_unit`` sends ``POP_ZEROES_PI`` pieces of every format
 with metadata, on namespaces of Types 1 to 3 with both Guard sizes, and

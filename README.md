@@ -143,10 +143,10 @@ cells. The flow, its constraints and its results are described in
 | Hard command limit, error of the charged commands over 200,000 cycles (1 GB/s 4 KiB mix, 8 GB/s 4 KiB Writes, 8 GB/s 128 KiB Reads, WRIOPSR 2) | within 3% | 0.43%, 0.00%, 0.03% | `make test TEST=hard_commands` |
 | Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.20%, -1.21%, -1.20% | `make test TEST=soft_share_bytes` |
 | Soft sharing under a backend shortage, the same error for RATE_IOPS 2:1 on 4 KiB commands (review case D10 scaled by six) | within 5% | -1.38%, 2.75% | `make test TEST=soft_share_commands` |
-| Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 3,088 against 2,490 cycles, 1.24 times, with the flood at 61.7 bytes a cycle | `make test TEST=victim_read_flood` |
+| Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 2,794 against 2,498 cycles, 1.12 times, with the flood at 61.6 bytes a cycle, measured after the credit lists by tenant | `make test TEST=victim_read_flood` |
 | The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 3,090 against 2,490 cycles, 1.24 times | `make test TEST=victim_read_flood_caps` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,947 against 2,490 cycles, 1.18 times | `make test TEST=victim_write_flood` |
-| Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 7,389 against 2,490 cycles, 2.97 times (8,371 when host-out served whole pieces), see known issue 5 | `make test TEST=victim_read_flood_64k` |
+| Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,063 against 2,498 cycles, 1.23 times, with the flood at 61.6 bytes a cycle, measured after the credit lists by tenant (7,389 cycles, 2.97 times, before them) | `make test TEST=victim_read_flood_64k` |
 | The same beside a flood of 64 KiB Writes | under 2 times | 7,202 against 2,490 cycles, 2.89 times, see known issue 5 | `make test TEST=victim_write_flood_64k` |
 | Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo | under 2 times | 14,042 against 4,427 cycles, 3.17 times, see known issue 5 | `make test TEST=victim_64k_beside_4k_flood` |
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
@@ -223,20 +223,13 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    cover 65,536 blocks, so at a low Hard rate either can keep CSTS.RDY set past
    CAP.TO (20 s). Their pieces that have not been requested yet are not
    cancelled at a controller reset.
-4. Read data goes to the host in 4 KiB turns by tenant, but the buffer credit
-   stage and host-in still serve pieces in the tracker's order. The tracker
-   presents one piece at a time and the data mover's ready on that channel is the
-   credit grant, so the allocator has no other piece to choose, and a tenant
-   round robin there needs a tracker that offers a piece of each waiting tenant.
-   Host-in takes the walker's answers in grant order and issues its reads from one
-   request register, so a read that waits for its tenant's READ_CAP holds back
-   every write piece behind it. A flood tenant of 4 KiB Writes with a lowered
+4. Read data goes to the host in 4 KiB turns by tenant, and pieces wait for
+   buffer credit in lists by tenant, but host-in still serves pieces in grant
+   order. Host-in takes the walker's answers in grant order and issues its reads
+   from one request register, so a read that waits for its tenant's READ_CAP holds
+   back every write piece behind it. A flood tenant of 4 KiB Writes with a lowered
    READ_CAP therefore slows the Writes of every other tenant granted behind its
-   pieces (review row R23), and no Write-flood victim run with lowered caps exists.
-   In an instrumented run of the 4 KiB read flood, before the turns were built, a
-   victim Read waited about 250 cycles more than alone for buffer credit, behind
-   the flood's pieces, and about 230 more behind the flood blocks that host-out had
-   already started.
+   pieces (review row R23).
 5. Beside a flood of 64 KiB Reads, the victim's 99th percentile is 7,389 cycles,
    2.97 times its solo figure, against 8,371 cycles (3.36 times) when host-out
    served whole pieces, so `victim_read_flood_64k` still misses the target of 2
@@ -394,9 +387,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     If the buffer fills with lists, no piece gets credit, so firmware must keep the
     sum of the caps, plus 11 chunks for every Copy and Dataset Management command
     that the slot quotas allow at once, below the buffer's 512 chunks less the
-    chunks of its largest piece. No test fills the buffer with lists, and the
-    credit stage still grants in the tracker's order, so a piece over its cap
-    holds every tenant behind it until its own tenant's pieces end.
+    chunks of its largest piece. No test fills the buffer with lists.
 22. A Copy whose destination run is longer than 131,071 blocks overflows the
     tracker's block counts, so firmware must keep MCL below that. PRINFOW checks
     are made as the sources land and again on the write stream, and the second
