@@ -2606,7 +2606,7 @@ reaches the head of an empty list six cycles after the tracker issues it.
 
 A tenant with two pieces or more waiting for credit gets no piece admitted until
 its list is shorter. Pieces admitted before the hold took effect still join the
-list. The hold reaches admission two cycles after the list grows, and an admitted
+list. The hold reaches admission three cycles after the list grows, and an admitted
 piece reaches the list about ten cycles after its admission, with at most one
 admission a cycle, so a tenant has at most P = 14 pieces waiting for credit. They
 hold at most P x 64 KiB of the admission window and P media tags.

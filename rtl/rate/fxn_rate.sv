@@ -299,7 +299,17 @@ module fxn_rate
       tokens[n] = ((head[n].mask & ~positive[n]) == '0);
       tokens_next[n] = ((head_next[n].mask & ~positive_next[n]) == '0);
       credit[n] = !deficit[n][DEFICIT_W-1] && (deficit[n] != '0);
-      held[n] = tenant_hold[TENANT_AW'(ns_cfg[n].tenant)];
+    end
+  end
+
+  // Register each namespace's hold, off the path into the eligibility
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      for (int n = 0; n < NUM_NS; n++) begin
+        held[n] <= tenant_hold[TENANT_AW'(ns_cfg[n].tenant)];
+      end
     end
   end
 
