@@ -478,3 +478,22 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     it answers a command pushed from the last stage, and only the assertion "two
     events of one Copy in the pipeline" checks this. A walk start also holds back
     every piece while it waits, whichever Copy the piece belongs to.
+33. The ring of virtual chunk positions still couples tenants (review row R28).
+    Its tail passes only released positions, so a granted piece that lives long,
+    such as a Copy destination piece that reads up to 128 sources one after
+    another, stops the grants of every tenant once the ring has wrapped round to
+    it. No run holds such a piece beside a flood.
+34. A tenant is held at admission while two of its pieces wait for buffer credit.
+    The bound of 14 waiting pieces a tenant that the interface specification
+    derives from this is not checked by an assertion or measured by a run.
+35. The buffer credit stage's pick (a round robin over 32 tenants from registered
+    ready bits, the free count update, and the next cycle's 32 fit comparisons) and
+    the registered admission hold in the rate limiter have not been synthesized,
+    so whether they meet 2,222 ps is not known. The synthesis figures above were
+    measured before them. The credit stage keeps a record of 230 bits and a
+    successor of 23 bits for each of the 512 tags in RAM.
+36. No piece is granted on sight any more, so a one-block piece is granted six
+    cycles after the tracker offers it to an empty list. A tenant with several
+    pieces waiting is granted at most once every three cycles. `dmov_unit` was
+    changed to expect these rates, and `make formal` was not run on the reduced
+    build since the credit lists were added.
