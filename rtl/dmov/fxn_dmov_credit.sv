@@ -10,38 +10,37 @@ module fxn_dmov_credit
     localparam int unsigned RING_W = COUNT_W + 1,
     localparam int unsigned NCHUNK_W = DMOV_NCHUNK_W,
     localparam int unsigned TURN_W = 4,
-    localparam int unsigned CMP_W = NCHUNK_W + RING_W,
-    localparam int unsigned NUM_TENANT_PORT = CFG.num_tenant
+    localparam int unsigned CMP_W = NCHUNK_W + RING_W
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  tenant_cfg_t                tenant_cfg  [CFG.num_tenant],
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  tenant_cfg_t                      tenant_cfg    [CFG.num_tenant],
     // Sized pieces, with their turns less one
-    input  logic                       append_valid,
-    input  tag_t                       append_tag,
-    input  tenant_t                    append_tenant,
-    input  logic        [NCHUNK_W-1:0] append_need,
-    input  logic        [  TURN_W-1:0] append_turns,
-    input  logic                       append_copy,
-    input  RECORD_T                    append_record,
+    input  logic                             append_valid,
+    input  tag_t                             append_tag,
+    input  tenant_t                          append_tenant,
+    input  logic        [      NCHUNK_W-1:0] append_need,
+    input  logic        [        TURN_W-1:0] append_turns,
+    input  logic                             append_copy,
+    input  RECORD_T                          append_record,
     // Counters as they stand in the next cycle
-    input  logic        [ COUNT_W-1:0] free_next,
-    input  logic        [  RING_W-1:0] ring_free_next,
-    input  logic        [ COUNT_W-1:0] used_next   [CFG.num_tenant],
-    input  logic        [ COUNT_W-1:0] kept_next   [CFG.num_tenant],
+    input  logic        [       COUNT_W-1:0] free_next,
+    input  logic        [        RING_W-1:0] ring_free_next,
+    input  logic        [       COUNT_W-1:0] used_next     [CFG.num_tenant],
+    input  logic        [       COUNT_W-1:0] kept_next     [CFG.num_tenant],
     // Room behind the grant
-    input  logic                       sink_room,
-    input  logic                       copy_room,
-    input  logic                       credit_room,
+    input  logic                             sink_room,
+    input  logic                             copy_room,
+    input  logic                             credit_room,
     // Pick, counted by the allocator in the same cycle
-    output logic                       pick_valid,
-    output tenant_t                    pick_tenant,
-    output logic        [NCHUNK_W-1:0] pick_need,
+    output logic                             pick_valid,
+    output tenant_t                          pick_tenant,
+    output logic        [      NCHUNK_W-1:0] pick_need,
     // Granted piece, two cycles after its pick
-    output logic                       grant_valid,
-    output RECORD_T                    grant_record,
+    output logic                             grant_valid,
+    output RECORD_T                          grant_record,
     // Tenants whose lists hold back their admissions
-    output logic        [NUM_TENANT_PORT-1:0] backlog
+    output logic        [CFG.num_tenant-1:0] backlog
 );
 
   localparam int unsigned NUM_TENANT = CFG.num_tenant;
@@ -166,7 +165,7 @@ module fxn_dmov_credit
 
   // Start the next round in the cycle the current one runs dry
   assign new_round = gate && (fresh == '0) && (ready != '0);
-  assign request = gate ? ((fresh != '0) ? fresh : renew) : '0;
+  assign request   = gate ? ((fresh != '0) ? fresh : renew) : '0;
 
   fxn_lib_rr_arb #(
       .N(NUM_TENANT)
@@ -189,16 +188,16 @@ module fxn_dmov_credit
   // Read the record and the successor of the pick
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid <= 1'b0;
-      read_load <= 1'b0;
+      read_valid  <= 1'b0;
+      read_load   <= 1'b0;
       grant_valid <= 1'b0;
-      load_valid <= 1'b0;
+      load_valid  <= 1'b0;
       copy_recent <= '0;
     end else begin
-      read_valid <= pick_valid;
-      read_load <= pick_valid && pick_load;
+      read_valid  <= pick_valid;
+      read_load   <= pick_valid && pick_load;
       grant_valid <= read_valid;
-      load_valid <= read_valid && read_load;
+      load_valid  <= read_valid && read_load;
       copy_recent <= {copy_recent[0], pick_valid && head_copy[pick_index]};
     end
   end
@@ -225,10 +224,10 @@ module fxn_dmov_credit
       head_ok_next[tenant] = head_ok[tenant];
       head_need_next[tenant] = head_need[tenant];
       if (appended && (list_count[tenant] == LIST_W'(picked))) begin
-        head_ok_next[tenant] = 1'b1;
+        head_ok_next[tenant]   = 1'b1;
         head_need_next[tenant] = append_need;
       end else if (loaded) begin
-        head_ok_next[tenant] = 1'b1;
+        head_ok_next[tenant]   = 1'b1;
         head_need_next[tenant] = next_read.need;
       end else if (picked) begin
         head_ok_next[tenant] = 1'b0;
@@ -265,17 +264,16 @@ module fxn_dmov_credit
       head_need[tenant] <= head_need_next[tenant];
       if (append_valid && (append_index == TENANT_AW'(tenant))) begin
         tail_tag[tenant] <= append_tag[TAG_AW-1:0];
-        if (list_count[tenant] ==
-            LIST_W'(pick_valid && (pick_index == TENANT_AW'(tenant)))) begin
-          head_tag[tenant] <= append_tag[TAG_AW-1:0];
+        if (list_count[tenant] == LIST_W'(pick_valid && (pick_index == TENANT_AW'(tenant)))) begin
+          head_tag[tenant]   <= append_tag[TAG_AW-1:0];
           head_turns[tenant] <= append_turns;
-          head_copy[tenant] <= append_copy;
+          head_copy[tenant]  <= append_copy;
         end
       end
       if (load_valid && (load_tenant == TENANT_AW'(tenant))) begin
-        head_tag[tenant] <= next_read.tag;
+        head_tag[tenant]   <= next_read.tag;
         head_turns[tenant] <= next_read.turns;
-        head_copy[tenant] <= next_read.copy;
+        head_copy[tenant]  <= next_read.copy;
       end
     end
   end
@@ -303,7 +301,7 @@ module fxn_dmov_credit
             (CMP_W'(head_need_next[tenant]) <= CMP_W'(ring_free_next));
         room_beside = (CMP_W'(head_need_next[tenant]) <= free_less_reserve) &&
             (CMP_W'(head_need_next[tenant]) <= ring_less_reserve);
-        holds[tenant] <= head_ok_next[tenant] && rule;
+        holds[tenant]   <= head_ok_next[tenant] && rule;
         starved[tenant] <= head_ok_next[tenant] && rule && !room;
         if (reserve_valid && (reserve_tenant != TENANT_AW'(tenant))) begin
           fit[tenant] <= head_ok_next[tenant] && rule && room_beside;
@@ -333,16 +331,16 @@ module fxn_dmov_credit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserve_valid <= 1'b0;
+      reserve_valid  <= 1'b0;
       reserve_tenant <= '0;
-      reserve_need <= '0;
+      reserve_need   <= '0;
     end else if (reserve_release) begin
       reserve_valid <= 1'b0;
-      reserve_need <= '0;
+      reserve_need  <= '0;
     end else if (reserve_take) begin
-      reserve_valid <= 1'b1;
+      reserve_valid  <= 1'b1;
       reserve_tenant <= reserve_index;
-      reserve_need <= head_need[reserve_index];
+      reserve_need   <= head_need[reserve_index];
     end
   end
 
@@ -357,10 +355,10 @@ module fxn_dmov_credit
       for (int tenant = 0; tenant < NUM_TENANT; tenant++) begin
         if (pick_valid && (pick_index == TENANT_AW'(tenant))) begin
           served[tenant] <= 1'b1;
-          debt[tenant] <= head_turns[tenant];
+          debt[tenant]   <= head_turns[tenant];
         end else if (new_round) begin
           served[tenant] <= 1'b0;
-          debt[tenant] <= (debt[tenant] != '0) ? debt[tenant] - 1'b1 : '0;
+          debt[tenant]   <= (debt[tenant] != '0) ? debt[tenant] - 1'b1 : '0;
         end
       end
     end
@@ -391,14 +389,11 @@ module fxn_dmov_credit
   end
 
   for (genvar tenant = 0; tenant < NUM_TENANT; tenant++) begin : g_checks
-    assert property (@(posedge clk) disable iff (!rst_n)
-        int'(wait_cycles[tenant]) < WAIT_BOUND)
+    assert property (@(posedge clk) disable iff (!rst_n) int'(wait_cycles[tenant]) < WAIT_BOUND)
     else $error("fxn_dmov_credit: tenant %0d ready past the wait bound", tenant);
-    assert property (@(posedge clk) disable iff (!rst_n)
-        list_count[tenant] <= LIST_W'(CFG.num_tag))
+    assert property (@(posedge clk) disable iff (!rst_n) list_count[tenant] <= LIST_W'(CFG.num_tag))
     else $error("fxn_dmov_credit: tenant %0d list longer than the tags", tenant);
-    assert property (@(posedge clk) disable iff (!rst_n)
-        head_ok[tenant] |-> list_count[tenant] != '0)
+    assert property (@(posedge clk) disable iff (!rst_n) head_ok[tenant] |-> list_count[tenant] != '0)
     else $error("fxn_dmov_credit: tenant %0d head loaded in an empty list", tenant);
   end
 
@@ -413,8 +408,7 @@ module fxn_dmov_credit
   else $error("fxn_dmov_credit: append to an empty list while its successor loads");
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> gate)
   else $error("fxn_dmov_credit: pick without room behind the grant");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pick_valid && head_copy[pick_index] |-> copy_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid && head_copy[pick_index] |-> copy_ok)
   else $error("fxn_dmov_credit: Copy destination picked without the engine's room");
 `endif
 
