@@ -405,5 +405,8 @@
     figure({test_name, "_solo_p99"}, real'(solo_p99), "cycles", "reference", 1);
     figure({test_name, "_loaded_p99"}, real'(loaded_p99), "cycles", "reference", 1);
     figure({test_name, "_p99_ratio"}, ratio, "times", "<2", ratio < 2.0);
-    wait_idle(400000);
+    // A flood tenant whose cap is below one piece runs its pieces one at a time, about 5,600
+    // cycles each, so its up to 160 outstanding commands need longer to drain
+    if ($test$plusargs("flood_credit_cap")) wait_idle(1200000);
+    else wait_idle(400000);
   endtask
