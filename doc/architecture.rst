@@ -408,8 +408,8 @@ Compare's settings, and the media write stream gets the Write's.
 Credit order
 ~~~~~~~~~~~~
 
-Pieces wait for buffer credit in one list per tenant, so a piece that waits for its
-own tenant's cap holds back only that tenant. When a piece leaves the sizing stages,
+Pieces wait for buffer credit in one list per tenant (``fxn_dmov_credit``), so a
+piece that waits for its own tenant's cap holds back only that tenant. When a piece leaves the sizing stages,
 its sized record (the granted piece without its virtual base, and its walker
 request) is written into a RAM by tag, and the piece is linked to the tail of its
 tenant's list. A second RAM by tag holds each piece's successor together with the
