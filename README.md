@@ -145,9 +145,9 @@ cells. The flow, its constraints and its results are described in
 | Soft sharing under a backend shortage, the same error for RATE_IOPS 2:1 on 4 KiB commands (review case D10 scaled by six) | within 5% | -1.38%, 2.75% | `make test TEST=soft_share_commands` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 2,794 against 2,498 cycles, 1.12 times, with the flood at 61.6 bytes a cycle, measured after the credit lists by tenant | `make test TEST=victim_read_flood` |
 | The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 3,090 against 2,490 cycles, 1.24 times | `make test TEST=victim_read_flood_caps` |
-| Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,947 against 2,490 cycles, 1.18 times | `make test TEST=victim_write_flood` |
+| Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,608 against 2,498 cycles, 1.04 times, with the flood at 59.7 bytes a cycle, measured after the credit lists by tenant | `make test TEST=victim_write_flood` |
 | Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,063 against 2,498 cycles, 1.23 times, with the flood at 61.6 bytes a cycle, measured after the credit lists by tenant (7,389 cycles, 2.97 times, before them) | `make test TEST=victim_read_flood_64k` |
-| The same beside a flood of 64 KiB Writes | under 2 times | 7,202 against 2,490 cycles, 2.89 times, see known issue 5 | `make test TEST=victim_write_flood_64k` |
+| The same beside a flood of 64 KiB Writes | under 2 times | 2,949 against 2,498 cycles, 1.18 times, with the flood at 60.6 bytes a cycle, measured after the credit lists by tenant (7,202 cycles, 2.89 times, before them) | `make test TEST=victim_write_flood_64k` |
 | Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo | under 2 times | 17,094 against 4,467 cycles, 3.83 times, with the credit lists by tenant (14,042 against 4,427 cycles, 3.17 times, before them), see known issue 5 | `make test TEST=victim_64k_beside_4k_flood` |
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,055 against 2,066 cycles, 1.48 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_zeroes_flood` |
@@ -230,18 +230,15 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    back every write piece behind it. A flood tenant of 4 KiB Writes with a lowered
    READ_CAP therefore slows the Writes of every other tenant granted behind its
    pieces (review row R23).
-5. Beside a flood of 64 KiB Reads, the victim's 99th percentile is 7,389 cycles,
-   2.97 times its solo figure, against 8,371 cycles (3.36 times) when host-out
-   served whole pieces, so `victim_read_flood_64k` still misses the target of 2
-   times. In an instrumented run with the turns, the round robin picked every
-   victim piece 2 cycles after its first block landed, while each flood piece
-   waited about 1,040 cycles for credit, and the tracker presents pieces one at a
-   time (issue 4). A flood of 64 KiB Writes holds the victim about as long (7,202
-   cycles, 2.89 times, `victim_write_flood_64k`). A victim of 64 KiB Reads beside
-   a flood of 4 KiB Reads also misses it, at 14,042 against 4,427 cycles alone
-   (3.17 times, `victim_64k_beside_4k_flood`), and most of the extra wait comes
-   after its media request. The round robin gives such a victim every other turn
-   in its unit test, and what holds it was not found.
+5. A victim of 64 KiB Reads beside a flood of 4 KiB Reads misses the target of
+   2 times, at 17,094 against 4,467 cycles alone (3.83 times,
+   `victim_64k_beside_4k_flood`), and most of the extra wait comes after its media
+   request. The round robin gives such a victim every other turn in its unit test,
+   and what holds it was not found. With the credit lists by tenant its mean wait
+   before the media request fell from 2,356 to 1,770 cycles, while its 99th
+   percentile rose from 14,042 cycles. Victims of 4 KiB Reads beside floods of
+   64 KiB Reads and Writes meet the target since the credit lists were built
+   (1.23 and 1.18 times, against 2.97 and 2.89 before).
 6. The tracker requests two pieces of a namespace ahead of their admission, and
    those pieces still run when their command fails. When an SQ is deleted, the
    pieces already requested for its commands that have issued nothing are still
