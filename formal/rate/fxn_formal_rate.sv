@@ -54,6 +54,7 @@ module fxn_formal_rate
       .ns_cfg(ns_cfg),
       .io_cfg(io_cfg),
       .sq_deleting(sq_deleting),
+      .tenant_hold('0),
       .adm_req_valid(adm_req_valid),
       .adm_req_ready(adm_req_ready),
       .adm_req(adm_req),
