@@ -476,7 +476,11 @@ table, and none survived. Row m49, which stops the write bytes bucket from being
 charged, had survived the run before, because that bucket only binds when WRBWR
 is below one, so ``rate_unit`` gained a Hard phase of writes at WRBWR 0.5 whose
 ceiling is checked on that bucket. Rows were dropped only where their lines were rewritten.
-Rows m56 and m60 were placed by hand on new lines rather than drawn.
+Rows m56 and m60 were placed by hand on new lines rather than drawn. Row m60's
+line, the kept-list rule of the allocator, went when the credit stage moved to
+lists by tenant, and m62 was placed by hand on the same rule in its new place.
+Row m62 has not been run yet, so the last full run's figures cover the 60 rows
+before it.
 
 The seven rows of the Copy and space engine were last run on their own with
 ``dv/mutants/run.sh``. Six were caught and m46 counted as proved. Row m45 removes
