@@ -524,6 +524,43 @@ module tb_dmov;
     pieces_sent++;
   endtask
 
+  // Check that each tenant's pieces are granted in the order they were offered, and count the
+  // grants that passed an older piece of another tenant
+  int offered_by_tenant[int][$];
+  int offered_order[$];
+  int grants_passed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.grant_valid) begin
+      int tenant;
+      int tag;
+      tenant = int'(u_dut.granted.tenant);
+      tag = int'(u_dut.granted.tag);
+      if (!offered_by_tenant.exists(tenant) || offered_by_tenant[tenant].size() == 0) begin
+        $error("grant of tag %0d of tenant %0d, which offered nothing", tag, tenant);
+        errors++;
+      end else begin
+        if (offered_by_tenant[tenant][0] != tag) begin
+          $error("tenant %0d granted tag %0d ahead of its older tag %0d", tenant, tag,
+                 offered_by_tenant[tenant][0]);
+          errors++;
+        end
+        void'(offered_by_tenant[tenant].pop_front());
+      end
+      foreach (offered_order[index]) begin
+        if (offered_order[index] == tag) begin
+          if (index != 0) grants_passed++;
+          offered_order.delete(index);
+          break;
+        end
+      end
+    end
+    if (rst_n && piece_valid && piece_ready && piece.op != POP_ZEROES_PI) begin
+      offered_by_tenant[int'(piece.tenant)].push_back(int'(piece.tag));
+      offered_order.push_back(int'(piece.tag));
+    end
+  end
+
   // Send a Read's media blocks once its credit is reported, as the tracker would
   int credits_seen = 0;
 
@@ -1830,6 +1867,12 @@ module tb_dmov;
     end
     $display("  %0d pieces done, %0d errors", pieces_done, errors);
 
+    $display("%0d credit reports, %0d grants passed an older piece of another tenant", credits_seen,
+             grants_passed);
+    if (grants_passed == 0) begin
+      $error("no grant passed an older piece of another tenant");
+      errors++;
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
