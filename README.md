@@ -134,15 +134,15 @@ cells. The flow, its constraints and its results are described in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.2 | `make test TEST=perf_random_read` |
+| 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.25, measured after the credit lists by tenant | `make test TEST=perf_random_read` |
 | 128 KiB sequential Reads, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 100.0% | `make test TEST=perf_seq_4k` |
-| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 93.9% | `make test TEST=perf_seq_4k` |
-| 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 94.2% | `make test TEST=perf_seq_512` |
-| 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 92.0% | `make test TEST=perf_seq_512` |
+| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 94.5%, measured after the credit lists by tenant (100.0% for the Reads) | `make test TEST=perf_seq_4k` |
+| 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 95.5%, measured after the credit lists by tenant | `make test TEST=perf_seq_512` |
+| 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 91.4%, measured after the credit lists by tenant | `make test TEST=perf_seq_512` |
 | Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, -0.00%, -0.12% | `make test TEST=hard_bytes` |
 | Hard command limit, error of the charged commands over 200,000 cycles (1 GB/s 4 KiB mix, 8 GB/s 4 KiB Writes, 8 GB/s 128 KiB Reads, WRIOPSR 2) | within 3% | 0.43%, 0.00%, 0.03% | `make test TEST=hard_commands` |
-| Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.20%, -1.21%, -1.20% | `make test TEST=soft_share_bytes` |
-| Soft sharing under a backend shortage, the same error for RATE_IOPS 2:1 on 4 KiB commands (review case D10 scaled by six) | within 5% | -1.38%, 2.75% | `make test TEST=soft_share_commands` |
+| Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.37%, -1.37%, -1.37%, measured after the credit lists by tenant | `make test TEST=soft_share_bytes` |
+| Soft sharing under a backend shortage, the same error for RATE_IOPS 2:1 on 4 KiB commands (review case D10 scaled by six) | within 5% | 0.12%, -0.25%, measured after the credit lists by tenant | `make test TEST=soft_share_commands` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 2,794 against 2,498 cycles, 1.12 times, with the flood at 61.6 bytes a cycle, measured after the credit lists by tenant | `make test TEST=victim_read_flood` |
 | The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 3,090 against 2,490 cycles, 1.24 times | `make test TEST=victim_read_flood_caps` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,608 against 2,498 cycles, 1.04 times, with the flood at 59.7 bytes a cycle, measured after the credit lists by tenant | `make test TEST=victim_write_flood` |
@@ -206,7 +206,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 
 1. Dataset Management keeps up to 16 deallocate requests of a command at the
    media, and a list of 256 ranges of 3 blocks, every fifth of them empty,
-   completes 9,175 cycles after the doorbell (`space_bringup_dsm`, 100,218 with
+   completes 9,178 cycles after the doorbell (`space_bringup_dsm`, 100,218 with
    one request at a time). Its range reader
    still reads one range at a time, and reads every range twice, once for the
    check against NSZE and once to send it. The list leaves the allocator's ring as
