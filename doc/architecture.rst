@@ -467,7 +467,7 @@ A tenant is ready again in the cycle after its next head is loaded, so a tenant
 with several pieces waiting is granted at most once every three cycles, and all
 tenants together once a cycle. A piece that joins a list as its only piece becomes
 the head at once.
-A one-block piece is granted six cycles after the tracker offers it to an empty
+A piece that fits is granted seven cycles after the tracker offers it to an empty
 list. No piece is granted on sight any more.
 
 The credit report (``credit_valid``, ``credit`` of type ``piece_credit_t``) carries

@@ -2601,8 +2601,8 @@ where k is the turn cost of its tenant's previous piece (1 to 16), T is the numb
 of other tenants with a piece waiting for credit (at most 31), and R is the time
 that pieces already granted take to free the chunks it needs, counted twice when
 another tenant holds the reservation, and zero when its chunks are free. With 4 KiB
-pieces and one other tenant, W is at most 20 cycles beyond R. A piece of one block
-reaches the head of an empty list six cycles after the tracker issues it.
+pieces and one other tenant, W is at most 20 cycles beyond R. A piece that fits is
+granted seven cycles after the tracker issues it to an empty list.
 
 A tenant with two pieces or more waiting for credit gets no piece admitted until
 its list is shorter. Pieces admitted before the hold took effect still join the

@@ -491,7 +491,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     so whether they meet 2,222 ps is not known. The synthesis figures above were
     measured before them. The credit stage keeps a record of 230 bits and a
     successor of 23 bits for each of the 512 tags in RAM.
-36. No piece is granted on sight any more, so a one-block piece is granted six
+36. No piece is granted on sight any more, so a one-block piece is granted seven
     cycles after the tracker offers it to an empty list. A tenant with several
     pieces waiting is granted at most once every three cycles. `dmov_unit` was
     changed to expect these rates, and `make formal` was not run on the reduced
