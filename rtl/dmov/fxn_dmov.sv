@@ -26,6 +26,11 @@ module fxn_dmov
     input  logic                      piece_valid,
     output logic                      piece_ready,
     input  PIECE_T                    piece,
+    // Credit grants reported to the tracker
+    output logic                      credit_valid,
+    output piece_credit_t             credit,
+    input  logic                      credit_room,
+    output logic [CFG.num_tenant-1:0] tenant_hold,
     output logic                      evt_valid,
     input  logic                      evt_ready,
     output PEVT_T                     evt,
@@ -119,7 +124,6 @@ module fxn_dmov
   logic grant_media_in;
   logic grant_host_out;
   logic [VCHUNK_W-1:0] grant_media_vbase;
-  logic grant_strip;
   logic ctx_strip;
   logic pi_ctl_valid;
   logic queue_valid;
@@ -208,13 +212,14 @@ module fxn_dmov
       .piece(piece),
       .sink_room(sink_room),
       .copy_room(copy_piece_room),
+      .credit_room(credit_room),
+      .tenant_hold(tenant_hold),
       .grant_valid(grant_valid),
       .grant(granted),
       .grant_host_in(grant_host_in),
       .grant_media_in(grant_media_in),
       .grant_host_out(grant_host_out),
       .grant_media_vbase(grant_media_vbase),
-      .grant_strip(grant_strip),
       .job_valid(alloc_job_valid),
       .job(alloc_job),
       .free_valid(free_valid),
@@ -239,6 +244,12 @@ module fxn_dmov
       .map_tail(map_tail),
       .map_filled(map_filled)
   );
+
+  // Report each grant to the tracker
+  assign credit_valid = grant_valid;
+  assign credit.tag = granted.tag;
+  assign credit.tenant = granted.tenant;
+  assign credit.op = granted.op;
 
   // Tell the Copy engine where each destination piece stages its blocks
   assign copy_piece_valid = grant_valid && (granted.op == POP_COPY_WRITE);
@@ -361,8 +372,7 @@ module fxn_dmov
       .ctl(pi_set_ctl)
   );
 
-  // Queue granted pieces a cycle after the grant, once a Read granted on sight knows whether its
-  // command strips the PI
+  // Queue granted pieces a cycle after the grant
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_valid <= 1'b0;
@@ -381,16 +391,7 @@ module fxn_dmov
     end
   end
 
-  always_comb begin
-    queue_piece = queue_held;
-    if (grant_strip) begin
-      queue_piece.md8 = '0;
-      queue_piece.extended = 1'b0;
-      queue_piece.has_meta = 1'b0;
-      queue_piece.meta_packed = 1'b0;
-      queue_piece.meta_side = 1'b0;
-    end
-  end
+  assign queue_piece = queue_held;
 
   // Queue granted pieces per direction
   logic write_piece_valid;

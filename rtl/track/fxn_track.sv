@@ -34,6 +34,9 @@ module fxn_track
     output logic     piece_valid,
     input  logic     piece_ready,
     output PIECE_T   piece,
+    input  logic     credit_valid,
+    input  piece_credit_t credit,
+    output logic     credit_room,
     input  logic     dmov_evt_valid,
     output logic     dmov_evt_ready,
     input  PEVT_T    dmov_evt,
@@ -440,7 +443,8 @@ module fxn_track
   assign win_release_bytes = release_free ? bytes_t'(release_bytes) : bytes_t'(drop_held_bytes);
 
   fxn_track_issue #(
-      .NUM_NS(NUM_NS)
+      .NUM_NS (NUM_NS),
+      .NUM_TAG(CFG.num_tag)
   ) u_issue (
       .clk(clk),
       .rst_n(rst_n),
@@ -451,6 +455,9 @@ module fxn_track
       .piece_valid(piece_valid),
       .piece_ready(piece_ready),
       .piece(piece_out),
+      .credit_valid(credit_valid),
+      .credit(credit),
+      .credit_room(credit_room),
       .space_valid(space_valid),
       .space_ready(space_ready),
       .space_piece(space_piece_out),

@@ -22,6 +22,11 @@ module tb_dmov;
   cmd_ctx_t ctx = '0;
   logic piece_valid = 1'b0;
   logic piece_ready;
+  logic credit_valid;
+  piece_credit_t credit;
+  logic credit_room;
+  logic [CFG.num_tenant-1:0] tenant_hold;
+  assign credit_room = 1'b1;
   piece_t piece = '0;
   logic evt_valid;
   logic evt_ready = 1'b0;
@@ -94,6 +99,10 @@ module tb_dmov;
       .piece_valid(piece_valid),
       .piece_ready(piece_ready),
       .piece(piece),
+      .credit_valid(credit_valid),
+      .credit(credit),
+      .credit_room(credit_room),
+      .tenant_hold(tenant_hold),
       .evt_valid(evt_valid),
       .evt_ready(evt_ready),
       .evt(evt),
@@ -513,10 +522,58 @@ module tb_dmov;
     while (!piece_ready) @(posedge clk);
     if (!keep_valid) piece_send_valid = 1'b0;
     pieces_sent++;
-    if (model[tag].op == POP_READ) begin
-      start_media_read(tag);
-    end
   endtask
+
+  // Check that each tenant's pieces are granted in the order they were offered, and count the
+  // grants that passed an older piece of another tenant
+  int offered_by_tenant[int][$];
+  int offered_order[$];
+  int grants_passed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.grant_valid) begin
+      int tenant;
+      int tag;
+      tenant = int'(u_dut.granted.tenant);
+      tag = int'(u_dut.granted.tag);
+      if (!offered_by_tenant.exists(tenant) || offered_by_tenant[tenant].size() == 0) begin
+        $error("grant of tag %0d of tenant %0d, which offered nothing", tag, tenant);
+        errors++;
+      end else begin
+        if (offered_by_tenant[tenant][0] != tag) begin
+          $error("tenant %0d granted tag %0d ahead of its older tag %0d", tenant, tag,
+                 offered_by_tenant[tenant][0]);
+          errors++;
+        end
+        void'(offered_by_tenant[tenant].pop_front());
+      end
+      foreach (offered_order[index]) begin
+        if (offered_order[index] == tag) begin
+          if (index != 0) grants_passed++;
+          offered_order.delete(index);
+          break;
+        end
+      end
+    end
+    if (rst_n && piece_valid && piece_ready && piece.op != POP_ZEROES_PI) begin
+      offered_by_tenant[int'(piece.tenant)].push_back(int'(piece.tag));
+      offered_order.push_back(int'(piece.tag));
+    end
+  end
+
+  // Send a Read's media blocks once its credit is reported, as the tracker would
+  int credits_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && credit_valid) begin
+      credits_seen++;
+      if (!u_dut.grant_valid || credit.tag != u_dut.granted.tag) begin
+        $error("credit report of tag %0d outside its grant", credit.tag);
+        errors++;
+      end
+      if (credit.op == POP_READ) start_media_read(int'(credit.tag));
+    end
+  end
 
   task automatic send_op(piece_op_e op, int fmt, int nblk, int blk_offset);
     int tag;
@@ -1316,7 +1373,7 @@ module tb_dmov;
           grants_seen++;
         end
       end
-      if (piece_valid && piece_ready) begin
+      if (u_dut.grant_valid) begin
         grant_cycles.push_back(clock_count);
       end
     end
@@ -1647,10 +1704,13 @@ module tb_dmov;
     inject_errors = 0;
     $display("  %0d pieces done, %0d errors", pieces_done, errors);
 
-    $display("phase 5: back-to-back one-block pieces, one grant a cycle");
+    $display("phase 5: back-to-back one-block pieces, one grant a cycle, one every three per tenant");
     begin
       int tags[$];
       int tag;
+      int per_tenant[4];
+      int most;
+      int bound;
       for (int round = 0; round < 2; round++) begin
         tags.delete();
         if (round == 0) begin
@@ -1668,13 +1728,22 @@ module tb_dmov;
           end
         end
         grant_cycles.delete();
+        per_tenant = '{0, 0, 0, 0};
+        foreach (tags[index]) begin
+          per_tenant[model[tags[index]].fmt%4]++;
+        end
+        most = 0;
+        foreach (per_tenant[tenant]) begin
+          if (per_tenant[tenant] > most) most = per_tenant[tenant];
+        end
+        bound = (3 * most > tags.size()) ? 3 * most : tags.size();
         foreach (tags[index]) begin
           offer_piece(tags[index], index != tags.size() - 1);
         end
-        @(posedge clk);
-        if (grant_cycles.size() != tags.size() || grant_cycles[$] - grant_cycles[0] != tags.size() - 1) begin
-          $error("%0d one-block %s granted in %0d cycles, expected %0d", tags.size(),
-                 round ? "reads" : "writes", grant_cycles[$] - grant_cycles[0] + 1, tags.size());
+        repeat (12) @(posedge clk);
+        if (grant_cycles.size() != tags.size() || grant_cycles[$] - grant_cycles[0] + 1 > bound + 2) begin
+          $error("%0d one-block %s granted in %0d cycles, expected at most %0d", tags.size(),
+                 round ? "reads" : "writes", grant_cycles[$] - grant_cycles[0] + 1, bound + 2);
           errors++;
         end
         $display("  %0d one-block %s granted in %0d cycles", tags.size(), round ? "reads" : "writes",
@@ -1703,7 +1772,7 @@ module tb_dmov;
       repeat (3000) @(posedge clk);
       $display("  %0d of 5 pieces of 129 chunks granted with writes held, %0d chunks held",
                grants_seen - granted_before, held_total);
-      if (grants_seen - granted_before != 3 || !piece_valid) begin
+      if (grants_seen - granted_before != 3 || u_dut.u_alloc.u_credit.list_count[1] != 2) begin
         $error("a full buffer granted %0d of 5 pieces of 129 chunks, expected 3",
                grants_seen - granted_before);
         errors++;
@@ -1798,6 +1867,12 @@ module tb_dmov;
     end
     $display("  %0d pieces done, %0d errors", pieces_done, errors);
 
+    $display("%0d credit reports, %0d grants passed an older piece of another tenant", credits_seen,
+             grants_passed);
+    if (grants_passed == 0) begin
+      $error("no grant passed an older piece of another tenant");
+      errors++;
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

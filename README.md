@@ -138,21 +138,21 @@ cells. The flow, its constraints and its results are described in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.2 | `make test TEST=perf_random_read` |
+| 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.25, measured after the credit lists by tenant | `make test TEST=perf_random_read` |
 | 128 KiB sequential Reads, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 100.0% | `make test TEST=perf_seq_4k` |
-| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 93.9% | `make test TEST=perf_seq_4k` |
-| 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 94.2% | `make test TEST=perf_seq_512` |
-| 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 92.0% | `make test TEST=perf_seq_512` |
+| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 94.5%, measured after the credit lists by tenant (100.0% for the Reads) | `make test TEST=perf_seq_4k` |
+| 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 95.5%, measured after the credit lists by tenant | `make test TEST=perf_seq_512` |
+| 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 91.4%, measured after the credit lists by tenant | `make test TEST=perf_seq_512` |
 | Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, -0.00%, -0.12% | `make test TEST=hard_bytes` |
 | Hard command limit, error of the charged commands over 200,000 cycles (1 GB/s 4 KiB mix, 8 GB/s 4 KiB Writes, 8 GB/s 128 KiB Reads, WRIOPSR 2) | within 3% | 0.43%, 0.00%, 0.03% | `make test TEST=hard_commands` |
-| Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.20%, -1.21%, -1.20% | `make test TEST=soft_share_bytes` |
-| Soft sharing under a backend shortage, the same error for RATE_IOPS 2:1 on 4 KiB commands (review case D10 scaled by six) | within 5% | -1.38%, 2.75% | `make test TEST=soft_share_commands` |
-| Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 3,088 against 2,490 cycles, 1.24 times, with the flood at 61.7 bytes a cycle | `make test TEST=victim_read_flood` |
+| Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.37%, -1.37%, -1.37%, measured after the credit lists by tenant | `make test TEST=soft_share_bytes` |
+| Soft sharing under a backend shortage, the same error for RATE_IOPS 2:1 on 4 KiB commands (review case D10 scaled by six) | within 5% | 0.12%, -0.25%, measured after the credit lists by tenant | `make test TEST=soft_share_commands` |
+| Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 2,794 against 2,498 cycles, 1.12 times, with the flood at 61.6 bytes a cycle, measured after the credit lists by tenant | `make test TEST=victim_read_flood` |
 | The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 3,090 against 2,490 cycles, 1.24 times | `make test TEST=victim_read_flood_caps` |
-| Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,947 against 2,490 cycles, 1.18 times | `make test TEST=victim_write_flood` |
-| Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 7,389 against 2,490 cycles, 2.97 times (8,371 when host-out served whole pieces), see known issue 5 | `make test TEST=victim_read_flood_64k` |
-| The same beside a flood of 64 KiB Writes | under 2 times | 7,202 against 2,490 cycles, 2.89 times, see known issue 5 | `make test TEST=victim_write_flood_64k` |
-| Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo | under 2 times | 14,042 against 4,427 cycles, 3.17 times, see known issue 5 | `make test TEST=victim_64k_beside_4k_flood` |
+| Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,608 against 2,498 cycles, 1.04 times, with the flood at 59.7 bytes a cycle, measured after the credit lists by tenant | `make test TEST=victim_write_flood` |
+| Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,063 against 2,498 cycles, 1.23 times, with the flood at 61.6 bytes a cycle, measured after the credit lists by tenant (7,389 cycles, 2.97 times, before them) | `make test TEST=victim_read_flood_64k` |
+| The same beside a flood of 64 KiB Writes | under 2 times | 2,949 against 2,498 cycles, 1.18 times, with the flood at 60.6 bytes a cycle, measured after the credit lists by tenant (7,202 cycles, 2.89 times, before them) | `make test TEST=victim_write_flood_64k` |
+| Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo | under 2 times | 17,094 against 4,467 cycles, 3.83 times, with the credit lists by tenant (14,042 against 4,427 cycles, 3.17 times, before them), see known issue 5 | `make test TEST=victim_64k_beside_4k_flood` |
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,055 against 2,066 cycles, 1.48 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_zeroes_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.18% | `make test TEST=hard_caw` |
@@ -210,7 +210,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 
 1. Dataset Management keeps up to 16 deallocate requests of a command at the
    media, and a list of 256 ranges of 3 blocks, every fifth of them empty,
-   completes 9,175 cycles after the doorbell (`space_bringup_dsm`, 100,218 with
+   completes 9,178 cycles after the doorbell (`space_bringup_dsm`, 100,218 with
    one request at a time). Its range reader
    still reads one range at a time, and reads every range twice, once for the
    check against NSZE and once to send it. The list leaves the allocator's ring as
@@ -227,32 +227,22 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    cover 65,536 blocks, so at a low Hard rate either can keep CSTS.RDY set past
    CAP.TO (20 s). Their pieces that have not been requested yet are not
    cancelled at a controller reset.
-4. Read data goes to the host in 4 KiB turns by tenant, but the buffer credit
-   stage and host-in still serve pieces in the tracker's order. The tracker
-   presents one piece at a time and the data mover's ready on that channel is the
-   credit grant, so the allocator has no other piece to choose, and a tenant
-   round robin there needs a tracker that offers a piece of each waiting tenant.
-   Host-in takes the walker's answers in grant order and issues its reads from one
-   request register, so a read that waits for its tenant's READ_CAP holds back
-   every write piece behind it. A flood tenant of 4 KiB Writes with a lowered
+4. Read data goes to the host in 4 KiB turns by tenant, and pieces wait for
+   buffer credit in lists by tenant, but host-in still serves pieces in grant
+   order. Host-in takes the walker's answers in grant order and issues its reads
+   from one request register, so a read that waits for its tenant's READ_CAP holds
+   back every write piece behind it. A flood tenant of 4 KiB Writes with a lowered
    READ_CAP therefore slows the Writes of every other tenant granted behind its
-   pieces (review row R23), and no Write-flood victim run with lowered caps exists.
-   In an instrumented run of the 4 KiB read flood, before the turns were built, a
-   victim Read waited about 250 cycles more than alone for buffer credit, behind
-   the flood's pieces, and about 230 more behind the flood blocks that host-out had
-   already started.
-5. Beside a flood of 64 KiB Reads, the victim's 99th percentile is 7,389 cycles,
-   2.97 times its solo figure, against 8,371 cycles (3.36 times) when host-out
-   served whole pieces, so `victim_read_flood_64k` still misses the target of 2
-   times. In an instrumented run with the turns, the round robin picked every
-   victim piece 2 cycles after its first block landed, while each flood piece
-   waited about 1,040 cycles for credit, and the tracker presents pieces one at a
-   time (issue 4). A flood of 64 KiB Writes holds the victim about as long (7,202
-   cycles, 2.89 times, `victim_write_flood_64k`). A victim of 64 KiB Reads beside
-   a flood of 4 KiB Reads also misses it, at 14,042 against 4,427 cycles alone
-   (3.17 times, `victim_64k_beside_4k_flood`), and most of the extra wait comes
-   after its media request. The round robin gives such a victim every other turn
-   in its unit test, and what holds it was not found.
+   pieces (review row R23).
+5. A victim of 64 KiB Reads beside a flood of 4 KiB Reads misses the target of
+   2 times, at 17,094 against 4,467 cycles alone (3.83 times,
+   `victim_64k_beside_4k_flood`), and most of the extra wait comes after its media
+   request. The round robin gives such a victim every other turn in its unit test,
+   and what holds it was not found. With the credit lists by tenant its mean wait
+   before the media request fell from 2,356 to 1,770 cycles, while its 99th
+   percentile rose from 14,042 cycles. Victims of 4 KiB Reads beside floods of
+   64 KiB Reads and Writes meet the target since the credit lists were built
+   (1.23 and 1.18 times, against 2.97 and 2.89 before).
 6. The tracker requests two pieces of a namespace ahead of their admission, and
    those pieces still run when their command fails. When an SQ is deleted, the
    pieces already requested for its commands that have issued nothing are still
@@ -382,7 +372,9 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     Run alone with `dv/mutants/run.sh`, the seven rows gave six killed (m43 and
     m44 by `verify`, m45 by `copy_read_backlog`, m57 and m59 by `space_errors`,
     m58 by `space_bringup_dsm`) and m46 counted as proved, so the engine's rows now run in
-    `make mutants`. Rows m56 and m60 were placed by hand on new lines, in the
+    `make mutants`. Row m60 was removed with its line, the allocator's kept-list
+    rule, when the credit stage moved to lists by tenant, and m62 was placed on
+    that rule in its new place and has not been run. Rows m56 and m60 were placed by hand on new lines, in the
     table's format, rather than drawn by `dv/mutants/draw.sh`, which picks lines
     at random across a whole unit.
 19. `fxn_dmov.sv` holds about 1,100 lines of logic and `fxn_track_split.sv`
@@ -405,9 +397,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     If the buffer fills with lists, no piece gets credit, so firmware must keep the
     sum of the caps, plus 11 chunks for every Copy and Dataset Management command
     that the slot quotas allow at once, below the buffer's 512 chunks less the
-    chunks of its largest piece. No test fills the buffer with lists, and the
-    credit stage still grants in the tracker's order, so a piece over its cap
-    holds every tenant behind it until its own tenant's pieces end.
+    chunks of its largest piece. No test fills the buffer with lists.
 22. A Copy whose destination run is longer than 131,071 blocks overflows the
     tracker's block counts, so firmware must keep MCL below that. PRINFOW checks
     are made as the sources land and again on the write stream, and the second
@@ -498,3 +488,22 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     it answers a command pushed from the last stage, and only the assertion "two
     events of one Copy in the pipeline" checks this. A walk start also holds back
     every piece while it waits, whichever Copy the piece belongs to.
+33. The ring of virtual chunk positions still couples tenants (review row R28).
+    Its tail passes only released positions, so a granted piece that lives long,
+    such as a Copy destination piece that reads up to 128 sources one after
+    another, stops the grants of every tenant once the ring has wrapped round to
+    it. No run holds such a piece beside a flood.
+34. A tenant is held at admission while two of its pieces wait for buffer credit.
+    The bound of 14 waiting pieces a tenant that the interface specification
+    derives from this is not checked by an assertion or measured by a run.
+35. The buffer credit stage's pick (a round robin over 32 tenants from registered
+    ready bits, the free count update, and the next cycle's 32 fit comparisons) and
+    the registered admission hold in the rate limiter have not been synthesized,
+    so whether they meet 2,222 ps is not known. The synthesis figures above were
+    measured before them. The credit stage keeps a record of 230 bits and a
+    successor of 23 bits for each of the 512 tags in RAM.
+36. No piece is granted on sight any more, so a one-block piece is granted seven
+    cycles after the tracker offers it to an empty list. A tenant with several
+    pieces waiting is granted at most once every three cycles. `dmov_unit` was
+    changed to expect these rates, and `make formal` was not run on the reduced
+    build since the credit lists were added.
