@@ -306,9 +306,10 @@ it is taken only after the close, so the next piece can't open a second waiting
 line first.
 
 A line is counted for the read slot that holds its first byte (or the region's
-first byte), and a slot retires once all the lines it owns are written. Slots
-retire in order, so a piece's landing event still follows the last byte of both of
-its regions.
+first byte), and a slot retires once all the lines it owns are written. The slots
+of one tenant retire in the order they were taken, so a piece's landing event
+still follows the last byte of both of its regions. Slots of different tenants
+retire independently (see Host-in order).
 
 Freed ranges return their credit in the cycle they are taken, one range a cycle
 from any stream. The chunks then reach the free list at one a cycle. A piece can
@@ -473,6 +474,55 @@ before. Under a flood of another tenant, a landed victim piece waits for at most
 one turn of every other tenant and for the blocks that host-out has already gated,
 which its token queue limits to four.
 
+Host-in order
+~~~~~~~~~~~~~
+
+Host-in (``fxn_dmov_hin``) takes the walker's segments in grant order into a ring
+of 256 landing slots, and merges block reads as before. A finished read is not sent
+at once. It is linked into its tenant's read list (``fxn_dmov_hrdq``), keyed by its
+first slot, which stays unique until the read's slots retire. A RAM by slot holds
+the read (address, length and tag), and a second RAM by slot holds the successor's
+slot and length. The heads, tails and head lengths of the 32 lists are registers,
+so the length of every tenant's head read is known without a RAM read.
+
+Each tenant has its own count of data-read bytes in flight, and host-in keeps the
+sum of them. A read counts from the cycle it is picked until its last beat is
+taken. A tenant is eligible when its list is not empty, it was not picked in the
+two cycles before, it has fewer than 24 reads in flight, and its head read fits
+both its READ_CAP and the global READ_CAP (or nothing of the tenant, or of any
+tenant for the global cap, is in flight). Eligibility is registered, and the
+two-cycle hold covers both the staleness of that register and the RAM read that
+fetches the next head. The pick takes turns of 4 KiB in round robin. The tenant
+that owns the turn keeps it while its reads in the turn total less than 4 KiB and
+it is eligible or only held. Otherwise the next eligible tenant after it takes a
+new turn. A picked read is read from the RAM and placed in a four-entry output
+queue toward the host read port, and the pick waits while that queue and the reads
+being fetched could overfill it. Host landing is by the line address fixed at
+issue, so the order in which reads land is free.
+
+The host read port still checks both caps as before, with mailbox reads in the
+global count. Its per-tenant check can't fail on a read that host-in let through,
+because host-in counts a read earlier and releases it at the same beat. The global
+check can hold the port's one request register only while mailbox reads fill the
+window.
+
+Slots retire by tenant. Each take links the slot into its tenant's retire list (a
+successor register per slot, and a head and tail per tenant). A slot is done when
+all the lines it owns are written and its read is closed. A register per tenant
+holds whether its head slot is done, and a round robin retires one slot a cycle
+among the tenants whose head is done. A retired tenant sits out the next cycle,
+because its done register still describes the old head. The status of a piece is
+gathered per tenant over its slots, and its final slot sends the landing event and,
+for a failed piece, the free range as before. A slot is busy from its take until
+it retires, and the ring takes a segment only while the slot at its head is free.
+Slots are still taken in ring order, so a merged read still covers slots at a
+fixed stride.
+
+Every list, count and busy bit is reset by ``rst_n``. A piece in host-in is never
+cancelled. An SQ deletion or a controller stop lets every piece that host-in holds
+run to its landing event, because its reads need only the tenant's own reads in
+flight to end.
+
 Region locks
 ------------
 
@@ -558,9 +608,8 @@ tenants share.
 Behind admission, the tenant round robin is built only on the host-out side. The
 tracker still presents pieces for buffer credit in its own order, one at a time,
 and the data mover's ready on that channel is the credit grant, so the allocator
-has no second piece to choose. Host-in takes the walker's answers in grant order
-and issues its reads from one request register, so a read that waits for its
-tenant's READ_CAP holds back the reads of every piece behind it.
+has no second piece to choose. Host-in takes the walker's answers in grant order,
+but issues their reads and retires their slots by tenant (see Host-in order).
 
 An end with ``keep`` set also sends ``PEV_LIST_DONE``, but detaches the region
 instead of freeing it. Copy and Dataset Management lists are both detached. The allocator walks the region's ring positions as it walks

@@ -1354,7 +1354,8 @@ transfer that its bytes fall in, up to three, and the counts of the packed reads
 outstanding never exceed 15. So up to 15 reads of small Data Blocks, or five reads
 that each span three lines or more, are in flight at once. Other reads, among them
 every read of a PRP transfer and of Data Blocks that fill whole lines, are limited
-only by the data read IDs and READ_CAP. The metadata SGL is packed in the same way.
+only by the data read IDs, READ_CAP and the 24 data reads that one tenant may
+have in flight. The metadata SGL is packed in the same way.
 
 Descriptors are fetched with IDs 20 to 23, one read per ID, so up to four SGLs
 are walked at once and a segment fetch of one command does not hold back the
@@ -2549,7 +2550,8 @@ of the firmware window. So that a cap smaller than one piece or one read can't
 stop a tenant for good, a piece is granted buffer credit when its tenant holds no
 chunks other than the kept lists of its Copies and Dataset Management commands,
 and a data read is issued when no data read of that tenant (or, for the global
-cap, of any tenant) is in flight.
+cap, of any tenant) is in flight. A data read waiting for its tenant's cap holds
+back only that tenant's later reads (see Host reads of Write data).
 
 List pieces follow the same rule. A list over the cap is granted as soon as its
 tenant holds nothing but kept lists, because the pieces that would release its
@@ -2599,6 +2601,56 @@ Completion counts the host writes of a command as each write is issued and each
 response returns, so the second write of a line shared by two turns is counted like
 any other. The CQE of a Read is written only after the write response of every data
 and metadata write of the command.
+
+Host reads of Write data
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host data reads of Write, Compare and list pieces are issued by tenant in
+turns of 4 KiB. The reads of one tenant are issued in the order of their pieces'
+buffer credit grants, and within a piece in transfer order. A tenant is passed
+over while its next read does not fit its READ_CAP or the global READ_CAP, while
+it has 24 data reads in flight, or while it was picked in either of the two
+cycles before. Among the tenants left, one is picked in round robin, and it keeps
+its turn until the reads picked in the turn reach 4 KiB. A read counts against
+both caps from the cycle it is picked until its last beat is taken, and the rule
+that a read goes when nothing of its tenant (or, for the global cap, of any
+tenant) is in flight is unchanged. Reads of different tenants may be issued and
+may return in any order.
+
+A piece's landing event is sent once every byte of its host regions is in the
+buffer and every earlier piece of its tenant has sent its own. The events of
+different tenants are sent in any order, one a cycle.
+
+A waiting read holds the following shared resources, with these bounds per
+tenant:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Shared size
+     - Bound per tenant
+   * - Host read bytes in flight
+     - READ_CAP of the firmware window
+     - the tenant's READ_CAP, or one read when it has none in flight
+   * - Data read IDs
+     - 40
+     - 24 reads in flight
+   * - Host-in landing slots
+     - 256 segments
+     - none (see below)
+   * - Packing entries of shared lines
+     - 15
+     - none (see below)
+
+A read whose tenant is eligible is issued after at most one turn of 4 KiB of
+reads of every other tenant, the four reads in the output queue, and one read of
+the host read port's register, once the AXI read address channel and a data read
+ID are free. Its landing event then waits for at most one event of every other
+tenant. Landing slots and packing entries are taken in grant order when a segment
+arrives. A segment that finds the slot at the ring's head busy, or too few packing
+entries free, waits until the tenant that holds them has its reads land, which
+needs only that tenant's own reads in flight to return.
 
 Ordering where requests meet
 ----------------------------
