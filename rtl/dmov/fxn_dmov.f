@@ -7,6 +7,7 @@ rtl/dmov/fxn_dmov_alloc.sv
 rtl/dmov/fxn_dmov_wreq.sv
 rtl/dmov/fxn_dmov_hseg.sv
 rtl/dmov/fxn_dmov_hpack.sv
+rtl/dmov/fxn_dmov_hrdq.sv
 rtl/dmov/fxn_dmov_hin.sv
 rtl/dmov/fxn_dmov_min.sv
 rtl/dmov/fxn_dmov_malign.sv

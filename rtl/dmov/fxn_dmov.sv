@@ -19,6 +19,7 @@ module fxn_dmov
     input  logic                      rst_n,
     input  ns_cfg_t                   ns_cfg            [    CFG.num_ns],
     input  tenant_cfg_t               tenant_cfg        [CFG.num_tenant],
+    input  logic        [       19:0] read_cap,
     // Context broadcast
     input  logic                      ctx_valid,
     input  CTX_T                      ctx,
@@ -658,6 +659,8 @@ module fxn_dmov
   ) u_hin (
       .clk(clk),
       .rst_n(rst_n),
+      .read_cap(read_cap),
+      .tenant_cfg(tenant_cfg),
       .piece_valid(write_piece_valid),
       .piece_ready(write_piece_take),
       .piece(write_piece),

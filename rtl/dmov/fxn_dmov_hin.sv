@@ -11,65 +11,67 @@ module fxn_dmov_hin
     localparam int unsigned LINE_AW = PCHUNK_W + 3,
     localparam int unsigned TAG_AW = $clog2(CFG.num_tag)
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic             [             19:0] read_cap,
+    input  tenant_cfg_t                          tenant_cfg        [CFG.num_tenant],
     // Write pieces and their segments
-    input  logic                             piece_valid,
-    output logic                             piece_ready,
-    input  dmov_piece_t                      piece,
-    input  logic                             seg_valid,
-    output logic                             seg_ready,
-    input  dmov_seg_t                        seg,
+    input  logic                                 piece_valid,
+    output logic                                 piece_ready,
+    input  dmov_piece_t                          piece,
+    input  logic                                 seg_valid,
+    output logic                                 seg_ready,
+    input  dmov_seg_t                            seg,
     // Host reads
-    output logic                             hrd_valid,
-    input  logic                             hrd_ready,
-    output hrd_req_t                         hrd,
-    input  logic                             hrd_beat_valid,
-    output logic                             hrd_beat_ready,
-    input  hrd_beat_t                        hrd_beat,
+    output logic                                 hrd_valid,
+    input  logic                                 hrd_ready,
+    output hrd_req_t                             hrd,
+    input  logic                                 hrd_beat_valid,
+    output logic                                 hrd_beat_ready,
+    input  hrd_beat_t                            hrd_beat,
     // Chunk map
-    input  logic                             map_write_en,
-    input  logic         [     VCHUNK_W-1:0] map_write_addr,
-    input  logic         [     PCHUNK_W-1:0] map_write_data,
-    input  logic         [     VCHUNK_W-1:0] map_tail,
-    input  logic         [       VCHUNK_W:0] map_filled,
+    input  logic                                 map_write_en,
+    input  logic             [     VCHUNK_W-1:0] map_write_addr,
+    input  logic             [     PCHUNK_W-1:0] map_write_data,
+    input  logic             [     VCHUNK_W-1:0] map_tail,
+    input  logic             [       VCHUNK_W:0] map_filled,
     // Buffer write port
-    output logic                             wr_valid,
-    input  logic                             wr_ready,
-    output logic         [      LINE_AW-1:0] wr_line,
-    output logic         [      HDATA_W-1:0] wr_data,
-    output logic         [       META_W-1:0] wr_meta,
-    output logic         [       SIDE_W-1:0] wr_side,
-    input  logic                             commit_valid,
-    input  logic         [       SIDE_W-1:0] commit_side,
+    output logic                                 wr_valid,
+    input  logic                                 wr_ready,
+    output logic             [      LINE_AW-1:0] wr_line,
+    output logic             [      HDATA_W-1:0] wr_data,
+    output logic             [       META_W-1:0] wr_meta,
+    output logic             [       SIDE_W-1:0] wr_side,
+    input  logic                                 commit_valid,
+    input  logic             [       SIDE_W-1:0] commit_side,
     // Landed pieces
-    output logic                             landed_write_en,
-    output logic         [       TAG_AW-1:0] landed_write_tag,
-    output dmov_landed_t                     landed_write_data,
-    output logic                             cmp_write_en,
-    output logic         [       TAG_AW-1:0] cmp_write_tag,
-    output dmov_cmp_landed_t                 cmp_write_data,
-    output logic                             cmp_landed_en,
-    output logic         [       TAG_AW-1:0] cmp_landed_tag,
-    output status_t                          cmp_landed_status,
-    output logic                             list_record_en,
-    output logic         [       TAG_AW-1:0] list_record_tag,
-    output dmov_list_rec_t                   list_record,
-    input  logic                             list_landed_room,
-    output logic                             list_landed_en,
-    output logic         [       TAG_AW-1:0] list_landed_tag,
-    output status_t                          list_landed_status,
-    output logic                             evt_valid,
-    input  logic                             evt_ready,
-    output piece_evt_t                       evt,
-    output logic                             side_write_en,
-    output logic         [       TAG_AW-1:0] side_write_tag,
-    output logic         [       META_W-1:0] side_write_data,
-    output logic                             free_valid,
-    input  logic                             free_ready,
-    output logic         [     VCHUNK_W-1:0] free_start,
-    output logic         [DMOV_NCHUNK_W-1:0] free_count,
-    output logic         [     TENANT_W-1:0] free_tenant
+    output logic                                 landed_write_en,
+    output logic             [       TAG_AW-1:0] landed_write_tag,
+    output dmov_landed_t                         landed_write_data,
+    output logic                                 cmp_write_en,
+    output logic             [       TAG_AW-1:0] cmp_write_tag,
+    output dmov_cmp_landed_t                     cmp_write_data,
+    output logic                                 cmp_landed_en,
+    output logic             [       TAG_AW-1:0] cmp_landed_tag,
+    output status_t                              cmp_landed_status,
+    output logic                                 list_record_en,
+    output logic             [       TAG_AW-1:0] list_record_tag,
+    output dmov_list_rec_t                       list_record,
+    input  logic                                 list_landed_room,
+    output logic                                 list_landed_en,
+    output logic             [       TAG_AW-1:0] list_landed_tag,
+    output status_t                              list_landed_status,
+    output logic                                 evt_valid,
+    input  logic                                 evt_ready,
+    output piece_evt_t                           evt,
+    output logic                                 side_write_en,
+    output logic             [       TAG_AW-1:0] side_write_tag,
+    output logic             [       META_W-1:0] side_write_data,
+    output logic                                 free_valid,
+    input  logic                                 free_ready,
+    output logic             [     VCHUNK_W-1:0] free_start,
+    output logic             [DMOV_NCHUNK_W-1:0] free_count,
+    output logic             [     TENANT_W-1:0] free_tenant
 );
 
   localparam int unsigned VLINE_W = VCHUNK_W + 3;
@@ -86,6 +88,8 @@ module fxn_dmov_hin
   localparam int unsigned PACK_ENTRIES = 16;
   localparam int unsigned PACK_CREDITS = PACK_ENTRIES - 1;
   localparam int unsigned CREDIT_W = $clog2(PACK_CREDITS + 1);
+  localparam int unsigned NT = CFG.num_tenant;
+  localparam int unsigned TIDX_W = (NT > 1) ? $clog2(NT) : 1;
 
   typedef struct packed {
     tag_t tag;
@@ -120,9 +124,10 @@ module fxn_dmov_hin
     tenant_t tenant;
   } merge_t;
 
-  // Read slots in issue order
+  // Read slots in take order
   logic [RING_W:0] ring_head;
-  logic [RING_W:0] ring_tail;
+  logic [RING_N-1:0] slot_busy;
+  logic [RING_N-1:0] slot_done;
   logic [VLINE_W-1:0] slot_vline[RING_N];
   logic [BEATS_W-1:0] slot_beats[RING_N];
   logic [BEATS_W-1:0] slot_lines[RING_N];
@@ -147,7 +152,7 @@ module fxn_dmov_hin
 
   logic ring_full;
   logic [RING_W-1:0] head_index;
-  logic [RING_W-1:0] tail_index;
+  logic [TIDX_W-1:0] take_tenant;
   logic [BEATS_W-1:0] seg_beats;
   logic [POS_W-1:0] data_pos;
   logic [POS_W-1:0] meta_pos;
@@ -209,9 +214,25 @@ module fxn_dmov_hin
   logic [1:0] extend_kind;
   logic [1:0] open_kind;
 
+  // Retire lists by tenant
+  logic [NT-1:0] retire_valid;
+  logic [RING_W-1:0] retire_head[NT];
+  logic [RING_W-1:0] retire_tail[NT];
+  logic [RING_W-1:0] retire_next[RING_N];
+  logic [NT-1:0] head_done_q;
+  logic [NT-1:0] head_final_q;
+  logic [NT-1:0] head_list_q;
+  logic [NT-1:0] retired_q;
+  logic [NT-1:0] retire_request;
+  logic [NT-1:0] retire_grant;
+  logic [TIDX_W-1:0] retire_tenant;
+  logic retire_any;
+  logic [RING_W-1:0] retire_slot;
+  logic retire_last;
+  status_t piece_status[NT];
+
   logic retire;
   logic retire_final;
-  status_t piece_status;
   status_t final_status;
   logic evt_in_ready;
   logic free_in_ready;
@@ -238,18 +259,20 @@ module fxn_dmov_hin
   logic [RING_W-1:0] unpack_slot;
   logic [COUNT_W-1:0] unpack_left;
   logic unpack_stride_two;
+  logic [AXI_LEN_W:0] done_beats;
 
   assign head_index = ring_head[RING_W-1:0];
-  assign tail_index = ring_tail[RING_W-1:0];
-  assign ring_full = (ring_head - ring_tail) == (RING_W + 1)'(RING_N);
+  assign ring_full = slot_busy[head_index];
+  assign take_tenant = piece.tenant[TIDX_W-1:0];
 
   // Size the read and place it in its host region
   assign seg_beats = BEATS_W'((13'(seg.seg.addr[5:0]) + 13'(seg.seg.length) + 13'd63) >> 6);
   assign is_compare = (piece.op == POP_COMPARE) || (piece.op == POP_CAW);
   assign is_list = (piece.op == POP_LIST);
   assign to_media = (piece.op == POP_WRITE) || ((piece.op == POP_CAW) && seg.second);
-  assign region_base = seg.second ?
-      REL_W'(dmov_region_first(piece.op, piece.layout, REGION_WRITE)) << 3 : '0;
+  assign region_base = seg.second ? REL_W'(dmov_region_first(
+      piece.op, piece.layout, REGION_WRITE
+  )) << 3 : '0;
   assign region_lines = REL_W'(piece.layout.host_chunks) << 3;
   assign meta_base = piece.meta_packed ? (piece.lba_4k ? REL_W'(65) : REL_W'(9)) :
                                          REL_W'(piece.data_chunks) << 3;
@@ -262,8 +285,7 @@ module fxn_dmov_hin
   assign stream_base = region_base + (seg.is_meta ? meta_base : REL_W'(0));
   // The first beat's line is kept one up here, because a beat may start a line before the
   // segment's first byte
-  assign seg_rel = stream_base +
-      REL_W'((seg_pos + POS_W'(64) - POS_W'(seg.seg.addr[5:0])) >> 6);
+  assign seg_rel = stream_base + REL_W'((seg_pos + POS_W'(64) - POS_W'(seg.seg.addr[5:0])) >> 6);
 
   // Count the lines whose first byte the segment holds
   always_comb begin
@@ -283,7 +305,7 @@ module fxn_dmov_hin
   assign seg_credit = (seg_touch > BEATS_W'(3)) ? 2'd3 : seg_touch[1:0];
   assign pack_full = (CREDIT_W + 1)'(pack_used) + (CREDIT_W + 1)'(seg_credit) >
       (CREDIT_W + 1)'(PACK_CREDITS);
-  assign hrd_free = !hrd_valid || hrd_ready;
+  assign hrd_free = 1'b1;
 
   // Spot block reads that can share one host read with their neighbours
   assign seg_here = piece_valid && seg_valid;
@@ -353,19 +375,12 @@ module fxn_dmov_hin
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hrd_valid  <= 1'b0;
       data_pos   <= '0;
       meta_pos   <= '0;
       first_data <= 1'b1;
       first_meta <= 1'b1;
       ring_head  <= '0;
     end else begin
-      if (hrd_ready) begin
-        hrd_valid <= 1'b0;
-      end
-      if (push) begin
-        hrd_valid <= 1'b1;
-      end
       if (take_seg) begin
         ring_head <= ring_head + 1'b1;
         if (seg.region_end) begin
@@ -384,10 +399,28 @@ module fxn_dmov_hin
     end
   end
 
+  // Queue the read by tenant
+  fxn_dmov_hrdq #(
+      .CFG  (CFG),
+      .REQ_T(hrd_req_t),
+      .KEY_W(RING_W)
+  ) u_hrdq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_cap(read_cap),
+      .tenant_cfg(tenant_cfg),
+      .push_valid(push),
+      .push_key(push_tag.first),
+      .push_req(push_req),
+      .out_valid(hrd_valid),
+      .out_ready(hrd_ready),
+      .out_req(hrd),
+      .done_valid(beat_take && hrd_beat.last),
+      .done_tenant(slot_tenant[beat_tag.first]),
+      .done_beats(done_beats)
+  );
+
   always_ff @(posedge clk) begin
-    if (push) begin
-      hrd <= push_req;
-    end
     if (take_seg) begin
       if (!seg.is_meta && first_data) begin
         data_offset <= seg.seg.addr[5:0];
@@ -456,7 +489,7 @@ module fxn_dmov_hin
   end
 
   // Record the compare region for the Compare engine
-  assign cmp_write_en = take_seg && seg.region_end && is_compare && !seg.second;
+  assign cmp_write_en  = take_seg && seg.region_end && is_compare && !seg.second;
   assign cmp_write_tag = piece.tag[TAG_AW-1:0];
 
   always_comb begin
@@ -505,6 +538,17 @@ module fxn_dmov_hin
   assign beat_line = beat_tag.merged ? AXI_LEN_W'(hrd_beat.beat[2:0]) : hrd_beat.beat;
   assign beat_take = hrd_beat_valid && hrd_beat_ready;
   assign hrd_beat_ready = beat_side ? !unpack_busy : xlate_ready;
+
+  // Size the read that a last beat ends
+  always_comb begin
+    if (beat_tag.merged) begin
+      done_beats = (AXI_LEN_W + 1)'({beat_tag.count_less, 3'b111}) + 1'b1;
+    end else if (beat_side) begin
+      done_beats = (AXI_LEN_W + 1)'(1);
+    end else begin
+      done_beats = (AXI_LEN_W + 1)'(slot_beats[beat_tag.first]);
+    end
+  end
 
   always_comb begin
     for (int slot = 0; slot < RING_N; slot++) begin
@@ -668,41 +712,121 @@ module fxn_dmov_hin
     end
   end
 
-  assign side_write_en = unpack_busy;
-  assign side_write_tag = slot_tag[unpack_slot][TAG_AW-1:0];
+  assign side_write_en   = unpack_busy;
+  assign side_write_tag  = slot_tag[unpack_slot][TAG_AW-1:0];
   assign side_write_data = META_W'(unpack_data >> {slot_offset[unpack_slot], 3'b000});
 
-  // Retire slots in order and report landed pieces
+  // Retire slots by tenant and report landed pieces
   // A merged block must not retire on its own beats alone, because an error response on a later
   // beat of the shared read still has to fail its piece.
-  assign retire = (ring_tail != ring_head) &&
-      (slot_landed[tail_index] == slot_lines[tail_index]) && !slot_read_open[tail_index] &&
-      (!slot_final[tail_index] || (evt_in_ready && free_in_ready &&
-                                   (!slot_list[tail_index] || list_landed_room)));
-  assign retire_final = retire && slot_final[tail_index];
+  for (genvar slot = 0; slot < RING_N; slot++) begin : g_done
+    assign slot_done[slot] = slot_busy[slot] && (slot_landed[slot] == slot_lines[slot]) &&
+        !slot_read_open[slot];
+  end
+
+  // Register each tenant's head state
+  // A tenant sits out the cycle after it retires, because its registers still describe the
+  // slot it just retired.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_done_q  <= '0;
+      head_final_q <= '0;
+      head_list_q  <= '0;
+      retired_q    <= '0;
+    end else begin
+      for (int t = 0; t < NT; t++) begin
+        head_done_q[t]  <= retire_valid[t] && slot_done[retire_head[t]];
+        head_final_q[t] <= slot_final[retire_head[t]];
+        head_list_q[t]  <= slot_list[retire_head[t]];
+        retired_q[t]    <= retire && retire_tenant == TIDX_W'(t);
+      end
+    end
+  end
 
   always_comb begin
-    final_status = piece_status;
-    if (piece_status == STATUS_SUCCESS) begin
-      if (slot_seg_err[tail_index]) begin
-        final_status = slot_status[tail_index];
-      end else if (slot_resp_err[tail_index]) begin
+    for (int t = 0; t < NT; t++) begin
+      retire_request[t] = head_done_q[t] && !retired_q[t] && retire_valid[t] &&
+          (!head_final_q[t] || (evt_in_ready && free_in_ready &&
+                                (!head_list_q[t] || list_landed_room)));
+    end
+  end
+
+  fxn_lib_rr_arb #(
+      .N(NT)
+  ) u_retire_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(retire_request),
+      .advance(1'b1),
+      .grant(retire_grant),
+      .grant_index(retire_tenant),
+      .grant_valid(retire_any)
+  );
+
+  assign retire = retire_any;
+  assign retire_slot = retire_head[retire_tenant];
+  assign retire_last = retire_slot == retire_tail[retire_tenant];
+  assign retire_final = retire && slot_final[retire_slot];
+
+  always_comb begin
+    final_status = piece_status[retire_tenant];
+    if (piece_status[retire_tenant] == STATUS_SUCCESS) begin
+      if (slot_seg_err[retire_slot]) begin
+        final_status = slot_status[retire_slot];
+      end else if (slot_resp_err[retire_slot]) begin
         final_status = make_status(SCT_GENERIC, SC_DATA_XFER_ERROR, 1'b0);
       end
     end
   end
 
+  // Link each taken slot behind its tenant's last and unlink retired heads
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ring_tail <= '0;
-      piece_status <= STATUS_SUCCESS;
-    end else if (retire) begin
-      ring_tail <= ring_tail + 1'b1;
-      piece_status <= retire_final ? STATUS_SUCCESS : final_status;
+      retire_valid <= '0;
+      slot_busy <= '0;
+      for (int t = 0; t < NT; t++) begin
+        retire_head[t]  <= '0;
+        retire_tail[t]  <= '0;
+        piece_status[t] <= STATUS_SUCCESS;
+      end
+    end else begin
+      if (retire) begin
+        slot_busy[retire_slot] <= 1'b0;
+        piece_status[retire_tenant] <= retire_final ? STATUS_SUCCESS : final_status;
+      end
+      if (take_seg) begin
+        slot_busy[head_index] <= 1'b1;
+      end
+      for (int t = 0; t < NT; t++) begin
+        logic popped;
+        logic pushed;
+        popped = retire && retire_tenant == TIDX_W'(t);
+        pushed = take_seg && take_tenant == TIDX_W'(t);
+        if (popped && retire_last) begin
+          retire_valid[t] <= pushed;
+        end else if (pushed) begin
+          retire_valid[t] <= 1'b1;
+        end
+        if (pushed && !(retire_valid[t] && !(popped && retire_last))) begin
+          retire_head[t] <= head_index;
+        end else if (popped && !retire_last) begin
+          retire_head[t] <= retire_next[retire_head[t]];
+        end
+        if (pushed) begin
+          retire_tail[t] <= head_index;
+        end
+      end
     end
   end
 
-  assign evt_in.tag = slot_tag[tail_index];
+  always_ff @(posedge clk) begin
+    if (take_seg && retire_valid[take_tenant] &&
+        !(retire && retire_last && retire_tenant == take_tenant)) begin
+      retire_next[retire_tail[take_tenant]] <= head_index;
+    end
+  end
+
+  assign evt_in.tag = slot_tag[retire_slot];
   assign evt_in.kind = PEV_WR_LANDED;
   assign evt_in.status = final_status;
 
@@ -727,20 +851,20 @@ module fxn_dmov_hin
   assign evt.blk = '0;
 
   // Tell the Compare engine that the host regions are in
-  assign cmp_landed_en = retire_final && slot_compare[tail_index];
-  assign cmp_landed_tag = slot_tag[tail_index][TAG_AW-1:0];
+  assign cmp_landed_en = retire_final && slot_compare[retire_slot];
+  assign cmp_landed_tag = slot_tag[retire_slot][TAG_AW-1:0];
   assign cmp_landed_status = final_status;
 
   // Tell the list's engine that its lines are in, or that the list failed
-  assign list_landed_en = retire_final && slot_list[tail_index];
-  assign list_landed_tag = slot_tag[tail_index][TAG_AW-1:0];
+  assign list_landed_en = retire_final && slot_list[retire_slot];
+  assign list_landed_tag = slot_tag[retire_slot][TAG_AW-1:0];
   assign list_landed_status = final_status;
 
   // Hand back the chunks of a failed piece at once, except a compare piece whose media blocks may
   // still be landing, and a list, which its engine ends
-  assign free_in.start = slot_vbase[tail_index];
-  assign free_in.count = slot_chunks[tail_index];
-  assign free_in.tenant = slot_tenant[tail_index];
+  assign free_in.start = slot_vbase[retire_slot];
+  assign free_in.count = slot_chunks[retire_slot];
+  assign free_in.tenant = slot_tenant[retire_slot];
 
   fxn_lib_fifo #(
       .T(free_entry_t),
@@ -748,8 +872,8 @@ module fxn_dmov_hin
   ) u_free_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(retire_final && (final_status != STATUS_SUCCESS) && !slot_compare[tail_index] &&
-                !slot_list[tail_index]),
+      .in_valid(retire_final && (final_status != STATUS_SUCCESS) && !slot_compare[retire_slot] &&
+                !slot_list[retire_slot]),
       .in_ready(free_in_ready),
       .in_data(free_in),
       .out_valid(free_valid),
@@ -765,7 +889,8 @@ module fxn_dmov_hin
   logic unused_status;
   assign unused_status = ^{seg_rel, seg.meta_follows, piece.slot, piece.second_slot, commit_side, evt_count,
                           free_fifo_count,
-                          beat_tag.spare};
+                          beat_tag.spare,
+                          retire_grant};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -795,6 +920,13 @@ module fxn_dmov_hin
   else $error("fxn_dmov_hin: metadata read longer than one beat");
   assert property (@(posedge clk) disable iff (!rst_n) unpack_busy |-> slot_landed[unpack_slot] == '0)
   else $error("fxn_dmov_hin: metadata landed twice");
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> slot_done[retire_slot])
+  else $error("fxn_dmov_hin: slot retired before its lines landed");
+  assert property (@(posedge clk) disable iff (!rst_n) take_seg |-> !slot_busy[head_index])
+  else $error("fxn_dmov_hin: segment taken into a busy slot");
+  assert property (@(posedge clk) disable iff (!rst_n) retire |->
+                   slot_tenant[retire_slot][TIDX_W-1:0] == retire_tenant)
+  else $error("fxn_dmov_hin: slot retired from another tenant's list");
 `endif
 
 endmodule

@@ -89,6 +89,7 @@ module tb_dmov;
       .rst_n(rst_n),
       .ns_cfg(ns_cfg),
       .tenant_cfg(tenant_cfg),
+      .read_cap(20'd40960),
       .ctx_valid(ctx_valid),
       .ctx(ctx),
       .piece_valid(piece_valid),
@@ -310,6 +311,7 @@ module tb_dmov;
       tenant_cfg[tenant] = '0;
       tenant_cfg[tenant].credit_cap = 10'd512;
       tenant_cfg[tenant].slot_quota = 10'd16;
+      tenant_cfg[tenant].read_cap = 20'd40960;
     end
   end
 
