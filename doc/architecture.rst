@@ -493,9 +493,10 @@ both its READ_CAP and the global READ_CAP (or nothing of the tenant, or of any
 tenant for the global cap, is in flight). Eligibility is registered, and the
 two-cycle hold covers both the staleness of that register and the RAM read that
 fetches the next head. The pick takes turns of 4 KiB in round robin. The tenant
-that owns the turn keeps it while its reads in the turn total less than 4 KiB and
-it is eligible or only held. Otherwise the next eligible tenant after it takes a
-new turn. A picked read is read from the RAM and placed in a four-entry output
+that owns the turn keeps it while its head read still fits in the turn and it is
+eligible or only held. Otherwise the next eligible tenant after it takes a
+new turn. A turn ends before a read that would take it past 4 KiB, unless the turn
+is still empty, so a turn never holds more than 4 KiB of reads. A picked read is read from the RAM and placed in a four-entry output
 queue toward the host read port, and the pick waits while that queue and the reads
 being fetched could overfill it. Host landing is by the line address fixed at
 issue, so the order in which reads land is free.
@@ -514,9 +515,11 @@ among the tenants whose head is done. A retired tenant sits out the next cycle,
 because its done register still describes the old head. The status of a piece is
 gathered per tenant over its slots, and its final slot sends the landing event and,
 for a failed piece, the free range as before. A slot is busy from its take until
-it retires, and the ring takes a segment only while the slot at its head is free.
-Slots are still taken in ring order, so a merged read still covers slots at a
-fixed stride.
+it retires. When the slot at the take position is busy, the position steps over it,
+one slot a cycle, so the slots of a tenant whose reads wait for its cap only make
+the ring smaller for the others. Slots are still taken in ring order, and a merged
+read still covers slots at a fixed stride, because a step over a busy slot breaks
+the stride and closes the merge.
 
 Every list, count and busy bit is reset by ``rst_n``. A piece in host-in is never
 cancelled. An SQ deletion or a controller stop lets every piece that host-in holds

@@ -2611,7 +2611,8 @@ buffer credit grants, and within a piece in transfer order. A tenant is passed
 over while its next read does not fit its READ_CAP or the global READ_CAP, while
 it has 24 data reads in flight, or while it was picked in either of the two
 cycles before. Among the tenants left, one is picked in round robin, and it keeps
-its turn until the reads picked in the turn reach 4 KiB. A read counts against
+its turn while its next read fits in 4 KiB together with the reads already picked
+in the turn. A turn therefore holds at most 4 KiB of reads, or one read. A read counts against
 both caps from the cycle it is picked until its last beat is taken, and the rule
 that a read goes when nothing of its tenant (or, for the global cap, of any
 tenant) is in flight is unchanged. Reads of different tenants may be issued and
@@ -2638,7 +2639,7 @@ tenant:
      - 24 reads in flight
    * - Host-in landing slots
      - 256 segments
-     - none (see below)
+     - none, but busy slots are stepped over (see below)
    * - Packing entries of shared lines
      - 15
      - none (see below)
@@ -2648,9 +2649,12 @@ reads of every other tenant, the four reads in the output queue, and one read of
 the host read port's register, once the AXI read address channel and a data read
 ID are free. Its landing event then waits for at most one event of every other
 tenant. Landing slots and packing entries are taken in grant order when a segment
-arrives. A segment that finds the slot at the ring's head busy, or too few packing
-entries free, waits until the tenant that holds them has its reads land, which
-needs only that tenant's own reads in flight to return.
+arrives. Host-in steps over a busy slot at one slot a cycle, so a segment waits for
+a slot at most as many cycles as there are busy slots, and never for a tenant's
+reads to be issued while some slot is free. A segment that finds too few packing
+entries free waits until the reads that hold them land. A tenant can still hold
+every landing slot (an SGL Write with 256 small Data Blocks, for example), and then
+every later segment waits for that tenant's reads.
 
 Ordering where requests meet
 ----------------------------

@@ -381,8 +381,12 @@ module fxn_dmov_hin
       first_meta <= 1'b1;
       ring_head  <= '0;
     end else begin
-      if (take_seg) begin
+      // Step over a slot that is still busy, one a cycle, so a tenant whose reads wait for its
+      // cap holds only its own slots. A merge can't span the gap, because its stride breaks.
+      if (take_seg || ring_full) begin
         ring_head <= ring_head + 1'b1;
+      end
+      if (take_seg) begin
         if (seg.region_end) begin
           data_pos   <= '0;
           meta_pos   <= '0;

@@ -62,6 +62,7 @@ module fxn_dmov_hrdq
   logic [NT-1:0] candidate;
   logic [TIDX_W-1:0] owner;
   logic [TURN_W-1:0] turn_bytes;
+  logic [TURN_W-1:0] owner_bytes;
   logic owner_keeps;
   logic room;
   logic pick;
@@ -147,13 +148,14 @@ module fxn_dmov_hrdq
     end
   end
 
-  // Keep the turn with its owner until 4 KiB of reads, then move on
+  // Keep the turn with its owner while its next read fits in 4 KiB, then move on
   // A tenant sits out two cycles after a pick, because its eligibility and head length are
   // one and two cycles old by then.
   assign candidate = eligible_q & ~held_1 & ~held_2;
   assign room = (OUT_CNT_W + 1)'(out_count) + (OUT_CNT_W + 1)'(fetch_valid) <
       (OUT_CNT_W + 1)'(OUT_DEPTH);
-  assign owner_keeps = (turn_bytes < TURN_W'(TURN_BYTES)) && list_valid[owner] &&
+  assign owner_bytes = (TURN_W'(head_len[owner]) + 1'b1) << 6;
+  assign owner_keeps = (turn_bytes + owner_bytes <= TURN_W'(TURN_BYTES)) && list_valid[owner] &&
       (candidate[owner] || held_1[owner] || held_2[owner]);
   assign new_turn = room && !owner_keeps && arb_valid;
   assign pick = room && (owner_keeps ? candidate[owner] : arb_valid);
