@@ -924,6 +924,27 @@ module fxn_dmov_hin
   else $error("fxn_dmov_hin: metadata read longer than one beat");
   assert property (@(posedge clk) disable iff (!rst_n) unpack_busy |-> slot_landed[unpack_slot] == '0)
   else $error("fxn_dmov_hin: metadata landed twice");
+  // Count the cycles in which a tenant's retirable head waits
+  int unsigned retire_wait[NT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NT; t++) begin
+        retire_wait[t] <= 0;
+      end
+    end else begin
+      for (int t = 0; t < NT; t++) begin
+        retire_wait[t] <= (retire_request[t] && !(retire && retire_tenant == TIDX_W'(t))) ?
+            retire_wait[t] + 1 : 0;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NT; t++) begin : g_retire_progress
+    assert property (@(posedge clk) disable iff (!rst_n) retire_wait[t] < NT)
+    else $error("fxn_dmov_hin: tenant %0d ready to retire and passed over %0d times", t, NT);
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) retire |-> slot_done[retire_slot])
   else $error("fxn_dmov_hin: slot retired before its lines landed");
   assert property (@(posedge clk) disable iff (!rst_n) take_seg |-> !slot_busy[head_index])

@@ -281,6 +281,38 @@ module fxn_dmov_hrdq
   assign unused_grant = ^arb_grant;
 
 `ifndef SYNTHESIS
+  // Count the cycles with room in which an eligible tenant is passed over
+  // Every other tenant takes at most one turn of 64 reads ahead of it, each pick at most three
+  // cycles apart while the turn's owner is held.
+  localparam int unsigned WAIT_LIMIT = NT * 64 * 3;
+
+  int unsigned passed_over[NT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NT; t++) begin
+        passed_over[t] <= 0;
+      end
+    end else begin
+      for (int t = 0; t < NT; t++) begin
+        if (!list_valid[t] || (pick && pick_tenant == TIDX_W'(t)) || !eligible_q[t]) begin
+          passed_over[t] <= 0;
+        end else if (room) begin
+          passed_over[t] <= passed_over[t] + 1;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NT; t++) begin : g_progress
+    assert property (@(posedge clk) disable iff (!rst_n) passed_over[t] < WAIT_LIMIT)
+    else
+      $error("fxn_dmov_hrdq: tenant %0d eligible and not picked within %0d cycles", t, WAIT_LIMIT);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) pick && !new_turn |->
+                   turn_bytes + pick_bytes <= TURN_W'(TURN_BYTES))
+  else $error("fxn_dmov_hrdq: turn holds more than 4 KiB of reads");
   assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> out_in_ready)
   else $error("fxn_dmov_hrdq: fetched read found the output queue full");
   assert property (@(posedge clk) disable iff (!rst_n) pick |-> list_valid[pick_tenant])

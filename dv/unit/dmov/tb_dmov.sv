@@ -7,6 +7,7 @@ module tb_dmov;
   localparam fxn_cfg_t CFG = FXN_CFG_FULL;
   localparam int NUM_FORMAT = 10;
   localparam int PAGE = 4096;
+  localparam int LAND_LIMIT = 700;
   localparam int SECOND_SLOT = 256;
   localparam int SHARED_SLOT = 500;
   // Namespace 10 + f has format f with protection information
@@ -514,6 +515,8 @@ module tb_dmov;
     @(posedge clk);
     while (!piece_ready) @(posedge clk);
     if (!keep_valid) piece_send_valid = 1'b0;
+    granted_at[tag] = cycle_count;
+    granted_tenant[tag] = model[tag].fmt % 4;
     pieces_sent++;
     if (model[tag].op == POP_READ) begin
       start_media_read(tag);
@@ -649,6 +652,28 @@ module tb_dmov;
     end
   endfunction
 
+  // Host read bytes in flight by tenant, from the request to the last beat sent
+  // Only the tenant caps are checked here. Host-in lets the global cap through by a few reads,
+  // and the host read port, which this bench leaves out, holds them.
+  int read_flight[CFG.num_tenant];
+  int read_cap_checks = 0;
+
+  always @(posedge clk) begin
+    if (hrd_valid && hrd_ready) begin
+      int tenant;
+      int bytes;
+      tenant = int'(hrd.tenant);
+      bytes  = (int'(hrd.len) + 1) * 64;
+      read_cap_checks++;
+      if (read_flight[tenant] != 0 && read_flight[tenant] + bytes > int'(tenant_cfg[tenant].read_cap)) begin
+        $error("tenant %0d read of %0d bytes issued with %0d in flight over its cap of %0d", tenant,
+               bytes, read_flight[tenant], tenant_cfg[tenant].read_cap);
+        errors++;
+      end
+      read_flight[tenant] += bytes;
+    end
+  end
+
   always @(posedge clk) begin
     if (hrd_valid && hrd_ready) begin
       host_read_t entry;
@@ -689,6 +714,8 @@ module tb_dmov;
         hrd_beat_valid <= 1'b1;
         host_reads[pick].next_beat++;
         if (host_reads[pick].next_beat > int'(host_reads[pick].request.len)) begin
+          read_flight[int'(host_reads[pick].request.tenant)] -=
+              (int'(host_reads[pick].request.len) + 1) * 64;
           host_reads.delete(pick);
         end
       end
@@ -1483,6 +1510,26 @@ module tb_dmov;
     shared_pi = new_pi_fields();
   endtask
 
+  // Grant to landing event of write pieces, worst by tenant
+  int granted_at[int];
+  int granted_tenant[int];
+  int land_worst[4];
+  int land_count[4];
+
+  always @(posedge clk) begin
+    if (evt_valid && evt_ready && evt.kind == PEV_WR_LANDED && granted_at.exists(int'(evt.tag))) begin
+      int tag;
+      int tenant;
+      tag = int'(evt.tag);
+      tenant = granted_tenant[tag];
+      if (cycle_count - granted_at[tag] > land_worst[tenant]) begin
+        land_worst[tenant] = cycle_count - granted_at[tag];
+      end
+      land_count[tenant]++;
+      granted_at.delete(tag);
+    end
+  end
+
   // Port rates: beats between the first and last beat of a phase
   localparam int NUM_PORT = 4;
   string port_name[NUM_PORT] = '{"host-in", "host-out", "media-in", "media-out"};
@@ -1738,6 +1785,39 @@ module tb_dmov;
     end
     tenant_cfg[1].credit_cap = 10'd512;
     tenant_cfg[2].credit_cap = 10'd512;
+    $display("  %0d pieces done, %0d errors", pieces_done, errors);
+
+    $display("phase 7a: host read caps by tenant, tenant 1 at one read in flight");
+    tenant_cfg[1].read_cap = 20'd64;
+    tenant_cfg[1].credit_cap = 10'd300;
+    land_worst = '{0, 0, 0, 0};
+    land_count = '{0, 0, 0, 0};
+    for (int round = 0; round < 3; round++) begin
+      send_piece(1'b1, 5, 16, $urandom_range(3));
+      send_piece(1'b1, 5, 16, $urandom_range(3));
+      for (int count = 0; count < 6; count++) begin
+        int tag;
+        int waited;
+        prepare_piece(POP_WRITE, 0, 8, $urandom_range(7), tag);
+        offer_piece(tag, 1'b0);
+        waited = 0;
+        while (granted_at.exists(tag) && waited < 20000) begin
+          @(posedge clk);
+          waited++;
+        end
+      end
+      wait_idle(400000);
+    end
+    $display("  grant to landing, worst of %0d tenant 0 pieces %0d cycles, of %0d tenant 1 pieces %0d",
+             land_count[0], land_worst[0], land_count[1], land_worst[1]);
+    $display("  %0d host reads checked against the caps", read_cap_checks);
+    if (land_worst[0] > LAND_LIMIT) begin
+      $error("a 4 KiB write of tenant 0 landed %0d cycles after its grant, over %0d", land_worst[0],
+             LAND_LIMIT);
+      errors++;
+    end
+    tenant_cfg[1].read_cap = 20'd40960;
+    tenant_cfg[1].credit_cap = 10'd512;
     $display("  %0d pieces done, %0d errors", pieces_done, errors);
 
     $display("phase 8: Compare and CAW pieces landing from two slots");
