@@ -1515,6 +1515,7 @@ module tb_dmov;
   int granted_tenant[int];
   int land_worst[4];
   int land_count[4];
+  int land_last[4];
 
   always @(posedge clk) begin
     if (evt_valid && evt_ready && evt.kind == PEV_WR_LANDED && granted_at.exists(int'(evt.tag))) begin
@@ -1526,8 +1527,18 @@ module tb_dmov;
         land_worst[tenant] = cycle_count - granted_at[tag];
       end
       land_count[tenant]++;
+      land_last[tenant] = cycle_count;
       granted_at.delete(tag);
     end
+  end
+
+  // Busy landing slots that host-in steps over
+  int slot_steps = 0;
+  int slot_takes = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.u_hin.ring_full) slot_steps++;
+    if (u_dut.u_hin.take_seg) slot_takes++;
   end
 
   // Port rates: beats between the first and last beat of a phase
@@ -1814,6 +1825,34 @@ module tb_dmov;
     if (land_worst[0] > LAND_LIMIT) begin
       $error("a 4 KiB write of tenant 0 landed %0d cycles after its grant, over %0d", land_worst[0],
              LAND_LIMIT);
+      errors++;
+    end
+    $display("  %0d pieces done, %0d errors", pieces_done, errors);
+
+    // Tenant 0 takes more slots than the ring holds while tenant 1's slots wait for its cap
+    $display("phase 7b: landing slots of a capped tenant stepped over");
+    land_worst = '{0, 0, 0, 0};
+    land_count = '{0, 0, 0, 0};
+    land_last = '{0, 0, 0, 0};
+    slot_steps = 0;
+    slot_takes = 0;
+    tenant_cfg[1].credit_cap = 10'd400;
+    send_piece(1'b1, 5, 16, 0);
+    send_piece(1'b1, 5, 16, 0);
+    send_piece(1'b1, 5, 16, 0);
+    for (int count = 0; count < 300; count++) begin
+      send_piece(1'b1, 0, 1, $urandom_range(7));
+    end
+    wait_idle(400000);
+    $display("  %0d slots taken, %0d busy slots stepped over", slot_takes, slot_steps);
+    $display("  last landing of %0d tenant 0 pieces at %0d, of %0d tenant 1 pieces at %0d",
+             land_count[0], land_last[0], land_count[1], land_last[1]);
+    if (slot_steps == 0) begin
+      $error("the take position never met a busy slot");
+      errors++;
+    end
+    if (land_last[0] > land_last[1]) begin
+      $error("tenant 0's one-block writes waited for the slots of tenant 1");
       errors++;
     end
     tenant_cfg[1].read_cap = 20'd40960;
