@@ -231,3 +231,26 @@ Review of the changes of this release
      - question
      - No design change was needed. Completion counts each host write of a slot as it is issued and each response as it returns, and writes the CQE only when the count is zero. The specification now says so.
      - The host memory model fails any CQE issued before a data write of its command has its response. Top-level test ``victim_64k_beside_4k_flood`` starts every other victim Read 32 bytes into its page, so its paused pieces write shared lines twice. Its run reported no CQE ahead of a response (it fails only its latency figure).
+
+Review of the per-tenant shared stages
+--------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R30
+     - Tenant 1 floods 64 KiB Writes of 16 PRP segments at READ_CAP 4 KiB, tenant 2 floods 4 KiB Writes, and tenant 0 sends 4 KiB Writes at queue depth 1. Host-in's take position comes round to a run of tenant 1's landing slots whose reads wait for its cap, and with "a segment is taken only while the slot at the ring's head is free" every later segment waits about 514 cycles a slot, about 8,200 cycles for the run.
+     - high
+     - The take position now steps over a busy slot, one slot a cycle, and a merge ends at the gap, so the slots of a capped tenant only make the ring smaller for the others. A tenant can still hold every slot (an SGL Write of 256 small Data Blocks), and the specification now states that, with the bound of one cycle a busy slot.
+     - Unit test ``dmov_unit`` phase 7b: tenant 1 at one read in flight holds three 64 KiB pieces while tenant 0 sends 300 one-block Writes, and the bench requires that the take position met busy slots (49 in its run) and that tenant 0's Writes all landed before tenant 1's last piece. On a copy of the design whose take position waits at a busy slot, the phase failed, with 5,367 cycles of a segment waiting at a busy slot. No top-level victim run of this case.
+   * - R31
+     - A tenant's next reads are a PRP segment of 3,968 bytes and a whole page. Because a tenant kept its turn "while its reads in the turn total less than 4 KiB", the turn held 8,064 bytes, and the stated bound of one 4 KiB turn of every other tenant was low by up to two times.
+     - low
+     - A turn now ends before a read that would take it past 4 KiB, unless the turn is still empty, so a turn holds at most 4 KiB of reads or one read. The specification and design guide say so.
+     - Assertion "turn holds more than 4 KiB of reads" in ``fxn_dmov_hrdq``, on in every unit and top-level test that runs host-in.

@@ -223,16 +223,19 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    cover 65,536 blocks, so at a low Hard rate either can keep CSTS.RDY set past
    CAP.TO (20 s). Their pieces that have not been requested yet are not
    cancelled at a controller reset.
-4. Read data goes to the host in 4 KiB turns by tenant, but the buffer credit
-   stage and host-in still serve pieces in the tracker's order. The tracker
-   presents one piece at a time and the data mover's ready on that channel is the
-   credit grant, so the allocator has no other piece to choose, and a tenant
-   round robin there needs a tracker that offers a piece of each waiting tenant.
-   Host-in takes the walker's answers in grant order and issues its reads from one
-   request register, so a read that waits for its tenant's READ_CAP holds back
-   every write piece behind it. A flood tenant of 4 KiB Writes with a lowered
-   READ_CAP therefore slows the Writes of every other tenant granted behind its
-   pieces (review row R23), and no Write-flood victim run with lowered caps exists.
+4. Read data goes to the host in 4 KiB turns by tenant, and host-in issues the
+   host reads of write pieces by tenant in 4 KiB turns and retires their landing
+   slots by tenant, but the buffer credit stage still serves pieces in the
+   tracker's order. The tracker presents one piece at a time and the data mover's
+   ready on that channel is the credit grant, so the allocator has no other piece
+   to choose, and a tenant round robin there needs a tracker that offers a piece of
+   each waiting tenant. Host-in still takes the walker's answers in grant order
+   into one ring of 256 landing slots and one packing stage of 15 entries that all
+   tenants share. A tenant can hold every slot (an SGL Write of 256 small Data
+   Blocks) or every packing entry, and then every tenant's segments wait for that
+   tenant's reads. Busy slots are stepped over at one a cycle, which the unit test
+   `dmov_unit` (phase 7b) covers, but no top-level Write-flood victim run with a
+   lowered READ_CAP exists (review rows R23 and R30).
    In an instrumented run of the 4 KiB read flood, before the turns were built, a
    victim Read waited about 250 cycles more than alone for buffer credit, behind
    the flood's pieces, and about 230 more behind the flood blocks that host-out had
@@ -487,3 +490,12 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     it answers a command pushed from the last stage, and only the assertion "two
     events of one Copy in the pipeline" checks this. A walk start also holds back
     every piece while it waits, whichever Copy the piece belongs to.
+33. Host-in checks the global READ_CAP on counts that are a cycle old and leave out
+    mailbox reads, so it can pass a few reads over that cap to the host read port,
+    whose one request register then holds the next read of every tenant until the
+    window frees. The port's own check keeps the cap exact, and the unit bench of
+    the data mover, which has no host read port, checks only the tenant caps.
+34. Host-in and its tenant read queues (`fxn_dmov_hin`, `fxn_dmov_hrdq`) have not
+    been synthesized since reads and landing slots went by tenant. Each tenant's
+    retire head reads three bits of the 256 landing slots, which adds about 24,000
+    multiplexer inputs, and the timing of the new picks at 450 MHz is unmeasured.
