@@ -730,6 +730,19 @@ frees against its credit model. The tracker's unit testbench models the data
 mover's side of the Compare contract, so a Compare that fails to land gets its
 ``PEV_CMP_DONE`` there from the model.
 
+The data mover's unit testbench has no host read port, so host-in's own caps are
+the only ones on its reads. The testbench checks every host read against its
+tenant's READ_CAP (a read may go over it only when nothing of the tenant is in
+flight). In phase 7a tenant 1 may have one 64-byte read in flight while it holds
+two 64 KiB Writes, and tenant 0 sends 4 KiB Writes at queue depth 1. The worst
+time from a tenant 0 grant to its landing event must stay within 700 cycles,
+which is one 4 KiB turn of tenant 1, the four reads in host-in's output queue and
+tenant 0's own two reads at the host model's 70% beat rate, with about 100 cycles
+for the walker and landing. In phase 7b tenant 1 holds three 64 KiB Writes at the
+same cap while tenant 0 sends 300 one-block Writes. Host-in's take position must
+step over tenant 1's busy slots, and tenant 0's Writes must all land before
+tenant 1's last piece.
+
 The last phase of ``dmov_unit`` sends ``POP_ZEROES_PI`` pieces of every format
 with metadata, on namespaces of Types 1 to 3 with both Guard sizes, and
 Compare-and-Write pairs whose Write has PRACT set on formats of 8 bytes of
