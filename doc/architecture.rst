@@ -485,12 +485,11 @@ the read (address, length and tag), and a second RAM by slot holds the successor
 slot and length. The heads, tails and head lengths of the 32 lists are registers,
 so the length of every tenant's head read is known without a RAM read.
 
-Each tenant has its own count of data-read bytes in flight, and host-in keeps the
-sum of them. A read counts from the cycle it is picked until its last beat is
-taken. A tenant is eligible when its list is not empty, it was not picked in the
-two cycles before, it has fewer than 24 reads in flight, and its head read fits
-both its READ_CAP and the global READ_CAP (or nothing of the tenant, or of any
-tenant for the global cap, is in flight). Eligibility is registered, and the
+Each tenant has its own count of data-read bytes in flight. A read counts from the
+cycle it is picked until its last beat is taken. A tenant is eligible when its
+list is not empty, it was not picked in the two cycles before, it has fewer than
+24 reads in flight, and its head read fits its READ_CAP (or nothing of the tenant
+is in flight). Eligibility is registered, and the
 two-cycle hold covers both the staleness of that register and the RAM read that
 fetches the next head. The pick takes turns of 4 KiB in round robin. The tenant
 that owns the turn keeps it while its head read still fits in the turn and it is
@@ -504,8 +503,11 @@ issue, so the order in which reads land is free.
 The host read port still checks both caps as before, with mailbox reads in the
 global count. Its per-tenant check can't fail on a read that host-in let through,
 because host-in counts a read earlier and releases it at the same beat. The global
-check can hold the port's one request register only while mailbox reads fill the
-window.
+READ_CAP is checked only there, on the picked reads in pick order, so a read that
+does not fit the global room waits in the port's one request register and the
+reads picked after it wait behind it. Host-in does not pass over a tenant whose
+head does not fit the global room, because the smaller reads of other tenants
+could then take every byte as it is freed and pass that head for good.
 
 Slots retire by tenant. Each take links the slot into its tenant's retire list (a
 successor register per slot, and a head and tail per tenant). A slot is done when

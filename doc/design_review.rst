@@ -254,3 +254,8 @@ Review of the per-tenant shared stages
      - low
      - A turn now ends before a read that would take it past 4 KiB, unless the turn is still empty, so a turn holds at most 4 KiB of reads or one read. The specification and design guide say so.
      - Assertion "turn holds more than 4 KiB of reads" in ``fxn_dmov_hrdq``, on in every unit and top-level test that runs host-in.
+   * - R36
+     - Every READ_CAP is at its reset value. Tenant 1 floods Writes that each make one 2 KiB host read and keeps the global window full with 20 of them, and tenant 0's head read needs 4 KiB. Each time a tenant 1 read ends, 2 KiB of global room frees and tenant 1's next head fits and is picked within three cycles, so tenant 0's head never fits the global room and is passed over for as long as the flood lasts.
+     - high
+     - Host-in no longer checks the global READ_CAP and passes over a tenant only for its own cap, its 24 reads in flight or the two-cycle hold. The host read port applies the global cap to the picked reads in pick order, so a read that does not fit waits in the port's register and every read picked after it waits behind it, and room for it frees as the reads in flight return. The specification states this and adds the wait for global room to the bound.
+     - Unit test ``dmov_unit`` (its phases run unchanged with the global check removed from host-in) and the top-level runs ``victim_write_flood`` and ``smoke`` after the change. No test makes a tenant of 2 KiB reads fill the global window beside a tenant of 4 KiB reads.

@@ -2608,15 +2608,17 @@ Host reads of Write data
 The host data reads of Write, Compare and list pieces are issued by tenant in
 turns of 4 KiB. The reads of one tenant are issued in the order of their pieces'
 buffer credit grants, and within a piece in transfer order. A tenant is passed
-over while its next read does not fit its READ_CAP or the global READ_CAP, while
-it has 24 data reads in flight, or while it was picked in either of the two
-cycles before. Among the tenants left, one is picked in round robin, and it keeps
+over while its next read does not fit its READ_CAP, while it has 24 data reads in
+flight, or while it was picked in either of the two cycles before. Among the tenants left, one is picked in round robin, and it keeps
 its turn while its next read fits in 4 KiB together with the reads already picked
 in the turn. A turn therefore holds at most 4 KiB of reads, or one read. A read counts against
-both caps from the cycle it is picked until its last beat is taken, and the rule
-that a read goes when nothing of its tenant (or, for the global cap, of any
-tenant) is in flight is unchanged. Reads of different tenants may be issued and
-may return in any order.
+its tenant's cap from the cycle it is picked until its last beat is taken, and the
+rule that a read goes when nothing of its tenant is in flight is unchanged. The
+global READ_CAP is applied to the picked reads in pick order at the host read
+port, with the same rule for an empty window. A picked read that does not fit
+the global room waits there, and the reads picked after it, of every tenant, wait
+behind it, so a large read is never passed over for good by smaller ones. Reads of
+different tenants may be issued and may return in any order.
 
 A piece's landing event is sent once every byte of its host regions is in the
 buffer and every earlier piece of its tenant has sent its own. The events of
@@ -2646,8 +2648,11 @@ tenant:
 
 A read whose tenant is eligible is issued after at most one turn of 4 KiB of
 reads of every other tenant, the four reads in the output queue, and one read of
-the host read port's register, once the AXI read address channel and a data read
-ID are free. Its landing event then waits for at most one event of every other
+the host read port's register, once the AXI read address channel, a data read ID
+and room under the global READ_CAP are free. Room under the global cap frees as
+reads in flight return, so it is found within one host read latency of the read
+reaching the register, unless mailbox reads of the firmware window, which the
+port alternates with data reads, keep taking it. Its landing event then waits for at most one event of every other
 tenant. Landing slots and packing entries are taken in grant order when a segment
 arrives. Host-in steps over a busy slot at one slot a cycle, so a segment waits for
 a slot at most as many cycles as there are busy slots, and never for a tenant's

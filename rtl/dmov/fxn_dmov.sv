@@ -19,7 +19,6 @@ module fxn_dmov
     input  logic                      rst_n,
     input  ns_cfg_t                   ns_cfg            [    CFG.num_ns],
     input  tenant_cfg_t               tenant_cfg        [CFG.num_tenant],
-    input  logic        [       19:0] read_cap,
     // Context broadcast
     input  logic                      ctx_valid,
     input  CTX_T                      ctx,
@@ -659,7 +658,6 @@ module fxn_dmov
   ) u_hin (
       .clk(clk),
       .rst_n(rst_n),
-      .read_cap(read_cap),
       .tenant_cfg(tenant_cfg),
       .piece_valid(write_piece_valid),
       .piece_ready(write_piece_take),

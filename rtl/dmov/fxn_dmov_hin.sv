@@ -13,7 +13,6 @@ module fxn_dmov_hin
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
-    input  logic             [             19:0] read_cap,
     input  tenant_cfg_t                          tenant_cfg        [CFG.num_tenant],
     // Write pieces and their segments
     input  logic                                 piece_valid,
@@ -411,7 +410,6 @@ module fxn_dmov_hin
   ) u_hrdq (
       .clk(clk),
       .rst_n(rst_n),
-      .read_cap(read_cap),
       .tenant_cfg(tenant_cfg),
       .push_valid(push),
       .push_key(push_tag.first),

@@ -9,7 +9,6 @@ module fxn_dmov_hrdq
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
-    input  logic        [       19:0] read_cap,
     input  tenant_cfg_t               tenant_cfg [CFG.num_tenant],
     // Reads in, keyed by their first landing slot
     input  logic                      push_valid,
@@ -51,7 +50,6 @@ module fxn_dmov_hrdq
 
   // Bytes and reads in flight
   flight_t tenant_flight[NT];
-  flight_t global_flight;
   logic [READS_W-1:0] tenant_reads[NT];
 
   // Pick state
@@ -127,16 +125,16 @@ module fxn_dmov_hrdq
   );
 
   // Find the tenants that may issue
-  // The global check here only lets a smaller head pass a larger one. The host read port
-  // checks the global cap again with the mailbox reads included.
+  // The global cap is left to the host read port, which checks it in pick order. Skipping a
+  // tenant whose head does not fit the global room would let smaller reads of others take
+  // every byte freed and pass that head for good.
   always_comb begin
     for (int t = 0; t < NT; t++) begin
       logic [FLIGHT_W-1:0] bytes;
       bytes = (FLIGHT_W'(head_len[t]) + 1'b1) << 6;
       eligible[t] = list_valid[t] && (tenant_reads[t] < READS_W'(READS_MAX)) &&
           ((tenant_flight[t] == '0) ||
-           (tenant_flight[t] + bytes <= flight_t'(tenant_cfg[t].read_cap))) &&
-          ((global_flight == '0) || (global_flight + bytes <= flight_t'(read_cap)));
+           (tenant_flight[t] + bytes <= flight_t'(tenant_cfg[t].read_cap)));
     end
   end
 
@@ -257,14 +255,11 @@ module fxn_dmov_hrdq
   // Count bytes and reads in flight from the pick to the last beat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      global_flight <= '0;
       for (int t = 0; t < NT; t++) begin
         tenant_flight[t] <= '0;
         tenant_reads[t]  <= '0;
       end
     end else begin
-      global_flight <= global_flight + (pick ? FLIGHT_W'(pick_bytes) : '0) -
-          (done_valid ? done_bytes : '0);
       for (int t = 0; t < NT; t++) begin
         logic up;
         logic down;

@@ -881,7 +881,6 @@ module fxn_top
       .rst_n(sync_rst_n),
       .ns_cfg(ns_cfg),
       .tenant_cfg(tenant_cfg),
-      .read_cap(io_cfg.read_cap),
       .ctx_valid(ctx_valid),
       .ctx(ctx),
       .piece_valid(piece_valid),

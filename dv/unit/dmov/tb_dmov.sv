@@ -90,7 +90,6 @@ module tb_dmov;
       .rst_n(rst_n),
       .ns_cfg(ns_cfg),
       .tenant_cfg(tenant_cfg),
-      .read_cap(20'd40960),
       .ctx_valid(ctx_valid),
       .ctx(ctx),
       .piece_valid(piece_valid),
@@ -653,8 +652,8 @@ module tb_dmov;
   endfunction
 
   // Host read bytes in flight by tenant, from the request to the last beat sent
-  // Only the tenant caps are checked here. Host-in lets the global cap through by a few reads,
-  // and the host read port, which this bench leaves out, holds them.
+  // Only the tenant caps are checked here. Host-in leaves the global cap to the host read port,
+  // which this bench leaves out.
   int read_flight[CFG.num_tenant];
   int read_cap_checks = 0;
 

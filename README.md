@@ -492,11 +492,12 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     it answers a command pushed from the last stage, and only the assertion "two
     events of one Copy in the pipeline" checks this. A walk start also holds back
     every piece while it waits, whichever Copy the piece belongs to.
-33. Host-in checks the global READ_CAP on counts that are a cycle old and leave out
-    mailbox reads, so it can pass a few reads over that cap to the host read port,
-    whose one request register then holds the next read of every tenant until the
-    window frees. The port's own check keeps the cap exact, and the unit bench of
-    the data mover, which has no host read port, checks only the tenant caps.
+33. The global READ_CAP is checked only at the host read port, in the order in
+    which host-in picks reads, so while the global window is full a picked read
+    waits in the port's one request register and the reads of every tenant picked
+    after it wait behind it (review row R36). The unit testbench of the data mover
+    has no host read port and checks only the tenant caps, and no top-level run
+    lowers the global READ_CAP beside a flood.
 34. Host-in and its tenant read queues (`fxn_dmov_hin`, `fxn_dmov_hrdq`) have not
     been synthesized since reads and landing slots went by tenant. Each tenant's
     retire head reads three bits of the 256 landing slots, which adds about 24,000
