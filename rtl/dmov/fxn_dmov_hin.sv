@@ -226,6 +226,7 @@ module fxn_dmov_hin
   logic [NT-1:0] retire_grant;
   logic [TIDX_W-1:0] retire_tenant;
   logic retire_any;
+  logic retire_room;
   logic [RING_W-1:0] retire_slot;
   logic retire_last;
   status_t piece_status[NT];
@@ -747,9 +748,7 @@ module fxn_dmov_hin
 
   always_comb begin
     for (int t = 0; t < NT; t++) begin
-      retire_request[t] = head_done_q[t] && !retired_q[t] && retire_valid[t] &&
-          (!head_final_q[t] || (evt_in_ready && free_in_ready &&
-                                (!head_list_q[t] || list_landed_room)));
+      retire_request[t] = head_done_q[t] && !retired_q[t] && retire_valid[t];
     end
   end
 
@@ -765,7 +764,10 @@ module fxn_dmov_hin
       .grant_valid(retire_any)
   );
 
-  assign retire = retire_any;
+  // Check the room for a final slot after the pick, so the rooms stay off the pick's path
+  assign retire_room = !head_final_q[retire_tenant] ||
+      (evt_in_ready && free_in_ready && (!head_list_q[retire_tenant] || list_landed_room));
+  assign retire = retire_any && retire_room;
   assign retire_slot = retire_head[retire_tenant];
   assign retire_last = retire_slot == retire_tail[retire_tenant];
   assign retire_final = retire && slot_final[retire_slot];
@@ -932,8 +934,11 @@ module fxn_dmov_hin
       end
     end else begin
       for (int t = 0; t < NT; t++) begin
-        retire_wait[t] <= (retire_request[t] && !(retire && retire_tenant == TIDX_W'(t))) ?
-            retire_wait[t] + 1 : 0;
+        if (!retire_request[t] || (retire && retire_tenant == TIDX_W'(t))) begin
+          retire_wait[t] <= 0;
+        end else if (evt_in_ready && free_in_ready && list_landed_room) begin
+          retire_wait[t] <= retire_wait[t] + 1;
+        end
       end
     end
   end
