@@ -64,7 +64,8 @@ through `sw/fxn_regs.h`.
   chained PRP lists, SGLs with chained segments, bit buckets and a metadata SGL
   (Data Blocks of any size and alignment), 512-byte and 4 KiB blocks with 0 to 64 bytes of metadata,
   extended or separate, a banked 256 KiB buffer, media reads landing out of order,
-  read data sent to the host in 4 KiB turns by tenant, deallocated and uncorrectable
+  read data sent to the host in 4 KiB turns by tenant, host reads of write data
+  issued by tenant in 4 KiB turns under each tenant's READ_CAP, deallocated and uncorrectable
   blocks, media error mapping.
 - Region locks: 1024 buckets in per-namespace power-of-two ranges, shared and
   exclusive modes with FIFO waiters, two-bucket pieces, atomic write units (AWUN),
