@@ -499,7 +499,13 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     after it wait behind it (review row R36). The unit testbench of the data mover
     has no host read port and checks only the tenant caps, and no top-level run
     lowers the global READ_CAP beside a flood.
-34. Host-in and its tenant read queues (`fxn_dmov_hin`, `fxn_dmov_hrdq`) have not
-    been synthesized since reads and landing slots went by tenant. Each tenant's
-    retire head reads three bits of the 256 landing slots, which adds about 24,000
-    multiplexer inputs, and the timing of the new picks at 450 MHz is unmeasured.
+34. Synthesized alone at the slow corner (`make synth TOP=fxn_dmov_hin`), host-in
+    with its tenant read queues takes 255,830 cells and 51,884 registers, against
+    154,605 and 42,307 before reads and landing slots went by tenant, and misses
+    2,222 ps by 85 ps by the synthesis estimate (52 ps to spare before). Most of the
+    growth is the registered done, final and list bits of each tenant's retire
+    head, each read from the 256 landing slots. The latest path runs from the
+    retire round robin through the slot multiplexers to the `list_landed_status`
+    output, which carries the constraints' output delay of 650 ps. Inside the data
+    mover that output goes straight to a register of the list engine, but the full
+    design has not been synthesized since the change.
