@@ -219,13 +219,16 @@ module fxn_dmov_hin
   logic [RING_W-1:0] retire_tail[NT];
   logic [RING_W-1:0] retire_next[RING_N];
   logic [NT-1:0] head_done_q;
-  logic [NT-1:0] head_final_q;
-  logic [NT-1:0] head_list_q;
   logic [NT-1:0] retired_q;
   logic [NT-1:0] retire_request;
+  logic [TIDX_W-1:0] pick_tenant;
+  logic pick_any;
+  logic pick;
+  logic stage_valid;
+  logic [TIDX_W-1:0] stage_tenant;
+  logic [RING_W-1:0] stage_slot;
   logic [NT-1:0] retire_grant;
   logic [TIDX_W-1:0] retire_tenant;
-  logic retire_any;
   logic retire_room;
   logic [RING_W-1:0] retire_slot;
   logic retire_last;
@@ -728,27 +731,24 @@ module fxn_dmov_hin
   end
 
   // Register each tenant's head state
-  // A tenant sits out the cycle after it retires, because its registers still describe the
-  // slot it just retired.
+  // A tenant sits out while its head waits in the retire stage and in the cycle after it
+  // retires, because its done bit still describes the slot it just retired.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_done_q  <= '0;
-      head_final_q <= '0;
-      head_list_q  <= '0;
-      retired_q    <= '0;
+      head_done_q <= '0;
+      retired_q   <= '0;
     end else begin
       for (int t = 0; t < NT; t++) begin
-        head_done_q[t]  <= retire_valid[t] && slot_done[retire_head[t]];
-        head_final_q[t] <= slot_final[retire_head[t]];
-        head_list_q[t]  <= slot_list[retire_head[t]];
-        retired_q[t]    <= retire && retire_tenant == TIDX_W'(t);
+        head_done_q[t] <= retire_valid[t] && slot_done[retire_head[t]];
+        retired_q[t]   <= retire && retire_tenant == TIDX_W'(t);
       end
     end
   end
 
   always_comb begin
     for (int t = 0; t < NT; t++) begin
-      retire_request[t] = head_done_q[t] && !retired_q[t] && retire_valid[t];
+      retire_request[t] = head_done_q[t] && !retired_q[t] && retire_valid[t] &&
+          !(stage_valid && stage_tenant == TIDX_W'(t));
     end
   end
 
@@ -758,17 +758,35 @@ module fxn_dmov_hin
       .clk(clk),
       .rst_n(rst_n),
       .request(retire_request),
-      .advance(1'b1),
+      .advance(pick),
       .grant(retire_grant),
-      .grant_index(retire_tenant),
-      .grant_valid(retire_any)
+      .grant_index(pick_tenant),
+      .grant_valid(pick_any)
   );
 
-  // Check the room for a final slot after the pick, so the rooms stay off the pick's path
-  assign retire_room = !head_final_q[retire_tenant] ||
-      (evt_in_ready && free_in_ready && (!head_list_q[retire_tenant] || list_landed_room));
-  assign retire = retire_any && retire_room;
-  assign retire_slot = retire_head[retire_tenant];
+  // Hold the picked head for a cycle, so the landing outputs start at a register
+  assign pick = pick_any && (!stage_valid || retire);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid  <= 1'b0;
+      stage_tenant <= '0;
+      stage_slot   <= '0;
+    end else if (pick) begin
+      stage_valid  <= 1'b1;
+      stage_tenant <= pick_tenant;
+      stage_slot   <= retire_head[pick_tenant];
+    end else if (retire) begin
+      stage_valid <= 1'b0;
+    end
+  end
+
+  // Retire the staged slot once a final slot has room for its event and free range
+  assign retire_tenant = stage_tenant;
+  assign retire_slot = stage_slot;
+  assign retire_room = !slot_final[retire_slot] ||
+      (evt_in_ready && free_in_ready && (!slot_list[retire_slot] || list_landed_room));
+  assign retire = stage_valid && retire_room;
   assign retire_last = retire_slot == retire_tail[retire_tenant];
   assign retire_final = retire && slot_final[retire_slot];
 
@@ -934,7 +952,7 @@ module fxn_dmov_hin
       end
     end else begin
       for (int t = 0; t < NT; t++) begin
-        if (!retire_request[t] || (retire && retire_tenant == TIDX_W'(t))) begin
+        if (!retire_request[t] || (pick && pick_tenant == TIDX_W'(t))) begin
           retire_wait[t] <= 0;
         end else if (evt_in_ready && free_in_ready && list_landed_room) begin
           retire_wait[t] <= retire_wait[t] + 1;
@@ -944,10 +962,13 @@ module fxn_dmov_hin
   end
 
   for (genvar t = 0; t < NT; t++) begin : g_retire_progress
-    assert property (@(posedge clk) disable iff (!rst_n) retire_wait[t] < NT)
-    else $error("fxn_dmov_hin: tenant %0d ready to retire and passed over %0d times", t, NT);
+    assert property (@(posedge clk) disable iff (!rst_n) retire_wait[t] < 2 * NT)
+    else $error("fxn_dmov_hin: tenant %0d ready to retire and passed over %0d times", t, 2 * NT);
   end
 
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |->
+                   retire_valid[stage_tenant] && retire_head[stage_tenant] == stage_slot)
+  else $error("fxn_dmov_hin: staged slot is not its tenant's head");
   assert property (@(posedge clk) disable iff (!rst_n) retire |-> slot_done[retire_slot])
   else $error("fxn_dmov_hin: slot retired before its lines landed");
   assert property (@(posedge clk) disable iff (!rst_n) take_seg |-> !slot_busy[head_index])
