@@ -259,3 +259,18 @@ Review of the per-tenant shared stages
      - low
      - No design change was needed. The design guide now gives the order as command slot, admission with its media tag, buffer credit and read IDs, region locks, and says that a granted piece never waits for a tag.
      - Not covered by a test of its own.
+   * - R30
+     - Tenant 1 floods 64 KiB Writes of 16 PRP segments at READ_CAP 4 KiB, tenant 2 floods 4 KiB Writes, and tenant 0 sends 4 KiB Writes at queue depth 1. Host-in's take position comes round to a run of tenant 1's landing slots whose reads wait for its cap, and with "a segment is taken only while the slot at the ring's head is free" every later segment waits about 514 cycles a slot, about 8,200 cycles for the run.
+     - high
+     - The take position now steps over a busy slot, one slot a cycle, and a merge ends at the gap, so the slots of a capped tenant only make the ring smaller for the others. A tenant can still hold every slot (an SGL Write of 256 small Data Blocks), and the specification now states that, with the bound of one cycle a busy slot.
+     - Unit test ``dmov_unit`` phase 7b: tenant 1 at one read in flight holds three 64 KiB pieces while tenant 0 sends 300 one-block Writes, and the bench requires that the take position met busy slots (49 in its run) and that tenant 0's Writes all landed before tenant 1's last piece. On a copy of the design whose take position waits at a busy slot, the phase failed, with 5,367 cycles of a segment waiting at a busy slot. No top-level victim run of this case.
+   * - R31
+     - A tenant's next reads are a PRP segment of 3,968 bytes and a whole page. Because a tenant kept its turn "while its reads in the turn total less than 4 KiB", the turn held 8,064 bytes, and the stated bound of one 4 KiB turn of every other tenant was low by up to two times.
+     - low
+     - A turn now ends before a read that would take it past 4 KiB, unless the turn is still empty, so a turn holds at most 4 KiB of reads or one read. The specification and design guide say so.
+     - Assertion "turn holds more than 4 KiB of reads" in ``fxn_dmov_hrdq``, on in every unit and top-level test that runs host-in.
+   * - R36
+     - Every READ_CAP is at its reset value. Tenant 1 floods Writes that each make one 2 KiB host read and keeps the global window full with 20 of them, and tenant 0's head read needs 4 KiB. Each time a tenant 1 read ends, 2 KiB of global room frees and tenant 1's next head fits and is picked within three cycles, so tenant 0's head never fits the global room and is passed over for as long as the flood lasts.
+     - high
+     - Host-in no longer checks the global READ_CAP and passes over a tenant only for its own cap, its 24 reads in flight or the two-cycle hold. The host read port applies the global cap to the picked reads in pick order, so a read that does not fit waits in the port's register and every read picked after it waits behind it, and room for it frees as the reads in flight return. The specification states this and adds the wait for global room to the bound.
+     - Unit test ``dmov_unit`` (its phases run unchanged with the global check removed from host-in) and the top-level runs ``victim_write_flood`` and ``smoke`` after the change. No test makes a tenant of 2 KiB reads fill the global window beside a tenant of 4 KiB reads.

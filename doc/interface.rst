@@ -1354,7 +1354,8 @@ transfer that its bytes fall in, up to three, and the counts of the packed reads
 outstanding never exceed 15. So up to 15 reads of small Data Blocks, or five reads
 that each span three lines or more, are in flight at once. Other reads, among them
 every read of a PRP transfer and of Data Blocks that fill whole lines, are limited
-only by the data read IDs and READ_CAP. The metadata SGL is packed in the same way.
+only by the data read IDs, READ_CAP and the 24 data reads that one tenant may
+have in flight. The metadata SGL is packed in the same way.
 
 Descriptors are fetched with IDs 20 to 23, one read per ID, so up to four SGLs
 are walked at once and a segment fetch of one command does not hold back the
@@ -2553,7 +2554,8 @@ of the firmware window. So that a cap smaller than one piece or one read can't
 stop a tenant for good, a piece is granted buffer credit when its tenant holds no
 chunks other than the kept lists of its Copies and Dataset Management commands,
 and a data read is issued when no data read of that tenant (or, for the global
-cap, of any tenant) is in flight.
+cap, of any tenant) is in flight. A data read waiting for its tenant's cap holds
+back only that tenant's later reads (see Host reads of Write data).
 
 List pieces follow the same rule. A list over the cap is granted as soon as its
 tenant holds nothing but kept lists, because the pieces that would release its
@@ -2682,6 +2684,65 @@ Completion counts the host writes of a command as each write is issued and each
 response returns, so the second write of a line shared by two turns is counted like
 any other. The CQE of a Read is written only after the write response of every data
 and metadata write of the command.
+
+Host reads of Write data
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host data reads of Write, Compare and list pieces are issued by tenant in
+turns of 4 KiB. The reads of one tenant are issued in the order of their pieces'
+buffer credit grants, and within a piece in transfer order. A tenant is passed
+over while its next read does not fit its READ_CAP, while it has 24 data reads in
+flight, or while it was picked in either of the two cycles before. Among the tenants left, one is picked in round robin, and it keeps
+its turn while its next read fits in 4 KiB together with the reads already picked
+in the turn. A turn therefore holds at most 4 KiB of reads, or one read. A read counts against
+its tenant's cap from the cycle it is picked until its last beat is taken, and the
+rule that a read goes when nothing of its tenant is in flight is unchanged. The
+global READ_CAP is applied to the picked reads in pick order at the host read
+port, with the same rule for an empty window. A picked read that does not fit
+the global room waits there, and the reads picked after it, of every tenant, wait
+behind it, so a large read is never passed over for good by smaller ones. Reads of
+different tenants may be issued and may return in any order.
+
+A piece's landing event is sent once every byte of its host regions is in the
+buffer and every earlier piece of its tenant has sent its own. The events of
+different tenants are sent in any order, one a cycle.
+
+A waiting read holds the following shared resources, with these bounds per
+tenant:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Shared size
+     - Bound per tenant
+   * - Host read bytes in flight
+     - READ_CAP of the firmware window
+     - the tenant's READ_CAP, or one read when it has none in flight
+   * - Data read IDs
+     - 40
+     - 24 reads in flight
+   * - Host-in landing slots
+     - 256 segments
+     - none, but busy slots are stepped over (see below)
+   * - Packing entries of shared lines
+     - 15
+     - none (see below)
+
+A read whose tenant is eligible is issued after at most one turn of 4 KiB of
+reads of every other tenant, the four reads in the output queue, and one read of
+the host read port's register, once the AXI read address channel, a data read ID
+and room under the global READ_CAP are free. Room under the global cap frees as
+reads in flight return, so it is found within one host read latency of the read
+reaching the register, unless mailbox reads of the firmware window, which the
+port alternates with data reads, keep taking it. Its landing event then waits for at most one event of every other
+tenant. Landing slots and packing entries are taken in grant order when a segment
+arrives. Host-in steps over a busy slot at one slot a cycle, so a segment waits for
+a slot at most as many cycles as there are busy slots, and never for a tenant's
+reads to be issued while some slot is free. A segment that finds too few packing
+entries free waits until the reads that hold them land. A tenant can still hold
+every landing slot (an SGL Write with 256 small Data Blocks, for example), and then
+every later segment waits for that tenant's reads.
 
 Ordering where requests meet
 ----------------------------

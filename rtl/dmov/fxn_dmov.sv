@@ -659,6 +659,7 @@ module fxn_dmov
   ) u_hin (
       .clk(clk),
       .rst_n(rst_n),
+      .tenant_cfg(tenant_cfg),
       .piece_valid(write_piece_valid),
       .piece_ready(write_piece_take),
       .piece(write_piece),
