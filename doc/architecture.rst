@@ -503,12 +503,98 @@ queue stage marks one of a single piece that spans two granules as atomic and on
 of several pieces as multi-piece, so the rule keeps it apart from atomic Writes in
 both cases.
 
+Media issue
+-----------
+
+Media commands reach the backend port (``fxn_media``) from four sources that the
+tracker's issue stage merges: the media command queue of lock grants and
+compare ends, flushes, the space engine's barrier requests and the Copy engine's
+source reads. Every command carries the tenant of its piece (``med_cmd_t.tenant``).
+The port never refuses a command once its drain has ended. It links each command by
+tag into its tenant's list and sends the lists to the request port in tenant round
+robin, one request a turn, as MEDIA_CAP allows.
+
+A media tag is in at most one media command at a time, because every source waits
+for a tag's response before it makes the tag's next command. The lists therefore
+need no space of their own beyond one entry per tag. The command itself sits in a
+RAM by tag (``u_cmd``), and a second RAM by tag (``u_next``) holds each entry's
+successor together with the successor's cost and whether it is a write. The heads,
+tails and lengths of the 32 lists are registers, and so are the cost and write flag
+of every head, so the pick reads no RAM.
+
+The cost of a command is its data bytes on a media stream, in units of 512 bytes:
+(nlb + 1) times 1 or 8, by the namespace's block size, for reads (Read, Verify,
+Compare and Compare-and-Write) and writes, and zero for flushes and the requests of
+Write Zeroes, Write Uncorrectable and deallocate. Every command with data is one
+piece, so its cost is at most 128 units. Each tenant has a counter of the units it
+has outstanding. A pick adds the head's cost, and the response of the tag takes it
+off again, read from a third RAM by tag (``u_sent``) that the pick writes.
+
+The pick runs in three stages:
+
+#. Fit. Each tenant's fit bit is registered: its head is loaded, and its counter is
+   zero or the counter plus the head's cost is at most MEDIA_CAP in whole units. A
+   tenant picked in the cycle before sits out one cycle, so a registered bit is
+   never used after the pick that made it stale. A response only lowers a counter,
+   so a bit that is one cycle old is never too generous.
+#. Pick. A round robin over the 32 fit bits, masked by write room, picks one
+   tenant while the output queue has room. The head's tag addresses ``u_cmd`` and
+   ``u_next``, the tenant's counter grows by the cost, and the list loses its head.
+#. Load. The command read from ``u_cmd`` enters a four-entry output queue, which
+   loads the request register as before. The successor read from ``u_next``
+   becomes the tenant's head.
+
+A tenant's list is therefore picked at most every third cycle, and the port sends
+up to one request a cycle when several tenants wait. A command that arrives at an
+empty list is pickable two cycles later. A command that arrives in the cycle its
+list loses its last entry becomes the head directly, without a write of ``u_next``.
+
+A media write must be followed by its data in request order, so every write also
+needs an entry in the write order queue (``wr_go``) toward the data mover. The pick
+counts the writes between the pick and the request port, and a write head takes
+part only while the queue has room for it and those writes. A write therefore never
+waits at the request register, and a read of another tenant never waits behind a
+write.
+
+After a reset the heads, lengths, counters and fit bits are cleared, and the drain
+of the media drain section runs before the first pick. SQ deletion and a
+controller reset remove nothing from the lists, because a piece that has reached
+the media side runs to its end.
+
+Compare holds
+~~~~~~~~~~~~~
+
+The port takes every command, so the media command queue in the tracker
+(``fxn_track_event_out``, 16 entries) drains at least one entry every fourth cycle
+whatever the backend does, and nothing ahead of it waits for the data mover. Lock
+grants and media events both wait for go room (at most 13 entries in use), and no
+entry is claimed any longer for a fused pair between its grant and the end of its
+compare. The write of a passing compare is pushed like any other go entry and waits
+in its tenant's list. One tenant's open pairs therefore pause no grant of another
+tenant, and a grant waits for go room for at most 16 cycles.
+
+Verify settings
+~~~~~~~~~~~~~~~
+
+The media port's protection table has one write port, which the data mover's read
+pieces and the space engine's Verify pieces share. The data mover's settings can't
+wait, so a Verify setting that reaches the head of its queue asks for a slot. The
+data mover's settings stage (``fxn_dmov_pictl``) then takes no piece from the
+tracker for one cycle, which leaves a free write cycle three cycles later. The space
+engine asks again only after that cycle has passed, so a Verify setting is written
+at most four cycles after it reaches the head, and each Verify piece delays the
+data mover's piece intake by at most one cycle. The lock request of the piece is
+sent after its setting is written, from a queue that no longer waits for the table.
+
 Resource order
 --------------
 
 Resources are taken in one order: command slot, admission, buffer credit and read
-IDs, region locks, media tag. A holder waits only for resources later in that order
-or for port responses, so no wait cycle can form. A first fused command holds a
+IDs, region locks, MEDIA_CAP. A holder waits only for resources later in that order
+or for port responses, so no wait cycle can form. A piece waits for its tenant's
+MEDIA_CAP only for responses of requests already at the backend, whose data never
+waits for anything behind it, because a write is sent to the media only once its
+data is in the buffer. A first fused command holds a
 slot while it waits for the next entry of its SQ. Each tenant has one slot in
 reserve for that entry, outside its quota, so first fused commands that fill a
 quota can't keep their second halves out.

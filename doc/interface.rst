@@ -294,6 +294,14 @@ constant over a packet. ``dealloc`` marks a block that was deallocated or never
 written (its data is zero). ``uncorr`` marks a block written uncorrectable (its
 data is undefined). The response follows the last packet of its request.
 
+The wait bound of Media issue assumes a backend that serves one instance in the
+order of acceptance. A read's data must become ready a time after its acceptance
+that does not depend on the instance's other requests, and among the reads whose
+data is ready, the read stream must start the packets of the earliest accepted one
+first. Write data is taken in request order at up to one beat a cycle, as above. A
+backend that serves in another order still gets correct requests and data, but
+then the wait bound does not hold.
+
 Flush, write zeroes, write uncorrectable and deallocate requests carry no data and
 are answered by a response only. What a later read of their blocks returns is given
 under Write Zeroes, Write Uncorrectable and Dataset Management.
@@ -374,6 +382,10 @@ may end a read packet early during the drain, without ``tlast``, because the
 discarded beats are not checked. After the drain, the first read beat taken is the
 first beat of a packet. A media write therefore changes either every block of its
 request or none of them, whatever the moment of the reset.
+
+A reset clears every tenant's count of outstanding media bytes (see Media issue),
+because the drain discards the responses that would have lowered it, and it drops
+every media command that was waiting in the instance.
 
 The acknowledge may come at any time after the request, including in the next cycle
 when the backend holds nothing of the instance. If the backend never acknowledges,
@@ -913,7 +925,8 @@ Tenant table
      - 40960
    * - +0xC
      - 20:0
-     - MEDIA_CAP, data bytes of the tenant's media requests outstanding at the backend
+     - MEDIA_CAP, data bytes of the tenant's media requests outstanding, compared in
+       whole 512-byte units (see Media issue)
      - 131072
 
 Events
@@ -1379,6 +1392,11 @@ Set 1.3 (section 3.3.5) states. It uses CDW12 (NLB 15:0, PRINFO 29:26, FUA 30,
 LR 31) and, for the protection checks, CDW2, CDW3, CDW14 and CDW15 as a Read does.
 No byte is read from or written to host memory for it, and PRP1, PRP2 and MPTR are
 ignored.
+
+The protection settings of a Verify piece are written into the media port's
+table at most 4 cycles after they are looked up, and its lock is requested after
+that. Each Verify piece holds back the data mover's intake of pieces from the
+tracker for at most one cycle.
 
 Verify is split into pieces exactly like a Read, at lock granules and at 64 KiB of
 block data, and each piece is admitted on its own and charged like a Read piece.
@@ -2531,8 +2549,9 @@ asserts that no such wait reaches 1,024 admissions, so a configuration whose A i
 larger is outside what the block is verified for.
 
 A command of such a namespace completes within the sum, over its pieces, of that
-wait, the time the window takes to free the piece's bytes, and the latency of one
-piece at the backend and the host. With the testbench models and a 4 KiB piece,
+wait, the time the window takes to free the piece's bytes, the wait of the piece at
+media issue (see Media issue), and the latency of one piece at the backend and the
+host. With the testbench models and a 4 KiB piece,
 that latency is about 1,400 cycles for a Read and 1,000 for a Write.
 
 The tracker requests at most two pieces of a namespace ahead of their admission. If
@@ -2559,6 +2578,74 @@ for a list to be given back. The kept lists of one tenant can then exceed its
 CREDIT_CAP by up to 11 chunks for each Copy or Dataset Management command it has
 in flight. The order in which the credit stage grants pieces is the order in which
 the tracker presents them, and a piece over its cap is not passed over.
+
+Media issue
+~~~~~~~~~~~
+
+The media requests of one tenant are sent in the order in which the tracker makes
+them. Among the tenants that have a request waiting, the request port takes one
+request from each in round robin. Turns are counted in requests, not in bytes. A
+tenant takes part while the data bytes of its outstanding requests, plus those of
+its next request, are at most MEDIA_CAP, and also whenever it has no request
+outstanding, so that a cap below one piece can't stop it. A request is outstanding
+from the cycle it is chosen, at most two cycles before ``med_req_valid``, until
+its response is taken.
+
+The data bytes of a read or write request are nlb + 1 times the namespace's block
+data size (512 or 4096 bytes, metadata not counted), and those of flush, write
+zeroes, write uncorrectable and deallocate requests are zero. Both the bytes and
+MEDIA_CAP are counted in whole 512-byte units, MEDIA_CAP rounded down, so a
+MEDIA_CAP below 512 lets a tenant have one request with data outstanding at a
+time. A change of MEDIA_CAP takes effect for the tenant's next request. Lowering
+it below what is outstanding only holds the tenant until enough responses return.
+
+A write request is chosen only while the data mover has room to follow it on the
+write stream, so a waiting write never holds back another tenant's request.
+
+A request whose tenant's cap allows it waits at the request port for at most one
+request of every other tenant, plus five requests already chosen. With the service
+order of Media ports, its data then waits for at most the data of the requests
+accepted before it, which is at most the sum, over the other tenants, of the larger
+of MEDIA_CAP and 64 KiB. For example, beside one tenant of 4 KiB Reads at the reset
+MEDIA_CAP, a 64 KiB Read of another tenant waits for at most 128 KiB of the flood's
+data, 2,048 cycles of the read stream.
+
+Every resource at the media side that a waiting piece holds is listed below with
+its bound per tenant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Held
+     - Bound per tenant
+   * - Media tag (512)
+     - from the piece's admission to its end
+     - The tenant's pieces past admission: at most one per chunk of CREDIT_CAP for
+       pieces that hold buffer credit, and within ADMIT_WINDOW for Verify and barrier
+       pieces, which hold none. There is no limit of tags per tenant, so a tenant at
+       the reset CREDIT_CAP of 512 chunks can hold every tag, and another tenant's
+       piece then waits for a tag until one of its pieces ends.
+   * - Entry of the tenant's media list
+     - from the tracker's media command to its choice
+     - One entry per tag, so no entry is shared and none can run out.
+   * - Media command queue entry in the tracker (16)
+     - from a lock grant or compare end to the port's intake
+     - Not held by a waiting piece, because the port takes every command at once.
+       A lock grant waits for room in this queue for at most 16 cycles, whatever
+       the tenants' requests and fused pairs.
+   * - Write order entry toward the data mover (4)
+     - from the choice of a write request to the start of its data
+     - The tenant's writes within its MEDIA_CAP. The data of each is in the buffer
+       already, so an entry is held at most for the write stream's transfer of the
+       writes ahead of it.
+   * - Data outstanding at the backend
+     - from the choice of the request to its response
+     - MEDIA_CAP, or one request when the tenant has none outstanding.
+
+A fused Compare and Write holds nothing shared between the end of its compare and
+its write request beyond its tag, so one tenant's fused pairs never delay the lock
+grants of another tenant.
 
 Host writes of Read data
 ~~~~~~~~~~~~~~~~~~~~~~~~
