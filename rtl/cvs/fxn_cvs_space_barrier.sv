@@ -376,14 +376,15 @@ module fxn_cvs_space_barrier
 
   always_ff @(posedge clk) begin
     if (send_load) begin
-      cmd.tag  <= send_tag;
-      cmd.op   <= ctx_op[send_pick];
-      cmd.ns   <= ns_t'(send_pick);
-      cmd.slba <= ctx_slba[send_pick];
-      cmd.nlb  <= NLB_W'(send_blocks - 1'b1);
-      cmd.fua  <= (ctx_op[send_pick] == POP_WRITE_ZEROES) && ctx_fields[send_pick].fua;
-      cmd.lr   <= (ctx_op[send_pick] == POP_WRITE_ZEROES) && ctx_fields[send_pick].lr;
-      cmd.deac <= (ctx_op[send_pick] == POP_WRITE_ZEROES) && ctx_fields[send_pick].deac;
+      cmd.tag    <= send_tag;
+      cmd.tenant <= ns_cfg[send_pick].tenant;
+      cmd.op     <= ctx_op[send_pick];
+      cmd.ns     <= ns_t'(send_pick);
+      cmd.slba   <= ctx_slba[send_pick];
+      cmd.nlb    <= NLB_W'(send_blocks - 1'b1);
+      cmd.fua    <= (ctx_op[send_pick] == POP_WRITE_ZEROES) && ctx_fields[send_pick].fua;
+      cmd.lr     <= (ctx_op[send_pick] == POP_WRITE_ZEROES) && ctx_fields[send_pick].lr;
+      cmd.deac   <= (ctx_op[send_pick] == POP_WRITE_ZEROES) && ctx_fields[send_pick].deac;
     end
   end
 

@@ -595,6 +595,7 @@ module fxn_cvs_walk
 
   always_comb begin
     cmd_entry.tag = s3d_tag;
+    cmd_entry.tenant = s3d_ctx.tenant;
     cmd_entry.op = POP_COPY_READ;
     cmd_entry.ns = s3d_ctx.info.ns;
     cmd_entry.slba = s3d_ctx.read_slba;

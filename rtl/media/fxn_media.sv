@@ -132,6 +132,9 @@ module fxn_media
 
   assign cmd_in = med_cmd;
 
+  logic unused_cmd_tenant;
+  assign unused_cmd_tenant = ^cmd_in.tenant;
+
   // Drain the backend after reset
   // Ready stays high through the drain and what arrives is dropped, because a beat or response
   // offered before the reset can't be withdrawn and the acknowledge waits for it.

@@ -559,6 +559,7 @@ package fxn_pkg;
   // Media command from the tracker
   typedef struct packed {
     tag_t tag;
+    tenant_t tenant;
     piece_op_e op;
     ns_t ns;
     lba_t slba;

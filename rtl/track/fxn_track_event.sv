@@ -391,14 +391,15 @@ module fxn_track_event
   assign write_nlb = (copy_op && first.fail && !first.sent && !first.media) ? first.blk - 1'b1 : info.nlb;
 
   always_comb begin
-    go_cmd.tag  = evt.tag;
-    go_cmd.op   = go_op;
-    go_cmd.ns   = info.ns;
-    go_cmd.slba = info.slba;
-    go_cmd.nlb  = write_nlb;
-    go_cmd.fua  = info.fua;
-    go_cmd.lr   = info.lr;
-    go_cmd.deac = (info.op == POP_ZEROES_PI) && info.deac;
+    go_cmd.tag    = evt.tag;
+    go_cmd.tenant = info.tenant;
+    go_cmd.op     = go_op;
+    go_cmd.ns     = info.ns;
+    go_cmd.slba   = info.slba;
+    go_cmd.nlb    = write_nlb;
+    go_cmd.fua    = info.fua;
+    go_cmd.lr     = info.lr;
+    go_cmd.deac   = (info.op == POP_ZEROES_PI) && info.deac;
   end
 
   // Pass source read grants and responses to the Copy engine

@@ -141,6 +141,7 @@ module fxn_track_issue
   always_comb begin
     tag_write_info.slot = split_piece.slot;
     tag_write_info.home_ns = split_piece.home_ns;
+    tag_write_info.tenant = split_piece.tenant;
     tag_write_info.op = split_piece.op;
     // A flush of another namespace sees that namespace's splitter offset, which has no meaning for
     // it, so flush pieces all report at block 0
@@ -236,14 +237,15 @@ module fxn_track_issue
 
   // Merge granted pieces and flushes toward the media
   always_comb begin
-    flush_cmd.tag  = split_piece.tag;
-    flush_cmd.op   = POP_FLUSH;
-    flush_cmd.ns   = split_piece.ns;
-    flush_cmd.slba = '0;
-    flush_cmd.nlb  = '0;
-    flush_cmd.fua  = 1'b0;
-    flush_cmd.lr   = 1'b0;
-    flush_cmd.deac = 1'b0;
+    flush_cmd.tag    = split_piece.tag;
+    flush_cmd.tenant = split_piece.tenant;
+    flush_cmd.op     = POP_FLUSH;
+    flush_cmd.ns     = split_piece.ns;
+    flush_cmd.slba   = '0;
+    flush_cmd.nlb    = '0;
+    flush_cmd.fua    = 1'b0;
+    flush_cmd.lr     = 1'b0;
+    flush_cmd.deac   = 1'b0;
   end
 
   assign media_free = !med_cmd_valid || med_cmd_ready;

@@ -97,6 +97,7 @@ package fxn_track_pkg;
   typedef struct packed {
     slot_t slot;
     ns_t home_ns;
+    tenant_t tenant;
     piece_op_e op;
     blkcnt_t blk_offset;
     ns_t ns;
