@@ -11,7 +11,8 @@ module fxn_media
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
-    input  ns_cfg_t                     ns_cfg              [CFG.num_ns],
+    input  ns_cfg_t                     ns_cfg              [    CFG.num_ns],
+    input  tenant_cfg_t                 tenant_cfg          [CFG.num_tenant],
     // Media commands from the tracker
     input  logic                        med_cmd_valid,
     output logic                        med_cmd_ready,
@@ -93,9 +94,11 @@ module fxn_media
   logic beat_take;
   logic rsp_in_ready;
 
-  med_cmd_t cmd_in;
+  MED_CMD_T cmd_in;
+  logic cmd_in_valid;
+  logic cmd_take;
+  logic rsp_take;
   logic request_free;
-  logic go_room;
   logic request_fire;
   logic go_push;
   logic [GO_COUNT_W-1:0] go_count;
@@ -130,10 +133,6 @@ module fxn_media
   pi_err_t pi_out_err;
   pi_err_t check_out_err;
 
-  assign cmd_in = med_cmd;
-
-  logic unused_cmd_tenant;
-  assign unused_cmd_tenant = ^cmd_in.tenant;
 
   // Drain the backend after reset
   // Ready stays high through the drain and what arrives is dropped, because a beat or response
@@ -171,22 +170,49 @@ module fxn_media
 
   assign drain_busy = !port_open;
 
-  // Load the request register, keeping a wr_go entry for every write
+  // Queue commands by tenant and pick them in round robin under MEDIA_CAP
+  assign rsp_take   = med_rsp_valid && med_rsp_ready && port_open;
+
+  fxn_media_queue #(
+      .CFG(CFG),
+      .MED_CMD_T(MED_CMD_T),
+      .GO_DEPTH(GO_DEPTH)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ns_cfg(ns_cfg),
+      .tenant_cfg(tenant_cfg),
+      .open(port_open),
+      .cmd_valid(med_cmd_valid),
+      .cmd_ready(med_cmd_ready),
+      .cmd(med_cmd),
+      .out_valid(cmd_in_valid),
+      .out_ready(cmd_take),
+      .out_cmd(cmd_in),
+      .go_count(go_count),
+      .write_fire(go_push),
+      .rsp_take(rsp_take),
+      .rsp_tag(med_rsp_tag)
+  );
+
+  logic unused_cmd_tenant;
+  assign unused_cmd_tenant = ^cmd_in.tenant;
+
+  // Load the request register. The pick has kept a wr_go entry for every write.
   assign request_free = !med_req_valid || med_req_ready;
-  assign go_room = (go_count <= GO_COUNT_W'(GO_DEPTH - 2));
-  assign med_cmd_ready = port_open && request_free && ((cmd_in.op != POP_WRITE) || go_room);
+  assign cmd_take = cmd_in_valid && request_free;
   assign request_fire = med_req_valid && med_req_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       med_req_valid <= 1'b0;
     end else if (request_free) begin
-      med_req_valid <= med_cmd_valid && med_cmd_ready;
+      med_req_valid <= cmd_in_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (med_cmd_valid && med_cmd_ready) begin
+    if (cmd_take) begin
       request_tag <= cmd_in.tag;
       request_is_write <= (cmd_in.op == POP_WRITE);
       request_is_compare <= (cmd_in.op == POP_COMPARE) || (cmd_in.op == POP_CAW);

@@ -1004,6 +1004,7 @@ module fxn_top
       .clk(clk),
       .rst_n(sync_rst_n),
       .ns_cfg(ns_cfg),
+      .tenant_cfg(tenant_cfg),
       .med_cmd_valid(med_cmd_valid),
       .med_cmd_ready(med_cmd_ready),
       .med_cmd(med_cmd),

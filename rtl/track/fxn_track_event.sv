@@ -79,10 +79,6 @@ module fxn_track_event
   } record_t;
 
   logic room;
-  logic grant_room;
-  logic [TRK_GO_COUNT_W-1:0] caw_open;
-  logic caw_open_up;
-  logic caw_open_down;
 
   logic fetch_valid;
   trk_work_evt_t fetch_evt;
@@ -164,7 +160,6 @@ module fxn_track_event
       .gnt_valid(gnt_valid),
       .gnt_tag(gnt_tag),
       .room(room),
-      .grant_room(grant_room),
       .note_room(note_room),
       .fetch_valid(fetch_valid),
       .fetch_evt(fetch_evt),
@@ -373,19 +368,6 @@ module fxn_track_event
     end
   end
 
-  // Count fused pairs from their grant to the end of their compare
-  assign caw_open_up = work_valid && work_evt.grant && (info.op == POP_CAW);
-  assign caw_open_down = work_valid && !work_evt.grant && (info.op == POP_CAW) && !work_caw_write &&
-      finish && !first.land_fail;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      caw_open <= '0;
-    end else if (caw_open_up != caw_open_down) begin
-      caw_open <= caw_open_up ? caw_open + 1'b1 : caw_open - 1'b1;
-    end
-  end
-
   // Send the granted piece, or the write of a fused pair, to the media. A Copy piece writes only the
   // blocks ahead of its cut.
   assign write_nlb = (copy_op && first.fail && !first.sent && !first.media) ? first.blk - 1'b1 : info.nlb;
@@ -449,9 +431,7 @@ module fxn_track_event
       .piece_done(piece_done),
       .retire_lock(retire_lock),
       .done_entry(done_entry),
-      .caw_open(caw_open),
       .room(room),
-      .grant_room(grant_room),
       .note_room(note_room),
       .write_go_valid(write_go_valid),
       .write_go_ready(write_go_ready),
@@ -564,8 +544,6 @@ module fxn_track_event
   else $error("fxn_track_event: event of kind %0d for a Verify or barrier piece", evt.kind);
   assert property (@(posedge clk) disable iff (!rst_n) work_valid && work_evt.grant |-> !space_op)
   else $error("fxn_track_event: lock grant for a barrier piece");
-  assert property (@(posedge clk) disable iff (!rst_n) caw_open_down |-> caw_open != '0)
-  else $error("fxn_track_event: fused pair compare ended without a grant");
   assert property (@(posedge clk) disable iff (!rst_n)
       work_valid && work_evt.staged |-> copy_op && !work_copy_write && !work_seen)
   else $error("fxn_track_event: staged event for a piece that is not a Copy source phase");

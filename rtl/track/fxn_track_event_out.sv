@@ -18,11 +18,8 @@ module fxn_track_event_out
     input  logic       piece_done,
     input  lock_rel_t  retire_lock,
     input  trk_done_t  done_entry,
-    // Fused pairs between their grant and the end of their compare
-    input  logic [TRK_GO_COUNT_W-1:0] caw_open,
     // Room for the events in flight
     output logic       room,
-    output logic       grant_room,
     output logic       note_room,
     // Queues
     output logic       write_go_valid,
@@ -48,8 +45,6 @@ module fxn_track_event_out
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned GO_DEPTH = TRK_GO_DEPTH;
   localparam int unsigned GO_COUNT_W = TRK_GO_COUNT_W;
-  // A grant in flight adds at most two go entries, its own and the write of a fused pair
-  localparam int unsigned GO_SLACK = 6;
 
   typedef struct packed {
     logic release_lock;
@@ -58,7 +53,6 @@ module fxn_track_event_out
     tag_t tag;
   } retire_t;
 
-  logic [GO_COUNT_W:0] go_claimed;
   logic [OUT_COUNT_W-1:0] done_count;
   logic [GO_COUNT_W-1:0] go_count;
   logic [OUT_COUNT_W-1:0] acq_count;
@@ -74,22 +68,17 @@ module fxn_track_event_out
   retire_t retire_head;
   logic retire_pop;
 
-  // Leave room in every queue for the events already in the pipeline. Only grants wait for room
-  // in the media command queue. Data mover and media events must never wait on it, because a
-  // media write at the head of that queue can wait for the data mover's write stream, which waits
-  // for its own events to be taken.
+  // Leave room in every queue for the events already in the pipeline. Every event may wait for
+  // the media command queue, because the media port takes each command without waiting for the
+  // data mover, so that queue drains whatever the events do.
   assign room = (done_count <= OUT_COUNT_W'(OUT_DEPTH - 3))
       && (acq_count <= OUT_COUNT_W'(OUT_DEPTH - 3))
-      && (retire_count <= OUT_COUNT_W'(OUT_DEPTH - 3));
+      && (retire_count <= OUT_COUNT_W'(OUT_DEPTH - 3))
+      && (go_count <= GO_COUNT_W'(GO_DEPTH - 3));
 
   // Only grants and media events become Copy notes. A staged piece never waits for note room,
   // because the engine stops taking notes while its staged pieces wait here.
   assign note_room = (note_count <= OUT_COUNT_W'(OUT_DEPTH - 3));
-
-  // Keep a go entry claimed for each fused pair between its grant and the end of its compare, so
-  // the write that a passing compare sends always fits
-  assign go_claimed = (GO_COUNT_W + 1)'(go_count) + (GO_COUNT_W + 1)'(caw_open);
-  assign grant_room = (go_claimed <= (GO_COUNT_W + 1)'(GO_DEPTH - GO_SLACK));
 
   // Media commands of granted pieces
   fxn_lib_fifo #(
@@ -185,8 +174,6 @@ module fxn_track_event_out
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) work_valid && go_push |-> unused_go_ready)
   else $error("fxn_track_event_out: media command queue overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) go_claimed <= (GO_COUNT_W + 1)'(GO_DEPTH))
-  else $error("fxn_track_event_out: more go entries claimed than the queue holds");
   assert property (@(posedge clk) disable iff (!rst_n) work_valid && note_push |-> unused_note_ready)
   else $error("fxn_track_event_out: Copy note queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) work_valid && acq_push |-> unused_acq_ready)

@@ -24,7 +24,6 @@ module fxn_track_event_take
     input  tag_t          gnt_tag,
     // Room in the output queues
     input  logic          room,
-    input  logic          grant_room,
     input  logic          note_room,
     // Events in the record read stage and in the work stage
     output logic          fetch_valid,
@@ -63,7 +62,7 @@ module fxn_track_event_take
   );
 
   // Take one event a cycle while the outputs have room for every event in flight
-  assign source_request = {copy_step_valid, grant_valid && grant_room && note_room, dmov_evt_valid,
+  assign source_request = {copy_step_valid, grant_valid && note_room, dmov_evt_valid,
                            media_evt_valid && note_room} & {4{room}};
 
   fxn_lib_rr_arb #(

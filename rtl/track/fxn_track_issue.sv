@@ -290,6 +290,21 @@ module fxn_track_issue
   end
 
 `ifndef SYNTHESIS
+  logic [2:0] go_wait;
+
+  // Count the cycles the media command queue's head waits while the media port takes commands
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      go_wait <= '0;
+    end else if (write_go_valid && !write_go_ready && media_free) begin
+      go_wait <= go_wait + 1'b1;
+    end else begin
+      go_wait <= '0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) go_wait < 3'd4)
+  else $error("fxn_track_issue: media command queue passed over four times");
   assert property (@(posedge clk) disable iff (!rst_n) read_push |-> unused_read_ready)
   else $error("fxn_track_issue: read command queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n)

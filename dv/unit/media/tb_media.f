@@ -1,6 +1,7 @@
 rtl/pkg/fxn_pkg.sv
 rtl/lib/fxn_lib_fifo.sv
 rtl/lib/fxn_lib_skid.sv
+rtl/lib/fxn_lib_rr_arb.sv
 rtl/lib/fxn_lib_ram_1r1w.sv
 -f rtl/lib/macro/macro_models.f
 -f rtl/pi/fxn_pi.f

@@ -6,6 +6,8 @@ module tb_media;
   localparam fxn_cfg_t CFG = FXN_CFG_FULL;
   localparam int NUM_NS = CFG.num_ns;
   localparam int NUM_TAG = CFG.num_tag;
+  localparam int NUM_TENANT = CFG.num_tenant;
+  localparam int BENCH_TENANTS = 4;
 
   typedef struct {
     bit busy;
@@ -42,6 +44,7 @@ module tb_media;
   logic med_drain_ack;
   logic drain_busy;
   ns_cfg_t ns_cfg[NUM_NS];
+  tenant_cfg_t tenant_cfg[NUM_TENANT];
   logic med_cmd_valid;
   logic med_cmd_ready;
   med_cmd_t med_cmd;
@@ -90,6 +93,7 @@ module tb_media;
       .clk(clk),
       .rst_n(rst_n),
       .ns_cfg(ns_cfg),
+      .tenant_cfg(tenant_cfg),
       .med_cmd_valid(med_cmd_valid),
       .med_cmd_ready(med_cmd_ready),
       .med_cmd(med_cmd),
@@ -178,6 +182,15 @@ module tb_media;
   int filled_beats;
   int error_blocks;
 
+  // Media issue model: outstanding 512-byte units and command order per tenant
+  int owed_units[NUM_TENANT];
+  int tenant_order[NUM_TENANT][$];
+  longint accept_cycle[NUM_TAG];
+  int watch_tenant;
+  longint watch_worst;
+  int watch_count;
+  int cap_holds;
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -217,12 +230,21 @@ module tb_media;
     endcase
   endfunction
 
+  // Units of a command as the specification counts them against MEDIA_CAP
+  function automatic int command_units(input med_cmd_t command);
+    if (command.op == POP_FLUSH) return 0;
+    return (int'(command.nlb) + 1) * (ns_cfg[int'(command.ns)].lba_4k ? 8 : 1);
+  endfunction
+
   // Tracker side: commands with free tags
   always @(posedge clk) begin
     if (!rst_n) begin
       med_cmd_valid <= 1'b0;
     end else begin
-      if (med_cmd_valid && med_cmd_ready) med_cmd_valid <= 1'b0;
+      if (med_cmd_valid && med_cmd_ready) begin
+        med_cmd_valid <= 1'b0;
+        accept_cycle[int'(med_cmd.tag)] = cycle;
+      end
       if ((!med_cmd_valid || med_cmd_ready) && cmd_queue.size() != 0 && $urandom_range(
               0, 99
           ) >= stall_pct) begin
@@ -247,6 +269,26 @@ module tb_media;
       endcase
       if (!tags[tag].busy || tags[tag].requested)
         fail($sformatf("request tag %0d unexpected", tag));
+      begin
+        int tenant;
+        int units;
+        int cap_units;
+        tenant = int'(sent[tag].tenant);
+        units = command_units(sent[tag]);
+        cap_units = int'(tenant_cfg[tenant].media_cap) / 512;
+        if (tenant_order[tenant].size() == 0 || tenant_order[tenant][0] != tag)
+          fail($sformatf("request tag %0d of tenant %0d out of its tenant's order", tag, tenant));
+        else void'(tenant_order[tenant].pop_front());
+        if (owed_units[tenant] != 0 && owed_units[tenant] + units > cap_units)
+          fail($sformatf("request tag %0d of tenant %0d: %0d units outstanding plus %0d past MEDIA_CAP %0d units",
+                         tag, tenant, owed_units[tenant], units, cap_units));
+        if (owed_units[tenant] != 0 && owed_units[tenant] + units > cap_units / 2) cap_holds++;
+        owed_units[tenant] += units;
+        if (tenant == watch_tenant) begin
+          watch_count++;
+          if (cycle - accept_cycle[tag] > watch_worst) watch_worst = cycle - accept_cycle[tag];
+        end
+      end
       if (med_req_op != want || med_req_ns != sent[tag].ns || med_req_slba != sent[tag].slba
           || med_req_nlb != sent[tag].nlb || med_req_fua != sent[tag].fua
           || med_req_lr != sent[tag].lr || med_req_deac != sent[tag].deac) begin
@@ -363,6 +405,9 @@ module tb_media;
         med_rsp_valid <= 1'b0;
         if (rsp_old) drained_responses++;
         if (!rst_n) fail("response taken in reset");
+        if (!rsp_old && rst_n) begin
+          owed_units[int'(sent[int'(med_rsp_tag)].tenant)] -= command_units(sent[int'(med_rsp_tag)]);
+        end
       end
       if ((!med_rsp_valid || med_rsp_ready) && responses.size() != 0 && $urandom_range(
               0, 99
@@ -634,12 +679,13 @@ module tb_media;
     return 8'h00;
   endfunction
 
-  task automatic send_command();
+  task automatic send_command(input int tenant = -1);
     int tag;
     med_cmd_t next;
     tag = free_tags.pop_front();
     next = '0;
     next.tag = tag_t'(tag);
+    next.tenant = tenant_t'((tenant < 0) ? $urandom_range(0, BENCH_TENANTS - 1) : tenant);
     case ($urandom_range(
         0, 4
     ))
@@ -668,6 +714,7 @@ module tb_media;
       default: tags[tag].status = MST_OK;
     endcase
     sent[tag] = next;
+    tenant_order[int'(next.tenant)].push_back(tag);
     cmd_queue.push_back(next);
   endtask
 
@@ -688,8 +735,45 @@ module tb_media;
              name, done_count, beats_checked, error_blocks, filled_beats);
   endtask
 
+  // Flood one tenant behind a small MEDIA_CAP and time another tenant's single commands from
+  // intake to request
+  task automatic isolation_phase(input int count, input int bound);
+    int issued;
+    int flood;
+    stall_pct = 0;
+    issued = 0;
+    flood = 0;
+    watch_tenant = 1;
+    watch_worst = 0;
+    watch_count = 0;
+    $display("phase isolation: tenant 0 floods at MEDIA_CAP 4096, tenant 1 sends %0d single commands",
+             count);
+    while (issued < count) begin
+      if (free_tags.size() > 8 && cmd_queue.size() < 4) begin
+        if (cycle % 64 == 0) begin
+          send_command(1);
+          issued++;
+        end else begin
+          send_command(0);
+          flood++;
+        end
+      end
+      @(posedge clk);
+    end
+    while (free_tags.size() != NUM_TAG && cycle < 20_000_000) @(posedge clk);
+    $display("phase isolation done: %0d flood commands, %0d commands of tenant 1, worst %0d cycles from intake to request (bound %0d)",
+             flood, watch_count, watch_worst, bound);
+    if (watch_count != count) fail("isolation: requests of tenant 1 missing");
+    if (watch_worst > bound) fail("isolation: tenant 1 waited past its bound");
+    watch_tenant = -1;
+  endtask
+
   // Drop the instance's side of the model when its reset begins
   function automatic void forget_instance();
+    for (int t = 0; t < NUM_TENANT; t++) begin
+      owed_units[t] = 0;
+      tenant_order[t].delete();
+    end
     cmd_queue.delete();
     beat_expect.delete();
     write_order.delete();
@@ -770,6 +854,15 @@ module tb_media;
       free_tags.push_back(t);
       tags[t] = '{default: '0};
     end
+    watch_tenant = -1;
+    for (int t = 0; t < NUM_TENANT; t++) begin
+      tenant_cfg[t] = '0;
+      tenant_cfg[t].media_cap = 21'd131072;
+    end
+    // Caps of the bench tenants: the reset value, two small ones and one below a block
+    tenant_cfg[1].media_cap = 21'd8192;
+    tenant_cfg[2].media_cap = 21'd1024;
+    tenant_cfg[3].media_cap = 21'd100;
     for (int n = 0; n < NUM_NS; n++) begin
       ns_cfg[n] = '0;
       ns_cfg[n].valid = 1'b1;
@@ -786,6 +879,12 @@ module tb_media;
 
     run_phase("flowing", count, 5);
     run_phase("stalled", count / 2, 60);
+    $display("  %0d requests sent with more than half their tenant's MEDIA_CAP outstanding", cap_holds);
+
+    // One tenant's backlog at its cap never holds another tenant's request
+    tenant_cfg[0].media_cap = 21'd4096;
+    isolation_phase(count / 20, 24);
+    tenant_cfg[0].media_cap = 21'd131072;
 
     // Resets of the unit alone
     reset_phase("reset with a beat and a response offered", count / 4, 20, 1'b1);
