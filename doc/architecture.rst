@@ -576,15 +576,19 @@ tenant, and a grant waits for go room for at most 16 cycles.
 Verify settings
 ~~~~~~~~~~~~~~~
 
-The media port's protection table has one write port, which the data mover's read
-pieces and the space engine's Verify pieces share. The data mover's settings can't
-wait, so a Verify setting that reaches the head of its queue asks for a slot. The
+The media port's protection table has one write port, which three writers share:
+the data mover's read pieces, the space engine's Verify pieces and the Copy
+engine's source reads. The data mover's settings can't wait. The other two take the
+cycles it leaves free, in turn when both wait, and the space engine
+(``fxn_cvs_space_verify``) decides each free cycle. When a Verify or Copy setting
+waits and the data mover fills the cycle, the space engine asks for a slot. The
 data mover's settings stage (``fxn_dmov_pictl``) then takes no piece from the
 tracker for one cycle, which leaves a free write cycle three cycles later. The space
-engine asks again only after that cycle has passed, so a Verify setting is written
-at most four cycles after it reaches the head, and each Verify piece delays the
-data mover's piece intake by at most one cycle. The lock request of the piece is
-sent after its setting is written, from a queue that no longer waits for the table.
+engine asks again only after that cycle has passed. A waiting setting therefore
+gets a free cycle within four cycles, and within eight when the other writer takes
+the first one. Each slot delays the data mover's piece intake by one cycle. The
+lock request of a Verify piece is sent after its setting is written, from a queue
+that no longer waits for the table.
 
 Resource order
 --------------

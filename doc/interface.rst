@@ -1393,10 +1393,10 @@ LR 31) and, for the protection checks, CDW2, CDW3, CDW14 and CDW15 as a Read doe
 No byte is read from or written to host memory for it, and PRP1, PRP2 and MPTR are
 ignored.
 
-The protection settings of a Verify piece are written into the media port's
-table at most 4 cycles after they are looked up, and its lock is requested after
-that. Each Verify piece holds back the data mover's intake of pieces from the
-tracker for at most one cycle.
+The protection settings of a Verify piece, and those of a Copy source read, are
+written into the media port's table at most 8 cycles after they are ready, and a
+Verify piece's lock is requested after that. Each such setting holds back the data
+mover's intake of pieces from the tracker for at most one cycle.
 
 Verify is split into pieces exactly like a Read, at lock granules and at 64 KiB of
 block data, and each piece is admitted on its own and charged like a Read piece.

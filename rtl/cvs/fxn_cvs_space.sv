@@ -31,6 +31,9 @@ module fxn_cvs_space
     output logic      pi_set_valid,
     output tag_t      pi_set_tag,
     output pi_ctl_t   pi_set_ctl,
+    input  logic      copy_pi_valid,
+    output logic      copy_pi_ready,
+    output logic      verify_slot_request,
     // Namespace barrier
     output logic      barrier_raise_valid,
     input  logic      barrier_raise_ready,
@@ -179,6 +182,9 @@ module fxn_cvs_space
       .pi_set_valid(pi_set_valid),
       .pi_set_tag(pi_set_tag),
       .pi_set_ctl(pi_set_ctl),
+      .copy_valid(copy_pi_valid),
+      .copy_ready(copy_pi_ready),
+      .slot_request(verify_slot_request),
       .acq_valid(verify_acq_valid),
       .acq_ready(verify_acq_ready),
       .acq(verify_acq)

@@ -68,6 +68,7 @@ module fxn_dmov
     output logic                      pi_set_valid,
     output tag_t                      pi_set_tag,
     output pi_ctl_t                   pi_set_ctl,
+    input  logic                      verify_slot_request,
     // Media outcome of Compare reads
     input  logic                      cmp_media_valid,
     output logic                      cmp_media_ready,
@@ -355,6 +356,7 @@ module fxn_dmov
       .piece(piece),
       .alloc_piece_valid(alloc_piece_valid),
       .alloc_piece_ready(alloc_piece_ready),
+      .slot_request(verify_slot_request),
       .ctl_valid(pi_ctl_valid),
       .read_ctl_valid(pi_set_valid),
       .ctl_tag(pi_set_tag),

@@ -20,6 +20,8 @@ module fxn_dmov_pictl
     input  PIECE_T  piece,
     output logic    alloc_piece_valid,
     input  logic    alloc_piece_ready,
+    // A Verify setting asks for a free table cycle, three cycles after this one
+    input  logic    slot_request,
     // Settings of each piece, and of the write half of a Compare-and-Write
     output logic    ctl_valid,
     output logic    read_ctl_valid,
@@ -80,9 +82,9 @@ module fxn_dmov_pictl
   assign piece_take = piece_valid && piece_ready;
 
   // Hold the next piece back for a cycle after a Compare-and-Write, whose write half needs a
-  // second lookup with the Write's slot
-  assign alloc_piece_valid = piece_valid && !caw_lookup;
-  assign piece_ready = alloc_piece_ready && !caw_lookup;
+  // second lookup with the Write's slot, and for a cycle a Verify setting asks for
+  assign alloc_piece_valid = piece_valid && !caw_lookup && !slot_request;
+  assign piece_ready = alloc_piece_ready && !caw_lookup && !slot_request;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -775,6 +775,7 @@ module fxn_top
   logic pi_set_valid;
   tag_t pi_set_tag;
   pi_ctl_t pi_set_ctl;
+  logic verify_slot_request;
 
   fxn_cvs_space #(
       .CFG(CFG)
@@ -797,6 +798,9 @@ module fxn_top
       .pi_set_valid(pi_set_valid),
       .pi_set_tag(pi_set_tag),
       .pi_set_ctl(pi_set_ctl),
+      .copy_pi_valid(copy_pi_valid),
+      .copy_pi_ready(copy_pi_ready),
+      .verify_slot_request(verify_slot_request),
       .barrier_raise_valid(barrier_raise_valid),
       .barrier_raise_ready(barrier_raise_ready),
       .barrier_raise_ns(barrier_raise_ns),
@@ -923,6 +927,7 @@ module fxn_top
       .pi_set_valid(dmov_pi_valid),
       .pi_set_tag(dmov_pi_tag),
       .pi_set_ctl(dmov_pi_ctl),
+      .verify_slot_request(verify_slot_request),
       .cmp_media_valid(cmp_media_valid),
       .cmp_media_ready(cmp_media_ready),
       .cmp_media_evt(cmp_media_evt),
@@ -991,8 +996,8 @@ module fxn_top
       .done_slot(trk_cpl.slot)
   );
 
-  // The Copy engine sets the checks of its source reads in cycles the data mover leaves free
-  assign copy_pi_ready = !pi_set_valid;
+  // The Copy engine sets the checks of its source reads in cycles that the data mover and Verify
+  // leave free, as the space engine grants them
   assign media_pi_valid = pi_set_valid || copy_pi_valid;
   assign media_pi_tag = pi_set_valid ? pi_set_tag : copy_pi.tag;
   assign media_pi_ctl = pi_set_valid ? pi_set_ctl : copy_pi.ctl;

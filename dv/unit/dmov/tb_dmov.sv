@@ -94,6 +94,7 @@ module tb_dmov;
       .piece_valid(piece_valid),
       .piece_ready(piece_ready),
       .piece(piece),
+      .verify_slot_request(1'b0),
       .evt_valid(evt_valid),
       .evt_ready(evt_ready),
       .evt(evt),
