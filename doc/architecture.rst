@@ -593,9 +593,10 @@ that no longer waits for the table.
 Resource order
 --------------
 
-Resources are taken in one order: command slot, admission, buffer credit and read
-IDs, region locks, MEDIA_CAP. A holder waits only for resources later in that order
-or for port responses, so no wait cycle can form. A piece waits for its tenant's
+Resources are taken in one order: command slot, admission with its media tag,
+buffer credit and read IDs, region locks, MEDIA_CAP. A holder waits only for
+resources later in that order or for port responses, so no wait cycle can form. A
+piece that holds buffer credit never waits for a tag. A piece waits for its tenant's
 MEDIA_CAP only for responses of requests already at the backend, whose data never
 waits for anything behind it, because a write is sent to the media only once its
 data is in the buffer. A first fused command holds a

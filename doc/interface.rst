@@ -2605,10 +2605,12 @@ write stream, so a waiting write never holds back another tenant's request.
 A request whose tenant's cap allows it waits at the request port for at most one
 request of every other tenant, plus five requests already chosen. With the service
 order of Media ports, its data then waits for at most the data of the requests
-accepted before it, which is at most the sum, over the other tenants, of the larger
-of MEDIA_CAP and 64 KiB. For example, beside one tenant of 4 KiB Reads at the reset
-MEDIA_CAP, a 64 KiB Read of another tenant waits for at most 128 KiB of the flood's
-data, 2,048 cycles of the read stream.
+accepted before it. That is at most the sum, over every tenant, its own included,
+of the larger of MEDIA_CAP and 64 KiB, and for a request whose tenant has nothing
+else outstanding the same sum over the other tenants. For example, beside one
+tenant of 4 KiB Reads at the reset MEDIA_CAP, a queue-depth-1 64 KiB Read of
+another tenant waits for at most 128 KiB of the flood's data, 2,048 cycles of the
+read stream.
 
 Every resource at the media side that a waiting piece holds is listed below with
 its bound per tenant.
@@ -2621,11 +2623,12 @@ its bound per tenant.
      - Bound per tenant
    * - Media tag (512)
      - from the piece's admission to its end
-     - The tenant's pieces past admission: at most one per chunk of CREDIT_CAP for
-       pieces that hold buffer credit, and within ADMIT_WINDOW for Verify and barrier
-       pieces, which hold none. There is no limit of tags per tenant, so a tenant at
-       the reset CREDIT_CAP of 512 chunks can hold every tag, and another tenant's
-       piece then waits for a tag until one of its pieces ends.
+     - None. A piece at the media side holds only the tag it took at admission, but
+       neither admission nor the media side limits the tags of one tenant. Pieces
+       that wait for buffer credit hold tags and no chunk, so a tenant with a small
+       CREDIT_CAP and a long command of one-block pieces can hold nearly every tag,
+       and another tenant's admitted piece then waits for a tag until one of those
+       pieces ends.
    * - Entry of the tenant's media list
      - from the tracker's media command to its choice
      - One entry per tag, so no entry is shared and none can run out.
