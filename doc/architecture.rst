@@ -530,7 +530,8 @@ piece, so its cost is at most 128 units. Each tenant has a counter of the units 
 has outstanding. A pick adds the head's cost, and the response of the tag takes it
 off again, read from a third RAM by tag (``u_sent``) that the pick writes.
 
-The pick runs in three stages:
+A command is registered as it arrives (``fxn_media_queue``) and linked in the next
+cycle, and the pick then runs in three stages:
 
 #. Fit. Each tenant's fit bit is registered: its head is loaded, and its counter is
    zero or the counter plus the head's cost is at most MEDIA_CAP in whole units. A
@@ -538,16 +539,18 @@ The pick runs in three stages:
    never used after the pick that made it stale. A response only lowers a counter,
    so a bit that is one cycle old is never too generous.
 #. Pick. A round robin over the 32 fit bits, masked by write room, picks one
-   tenant while the output queue has room. The head's tag addresses ``u_cmd`` and
-   ``u_next``, the tenant's counter grows by the cost, and the list loses its head.
-#. Load. The command read from ``u_cmd`` enters a four-entry output queue, which
-   loads the request register as before. The successor read from ``u_next``
-   becomes the tenant's head.
+   tenant while the output queue has room. The tenant's counter grows by the head's
+   cost, and the list loses its head.
+#. Read and load. The head's tag addresses ``u_cmd`` and ``u_next`` and is written
+   into ``u_sent``. A cycle later the command enters a four-entry output queue,
+   which loads the request register as before, and the successor becomes the
+   tenant's head.
 
-A tenant's list is therefore picked at most every third cycle, and the port sends
-up to one request a cycle when several tenants wait. A command that arrives at an
-empty list is pickable two cycles later. A command that arrives in the cycle its
-list loses its last entry becomes the head directly, without a write of ``u_next``.
+A tenant's list is therefore picked at most every fourth cycle, and the port sends
+up to one request a cycle when several tenants wait. A command that reaches an
+empty list can be picked three cycles after it arrives. A command linked in the
+cycle its list's last entry is picked is found by the successor read a cycle later,
+so it needs no bypass.
 
 A media write must be followed by its data in request order, so every write also
 needs an entry in the write order queue (``wr_go``) toward the data mover. The pick

@@ -231,3 +231,36 @@ Review of the changes of this release
      - question
      - No design change was needed. Completion counts each host write of a slot as it is issued and each response as it returns, and writes the CQE only when the count is zero. The specification now says so.
      - The host memory model fails any CQE issued before a data write of its command has its response. Top-level test ``victim_64k_beside_4k_flood`` starts every other victim Read 32 bytes into its page, so its paused pieces write shared lines twice. Its run reported no CQE ahead of a response (it fails only its latency figure).
+
+Review of the per-tenant shared stages
+--------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R32
+     - Tenant 1 floods 512-byte Reads, so the data mover writes the media port's protection table in most cycles, while tenant 2 runs Copies and tenant 3 sends a Verify. The Copy engine's source read settings are a third writer of that table. If they took the free cycle that a Verify slot makes, the Verify could lose every time, and a Copy source read kept an unbounded wait while holding its shared lock and staging region.
+     - question
+     - The space engine now decides every free table cycle for both Verify and Copy settings, in turn when both wait, and either of them asks the data mover for a slot. A waiting setting is written within eight cycles, and the specification gives that bound for both.
+     - Assertions in ``fxn_cvs_space_verify`` (each Verify and Copy setting written within 8 cycles, the requested cycle free of the data mover), run in the top-level tests ``verify`` and ``copy_128``. No test floods read grants beside a Verify or a Copy.
+   * - R33
+     - Tenant 1 has CREDIT_CAP 8 and sends one Write of 512 one-block pieces. The pieces are admitted while the window has room and wait for credit holding their media tags, so tenant 1 holds nearly all 512 tags and every other tenant's admitted piece waits for a tag. The media tag row claimed a bound of one tag per chunk of CREDIT_CAP.
+     - medium
+     - Not fixed in this change. The media side takes no tag of its own, but neither admission nor the media side limits a tenant's tags, and the row now says so. A bound needs admission to stop a tenant whose pieces wait for credit (review row R27).
+     - No test. Listed as a known issue.
+   * - R34
+     - Tenant 0 has 128 KiB of its own Reads outstanding and sends a 4 KiB Read. With the stated service order its data follows its own earlier requests too, up to 2,048 cycles past the bound, which counted only the other tenants.
+     - low
+     - The bound now sums the larger of MEDIA_CAP and 64 KiB over every tenant, its own included, and gives the sum over the other tenants only for a request whose tenant has nothing else outstanding.
+     - Specification change only.
+   * - R35
+     - The resource order listed the media tag last, after region locks, while a piece takes its tag at admission, so the rule that a holder waits only for later resources was false as written.
+     - low
+     - The order is now command slot, admission with its media tag, buffer credit and read IDs, region locks, MEDIA_CAP, and a piece that holds buffer credit never waits for a tag.
+     - Specification change only.
