@@ -99,6 +99,11 @@ through `sw/fxn_regs.h`.
   cycle on the media streams, application tag masks and the disable values, and
   PRACT stripping the PI from the host transfer when the metadata is exactly the
   PI. A write piece with a failing block is not committed to the media.
+- Media requests sent by tenant in round robin, one request a turn, each tenant
+  limited to MEDIA_CAP bytes of data outstanding at the backend (one request
+  always allowed when it has none), with every waiting media command kept by tag
+  in its tenant's list at the backend port. A fused pair between its compare and
+  its write holds nothing that another tenant's lock grants wait for.
 - Completion after every data write response, CQ-full parking per CQ, phase
   flips, per-vector coalescing, MSI-X after the CQE write response, masking.
 
@@ -248,7 +253,8 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    a flood of 4 KiB Reads also misses it, at 14,042 against 4,427 cycles alone
    (3.17 times, `victim_64k_beside_4k_flood`), and most of the extra wait comes
    after its media request. The round robin gives such a victim every other turn
-   in its unit test, and what holds it was not found.
+   in its unit test. The wait after the media request comes from the testbench's
+   media model, which serves ready reads in random packet order (issue 36).
 6. The tracker requests two pieces of a namespace ahead of their admission, and
    those pieces still run when their command fails. When an SQ is deleted, the
    pieces already requested for its commands that have issued nothing are still
@@ -267,8 +273,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    two models should become one. `caw_write_pract` sends fused pairs whose Write
    has PRACT set only on 8-byte Type 1 metadata. The write region of such a pair
    keeps the size of the compare region, metadata area included, although it lands
-   data alone. When more than about 10 pairs are in their compare phase at once,
-   lock grants pause until some finish.
+   data alone.
 9. Line and branch coverage (`make coverage`) is not yet a CI gate. Its last run,
    from start to end on the final RTL, built 23 coverage models and ran the whole
    list in 2,321 s of wall time with `JOBS=7`, beside a CI run on the same 8 cores
@@ -425,9 +430,11 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     read has not returned. On the design before the change, that check failed
     `random_pi_s19` at cycle 2,811 with four buffer read results. The buffer still
     keeps four results, and three have not been run again since the change.
-25. Verify's protection settings are written into the media port's table in cycles
-    that the data mover leaves free, so under an unbroken stream of read grants a
-    Verify piece can wait, and no bound for that wait is stated.
+25. Verify and Copy source read settings wait at most 8 cycles for the media
+    port's protection table, each by making the data mover skip one piece intake,
+    so a stream of Verify pieces or Copy source reads takes up to one cycle in four
+    of the data mover's intake. This bound is checked by assertions only. No test
+    floods read grants beside a Verify or a Copy.
 26. `barrier_write_dealloc` sweeps a Write of LBA 4 to 11 and a deallocate against
     each other one cycle at a time, but the window in which the barrier is raised
     while the Write holds only its first lock can't be seen at the ports, so the
@@ -487,3 +494,31 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     it answers a command pushed from the last stage, and only the assertion "two
     events of one Copy in the pipeline" checks this. A walk start also holds back
     every piece while it waits, whichever Copy the piece belongs to.
+33. A tenant's media tags are not limited at admission or at the media side.
+    Pieces that wait for buffer credit hold tags and no chunk, so a tenant with a
+    small CREDIT_CAP and a long command of one-block pieces can hold nearly all
+    512 tags, and another tenant's admitted piece then waits for a tag until one of
+    those pieces ends (review row R33).
+34. Media issue gives each waiting tenant one request a turn, whatever its size,
+    so when requests wait at the request port (a backend that holds
+    `med_req_ready` low), a tenant of 64 KiB requests gets up to 16 times the
+    media bytes of a tenant of 4 KiB requests. Admission still sets each tenant's
+    share over time, because a tenant's queued pieces fill the window.
+35. The per-tenant media lists (`fxn_media_queue`) add 6 cycles between the
+    tracker's media command and the media request (7 in all), pick one tenant's
+    list at most every fourth cycle, and add three RAMs of 512 entries (the
+    command, the successor with its cost, and the tenant and cost of each sent
+    request). `fxn_media` has not been synthesized since, so its timing at the
+    slow corner is not known. Its new long path runs from the registered fit bits
+    through the 32-way round robin to the head tag multiplexer.
+36. The testbench's media model answers the packets of ready reads in random
+    order by default, which Media ports in `doc/interface.rst` now excludes for
+    the wait bound of Media issue. In an instrumented run of
+    `victim_64k_beside_4k_flood`, the flood tenant had nothing outstanding at the
+    backend when each victim read was sent, the victim's first packet came 900
+    cycles later as it does alone, and its other 15 packets then took up to 8,600
+    cycles while 1,300 to 6,200 beats of flood reads sent after it went first.
+    This is the wait after the media request that issue 5 could not place. With a
+    copy of the testbench whose model serves ready reads oldest first (not
+    committed), the same run gave a 99th percentile of 8,011 against 3,495 cycles
+    alone (2.29 times), 2,395 cycles before the media request and 4,447 after it.
