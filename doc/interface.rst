@@ -2588,8 +2588,9 @@ request from each in round robin. Turns are counted in requests, not in bytes. A
 tenant takes part while the data bytes of its outstanding requests, plus those of
 its next request, are at most MEDIA_CAP, and also whenever it has no request
 outstanding, so that a cap below one piece can't stop it. A request is outstanding
-from the cycle it is chosen, at most two cycles before ``med_req_valid``, until
-its response is taken.
+from the cycle it is chosen, at least four cycles before ``med_req_valid``, until
+its response is taken, so a check that counts from the request handshake never
+sees more than the block counts.
 
 The data bytes of a read or write request are nlb + 1 times the namespace's block
 data size (512 or 4096 bytes, metadata not counted), and those of flush, write
