@@ -155,6 +155,7 @@ module fxn_track_issue
   always_comb begin
     tag_write_info.slot = split_piece.slot;
     tag_write_info.home_ns = split_piece.home_ns;
+    tag_write_info.tenant = split_piece.tenant;
     tag_write_info.op = split_piece.op;
     // A flush of another namespace sees that namespace's splitter offset, which has no meaning for
     // it, so flush pieces all report at block 0
@@ -281,14 +282,15 @@ module fxn_track_issue
 
   // Merge granted pieces and flushes toward the media
   always_comb begin
-    flush_cmd.tag  = split_piece.tag;
-    flush_cmd.op   = POP_FLUSH;
-    flush_cmd.ns   = split_piece.ns;
-    flush_cmd.slba = '0;
-    flush_cmd.nlb  = '0;
-    flush_cmd.fua  = 1'b0;
-    flush_cmd.lr   = 1'b0;
-    flush_cmd.deac = 1'b0;
+    flush_cmd.tag    = split_piece.tag;
+    flush_cmd.tenant = split_piece.tenant;
+    flush_cmd.op     = POP_FLUSH;
+    flush_cmd.ns     = split_piece.ns;
+    flush_cmd.slba   = '0;
+    flush_cmd.nlb    = '0;
+    flush_cmd.fua    = 1'b0;
+    flush_cmd.lr     = 1'b0;
+    flush_cmd.deac   = 1'b0;
   end
 
   assign media_free = !med_cmd_valid || med_cmd_ready;
@@ -333,6 +335,21 @@ module fxn_track_issue
   end
 
 `ifndef SYNTHESIS
+  logic [2:0] go_wait;
+
+  // Count the cycles the media command queue's head waits while the media port takes commands
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      go_wait <= '0;
+    end else if (write_go_valid && !write_go_ready && media_free) begin
+      go_wait <= go_wait + 1'b1;
+    end else begin
+      go_wait <= '0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) go_wait < 3'd4)
+  else $error("fxn_track_issue: media command queue passed over four times");
   assert property (@(posedge clk) disable iff (!rst_n) read_push |-> unused_read_ready)
   else $error("fxn_track_issue: read command queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n)

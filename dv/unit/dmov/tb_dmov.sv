@@ -104,6 +104,7 @@ module tb_dmov;
       .credit(credit),
       .credit_room(credit_room),
       .tenant_hold(tenant_hold),
+      .verify_slot_request(1'b0),
       .evt_valid(evt_valid),
       .evt_ready(evt_ready),
       .evt(evt),
