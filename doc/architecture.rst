@@ -240,16 +240,45 @@ Flush commands and the fetch of a Copy or Dataset Management range list charge
 nothing, so the splitter steps them without a request, as it does the end of a
 cancelled command once its requested pieces have been granted.
 
-A command whose SQ is being deleted is ended by the splitter without a piece, either
-as it is loaded or, if it has issued nothing yet, as soon as the delete is seen. Its
-end carries a flag that makes the command table complete it with Command Aborted due
-to SQ Deletion. Its requests still in the rate limiter become stale, and they still
-count toward the two-request limit. Grants of a namespace arrive in request order,
-so the stale ones come first. The splitter drops each of them as it arrives, and
-returns its bytes to the window from a two-entry queue per namespace that holds the
-bytes of the requests in flight. A drop is reported in a cycle without a tag free,
-so the window release stays one value a cycle. The longest path is the charge in stage 3 (a 32-way read of the
-bucket, one three-input add and the eligibility logic).
+A command whose SQ is being deleted is stopped by the splitter, as is every
+command while ``ctrl_stop`` is high (CC.EN clear, or CC.SHN set). The splitter sees
+the stop in the cycle after the SQ's deleting bit, and then cancels the command
+and ends it at once, with the count of pieces it has issued and a flag that makes
+the command table complete it with Command Aborted due to SQ Deletion once those
+pieces are done. Two states are left alone. A Copy whose list is in the engine's
+check waits for its ``copy_go``, because the engine keeps the list until it
+answers. A Dataset Management command whose list piece is issued goes on to its
+deallocate piece, because the space engine holds its list until that piece comes.
+
+The requests of an ended command still in the rate limiter become stale and count
+toward the two-request limit, and no new request of the namespace is made while
+any is stale. The splitter drives ``free_ns``, one bit per namespace, while the
+namespace has stale requests or its command is being stopped. The rate limiter
+takes the head entry of such a namespace ahead of its round robin, one a cycle,
+without looking at tokens, and charges nothing: no bucket, no deficit and no
+window bytes. Because no other request of the namespace can be in the rate
+limiter while its bit is high, a free admission never reaches a live piece. Its
+grant carries a ``free`` flag. Grants of a namespace arrive in request order, so
+the stale ones come first, and the splitter drops each of them as it arrives. A
+stale grant that was charged, because it was admitted before the bit rose,
+returns its bytes to the window from a two-entry queue per namespace that holds
+the bytes of the requests in flight, and a free one returns nothing. A drop is
+reported in a cycle without a tag free, so the window release stays one value a
+cycle. The longest path is the charge in stage 3 (a 32-way read of the bucket,
+one three-input add and the eligibility logic).
+
+Commands of a deleted SQ that wait behind the active command of their namespace
+are taken out by a scrub in the namespace queues. When an SQ starts deleting or
+``ctrl_stop`` rises, every namespace with waiting commands is marked, and so is a
+namespace that later takes in a command of a deleting SQ. The scrub takes one
+marked namespace at a time and rotates its list once: it pops each waiting command
+from the head, aborts it if its SQ is deleting, and otherwise appends it at the
+tail again, so the survivors keep their order. New commands wait at the tracker's
+intake, and the splitter loads nothing from that namespace, while the rotation
+runs. Each command takes three cycles (the pop, the read of its context and next
+link, and the decision), so a full table of 512 commands is scrubbed in about
+1,600 cycles. An aborted command leaves through the splitter's end queue with a
+count of zero.
 
 Buffer
 ------
@@ -838,14 +867,21 @@ sends write data only after a write request has left the port.
 
 A controller reset (CC.EN cleared) is run by ``fxn_regs_ctrl``. Clearing
 ``ctrl_en`` stops fetch at once and makes the completion unit discard completions,
-release parked ones and drop the MSI-X coalescing state. At the top level it also
-marks every SQ as deleting at the rate limiter's intake and in the tracker, so
-commands that have not issued a piece are aborted, as on SQ deletion. Commands that
-have issued a piece run to their end. The stop sequence waits for ``ctrl_idle``, which is
-the fetch unit's idle (every slot free and no fetch in flight) and the MSI-X
-sender's idle (no message on the bus and none owed to an unmasked vector), then
-deletes the queues. The same ``ctrl_idle`` decides when shutdown reaches SHST =
-10b.
+release parked ones and drop the MSI-X coalescing state. The register block also
+drives ``ctrl_stop``, high while CC.EN is clear or CC.SHN is nonzero. At the top
+level it marks every SQ as deleting at the rate limiter's intake and in the
+tracker, so every command is aborted or cut as on SQ deletion (see Admission and
+rate limiting), and no piece waits for tokens. The stop sequence waits for
+``ctrl_idle``, which is the fetch unit's idle (every slot free and no fetch in
+flight) and the MSI-X sender's idle (no message on the bus and none owed to an
+unmasked vector), then deletes the queues. The same ``ctrl_idle`` decides when
+shutdown reaches SHST = 10b.
+
+Three progress checks in ``fxn_regs_ctrl`` stand for the stop bound of the
+interface specification. Each counts the cycles of one wait and asserts an error
+when the count reaches 2^20: the stop sequence from CC.EN clear to CSTS.RDY clear,
+a shutdown from SHST = 01b to 10b, and a queue command from its request to its
+answer, which covers an SQ delete. They are simulation checks only.
 
 SGL walker
 ----------

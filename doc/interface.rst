@@ -465,9 +465,11 @@ round robin with urgent priority class, and any other value selects round robin.
 CC.MPS must be 0 (4 KiB pages).
 
 Writing CC.EN from 1 to 0 starts a controller reset. Fetching stops at once, and
-every command fetched earlier either runs to its end or is aborted before any
-transfer of its own, depending on how far it got. Completions of those commands are
-discarded rather than written. The table gives the outcome by stage.
+every command fetched earlier is stopped as far as its stage allows. A command that
+has issued no piece is aborted before any transfer of its own. A command that has
+issued pieces is cut: its pieces that were issued run to their end, and no further
+piece is issued. Completions of all these commands are discarded rather than
+written. The table gives the outcome by stage.
 
 .. list-table::
    :header-rows: 1
@@ -482,25 +484,40 @@ discarded rather than written. The table gives the outcome by stage.
    * - First fused command held for its second half
      - Dropped, with no host or media transfer
    * - Queued in the tracker, no piece issued yet
-     - Aborted, with no host or media transfer. Pieces already requested from the
-       rate limiter may still be charged to its namespace's buckets
-   * - Queued in the tracker, some piece issued (the list piece of a Copy or
-       Dataset Management command counts)
-     - Runs to its end within its namespace's rate limits
+     - Aborted, with no host or media transfer
+   * - Some piece issued, other pieces not yet issued (any command kind)
+     - Cut. The issued pieces run to their end, every other piece is dropped
+   * - Dataset Management command whose list piece has been issued
+     - Its one deallocate piece is still issued, without waiting for tokens, and
+       runs to its end
+   * - Copy whose list is being checked
+     - Cut once the check ends. A Copy whose list fails ends with the status of
+       the check
    * - Holding region locks, in a host transfer or in a media transfer
-     - Runs to its end. Every media write it sends is carried out
+     - The piece runs to its end. Every media write it sends is carried out
    * - Completion parked on a full CQ
      - Discarded, without waiting for CQ space
    * - CQE written, MSI-X message not yet sent (coalescing or masked)
      - The message is dropped
 
+An aborted or cut command ends with Command Aborted due to SQ Deletion (generic
+08h, DNR clear). This is the status the NVM Express Base Specification gives to
+the commands still outstanding when the host deletes the I/O SQs, which its
+shutdown and reset procedures do. A cut command gets this status even when one of
+its issued pieces failed, and a cut Write or Copy may have written some of its
+blocks to the media. The piece requests that the tracker had already sent to the
+rate limiter for a cut or aborted command are admitted without tokens, ahead of
+every other namespace, and are not charged to any bucket or to the admission
+window (see Admission and isolation).
+
 At the ports, this means:
 
 - SQ entry reads that the block queued for the host port before CC.EN clears are
   still issued, even when the port or the read IDs hold them back for some cycles,
-  and no other is. There are at most 16 of them, one per fetch buffer. PRP list reads, host data reads and writes, and media
-  requests of the commands that run may continue until CSTS.RDY clears. Every
-  media write request sent has all of its data sent.
+  and no other is. There are at most 16 of them, one per fetch buffer. PRP list
+  reads, host data reads and writes, and media requests of the issued pieces may
+  continue until CSTS.RDY clears. Every media write request sent has all of its
+  data sent.
 - A CQE or an MSI-X message already on its way when CC.EN clears is still written.
   Which commands that end in the cycles around the CC write still get their CQE is
   free. Later completions are never written.
@@ -519,16 +536,38 @@ no effect until it does. If the admin queue can't be created at enable (for exam
 ASQS = 0), CSTS.RDY stays 0, and clearing CC.EN runs the normal reset sequence.
 
 Writing CC.SHN with a nonzero value while the controller is enabled sets CSTS.SHST
-to 01b (shutdown in progress). Shutdown does not stop fetching or discard anything,
-so commands complete normally, with their CQEs and MSI-X messages. CSTS.SHST becomes
-10b (shutdown complete) once no command and no MSI-X message is outstanding. A
-completion parked on a full CQ keeps its command outstanding, so the host must free
-CQ entries for the shutdown to complete. A message still coalescing when SHST
-becomes 10b is sent when it falls due. SHST then stays 10b until SHN is cleared,
-even if the host rings more doorbells, which the NVMe base specification leaves
-undefined. Clearing SHN sets SHST back to 00b. SHST changes only while the
-controller is enabled, so a controller reset started during a shutdown leaves it as
-it was until SHN is cleared.
+to 01b (shutdown in progress). Fetching goes on, but from that cycle until SHN is
+cleared every I/O command is stopped as at a controller reset: it is aborted or
+cut by the table above, and ends with Command Aborted due to SQ Deletion. Nothing
+is discarded, so these commands complete with their CQEs and MSI-X messages.
+Admin commands are not affected. CSTS.SHST becomes 10b (shutdown complete) once no
+command and no MSI-X message is outstanding. A completion parked on a full CQ keeps
+its command outstanding, so the host must free CQ entries for the shutdown to
+complete. A message still coalescing when SHST becomes 10b is sent when it falls
+due. SHST then stays 10b until SHN is cleared, even if the host rings more
+doorbells, which the NVMe base specification leaves undefined. Clearing SHN sets
+SHST back to 00b. SHST changes only while the controller is enabled, so a
+controller reset started during a shutdown leaves it as it was until SHN is
+cleared.
+
+Stop bound
+^^^^^^^^^^
+
+Neither a controller reset nor a shutdown waits for tokens, so its length does not
+depend on the rate limits. It is bounded by the work of the pieces already issued
+and by the latency of the host and the media. CSTS.RDY clears, and CSTS.SHST
+reaches 10b, within 2^20 cycles (about 2.33 ms) of the CC write that starts them,
+provided that:
+
+- the host answers every read and write, and the media every request, within
+  4,096 cycles,
+- no completion waits for space in a full CQ (for a shutdown), and no CQE write is
+  held by the host,
+- no SQ tail doorbell is written after SHN (for a shutdown).
+
+The bound is far below CAP.TO (20 s). The block checks it in simulation: the
+register block asserts an error when the stop sequence or a shutdown in progress
+lasts 2^20 cycles. The bound is not proved.
 
 Doorbells
 ~~~~~~~~~
@@ -765,15 +804,18 @@ from it has completed and its CQE write response has returned. The delete then
 ends with SQ_DELETED (argument qid) followed by QCMD_DONE. Entries not yet fetched
 are never fetched and never complete.
 
-A fetched command is admitted once the tracker has issued its first piece. For a
-Copy and for a Dataset Management command with AD set, that first piece is the
-list piece, which reads the list from host memory. An admitted command runs to its
-end and completes with its own status, so a Dataset Management command whose list
-has been read still waits for its command token before it completes. A command that
-is not admitted completes with Command Aborted due to SQ Deletion (generic 08h, DNR
-clear) and touches neither the media nor host memory. Where a command stands when
-the delete starts can't be seen at the ports, so for a command in flight either
-outcome is allowed, with the exceptions in the table below.
+Every command of the SQ is stopped as at a controller reset (see Controller
+enable). A command that has issued no piece completes with Command Aborted due to
+SQ Deletion (generic 08h, DNR clear) and touches neither the media nor host memory.
+A command that has issued pieces is cut: those pieces run to their end, no other
+piece is issued, and the command completes with Command Aborted due to SQ Deletion
+once they have ended. For a Copy and for a Dataset Management command with AD set,
+the first piece is the list piece, which reads the list from host memory. A
+Dataset Management command whose list piece has been issued still issues its
+deallocate piece and completes with its own status. Where a command stands when the
+delete starts can't be seen at the ports, so for a command in flight any outcome of
+the table below is allowed, except that a command never completes successfully
+after a piece was dropped.
 
 .. list-table::
    :header-rows: 1
@@ -786,23 +828,35 @@ outcome is allowed, with the exceptions in the table below.
      - the status of that check
    * - first fused command held in decode
      - Missing Fused Command (DNR clear)
-   * - waiting for admission in the rate limiter's intake or in its namespace's
-       queue in the tracker
+   * - waiting in the rate limiter's intake or in its namespace's queue in the
+       tracker, at the head or behind commands of other SQs
      - Command Aborted due to SQ Deletion
    * - first piece requested from the rate limiter and not yet granted
      - Command Aborted due to SQ Deletion
-   * - first piece issued
+   * - some piece issued
+     - cut, Command Aborted due to SQ Deletion
+   * - Dataset Management with its list piece issued
+     - runs to its end, its own status
+   * - every piece issued
      - runs to its end, its own status
    * - completion waiting for an entry of a full CQ
      - written when the CQ has room, and the delete waits for it
 
-A command that is not admitted never waits for tokens. The pieces that the tracker
-had already requested for it stay in the rate limiter, are admitted and charged
-when their namespace's buckets allow, and are then dropped without any access and
-their window bytes returned. At most two pieces per namespace are charged this way,
-and the delete does not wait for them. A command of the deleted SQ that waits behind
-commands of other SQs in its namespace's queue is aborted when it reaches the head
-of that queue, so the delete waits for those commands to be admitted.
+A command of the SQ never waits for tokens. The pieces that the tracker had already
+requested for it are admitted at once without tokens and dropped, or, for a
+Dataset Management piece after its list, issued. They are not charged to their
+namespace's buckets or to the admission window. A piece that the rate limiter had
+admitted before the delete reached it is charged as usual and then dropped, and
+its bytes are returned to the window. There are at most two such pieces per
+namespace. A command of the deleted SQ that waits behind commands of other SQs in
+its namespace's queue is taken out of the queue and aborted without waiting to
+reach its head. The commands of other SQs keep their order.
+
+A delete ends within 2^20 cycles of the QCMD_OP write under the conditions of the
+stop bound in Controller enable, with no completion of the SQ waiting for CQ space,
+whatever the rate limits of the namespaces that its commands use. The block checks
+this in simulation: the register block asserts an error when a queue command
+waits 2^20 cycles for its answer. The bound is not proved.
 
 During the delete, a doorbell to the SQ raises DB_INVALID_REG and is ignored, and
 the SQ is not eligible for fetch. An SQ that was stopped by a fetch read error is
@@ -880,8 +934,8 @@ Namespace table
      - 15:0, 23:16
      - MSSRL, largest source range of a Copy in blocks, and MSRC, most source ranges of a Copy (minus one)
    * - +0x2C
-     - 31:0
-     - MCL, largest Copy in blocks
+     - 16:0
+     - MCL, largest Copy in blocks, at most 131,071
 
 A namespace's format is usable when MD_BYTES is a multiple of 8 no greater than 64
 and, with PI_TYPE 1 to 3, at least the size of the PI (8 bytes, or 16 with GUARD32).
@@ -2203,6 +2257,9 @@ range k and then completes with the status of L4, unless a range before k fails
 first.
 MSSRL and MCL are counts of blocks, so a namespace whose MSSRL or MCL is zero fails
 every Copy with Command Size Limit Exceeded.
+MCL holds at most 131,071 blocks, because a destination run must fit the
+tracker's block counts. A write of a larger MCL stores 131,071, and the word reads
+back the stored value, so check L2 fails every Copy of more than 131,071 blocks.
 
 Pieces
 ~~~~~~
@@ -2373,8 +2430,12 @@ finished, plus the new piece's, at most ADMIT_WINDOW. A piece is always admitted
 when no other piece is in progress. At most one piece is admitted a cycle, and a
 namespace is never admitted in two consecutive cycles.
 
-A command of an SQ that is being deleted completes with Command Aborted due to SQ
-Deletion unless its first piece has been issued (see SQ deletion).
+A command of an SQ that is being deleted, and every I/O command during a
+controller reset or a shutdown, is aborted or cut (see Controller enable and SQ
+deletion). Its piece requests are admitted ahead of every other namespace, at most
+one a cycle, whether or not its buckets hold tokens, and they are charged to no
+bucket, to no deficit and not to the window. Admissions of other namespaces pause
+in those cycles.
 
 Token buckets
 ~~~~~~~~~~~~~
@@ -2537,8 +2598,8 @@ that latency is about 1,400 cycles for a Read and 1,000 for a Write.
 
 The tracker requests at most two pieces of a namespace ahead of their admission. If
 a command fails, the pieces that were already requested still run, and no later
-piece is requested. The pieces requested for a command whose SQ is deleted before
-its first piece is issued are admitted and dropped (see SQ deletion).
+piece is requested. The pieces requested for a command that is aborted or cut are
+admitted without charge and dropped (see SQ deletion).
 
 Caps behind admission
 ~~~~~~~~~~~~~~~~~~~~~
