@@ -53,6 +53,9 @@ module fxn_regs_tables
       32'h001F_FFFF
   };
   localparam logic [31:0] TENANT_RESET[TENANT_WORDS] = '{32'd16, 32'd512, 32'd40960, 32'd131072};
+  // A Copy's destination run must fit the tracker's 17-bit block counts
+  localparam int unsigned MCL_WORD = 11;
+  localparam logic [31:0] MCL_MAX = 32'd131071;
 
   logic [31:0] ns_word[NUM_NS][NS_WORDS];
   logic [31:0] tenant_word[NUM_TENANT][TENANT_WORDS];
@@ -69,8 +72,13 @@ module fxn_regs_tables
     end else if (ns_write) begin
       for (int n = 0; n < NUM_NS; n++) begin
         for (int w = 0; w < NS_WORDS; w++) begin
+          logic [31:0] merged;
+          merged = merge(ns_word[n][w], write_data, write_strb, NS_BITS[w]);
+          if ((w == MCL_WORD) && (merged > MCL_MAX)) begin
+            merged = MCL_MAX;
+          end
           if ((write_index == INDEX_W'(n)) && (write_word == 4'(w))) begin
-            ns_word[n][w] <= merge(ns_word[n][w], write_data, write_strb, NS_BITS[w]);
+            ns_word[n][w] <= merged;
           end
         end
       end
@@ -187,5 +195,12 @@ module fxn_regs_tables
     assign vec_cfg[v].time_units = vec_word[v][15:8];
     assign vec_cfg[v].coal_disable = vec_word[v][16];
   end
+
+`ifndef SYNTHESIS
+  for (genvar n = 0; n < NUM_NS; n++) begin : g_mcl
+    assert property (@(posedge clk) disable iff (!rst_n) ns_word[n][MCL_WORD] <= MCL_MAX)
+    else $error("fxn_regs_tables: MCL of namespace %0d past the tracker's block count", n);
+  end
+`endif
 
 endmodule

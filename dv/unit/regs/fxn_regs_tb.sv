@@ -316,6 +316,25 @@ module fxn_regs_tb;
       errors++;
     end
 
+    // Check MCL against its 131,071-block ceiling
+    $display("regs test: MCL ceiling");
+    write(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'd131071);
+    expect_read(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'd131071);
+    write(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'd131072);
+    expect_read(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'd131071);
+    write(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'd100);
+    expect_read(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'd100);
+    write(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'h0003_0000, 4'b0100);
+    expect_read(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'd131071);
+    write(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'h0001_0000, 4'b0100);
+    expect_read(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'h0001_FFFF);
+    write(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'hFFFF_FFFF);
+    expect_read(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'd131071);
+    if (ns_cfg[5].mcl != 32'd131071) begin
+      $error("namespace 5 MCL driven as %0d", ns_cfg[5].mcl);
+      errors++;
+    end
+
     $display("regs test: MSI-X table and PBA");
     write(17'h2000 + 16 * 5 + 4, 32'hDEAD_BEEF, 4'b0011);
     expect_read(17'h2000 + 16 * 5 + 4, 32'h0000_BEEF);
