@@ -33,6 +33,7 @@ module fxn_formal_rate
   adm_cmd_t adm_cmd;
   logic piece_gnt_valid;
   ns_t piece_gnt_ns;
+  logic unused_gnt_free;
 
   logic [1:0] asked[NUM_NS];
   level_t last_charge[NUM_KIND][NUM_NS];
@@ -54,6 +55,7 @@ module fxn_formal_rate
       .ns_cfg(ns_cfg),
       .io_cfg(io_cfg),
       .sq_deleting(sq_deleting),
+      .free_ns('0),
       .adm_req_valid(adm_req_valid),
       .adm_req_ready(adm_req_ready),
       .adm_req(adm_req),
@@ -65,6 +67,7 @@ module fxn_formal_rate
       .piece_gnt_valid(piece_gnt_valid),
       .piece_gnt_ready(piece_gnt_ready),
       .piece_gnt_ns(piece_gnt_ns),
+      .piece_gnt_free(unused_gnt_free),
       .win_release_valid(win_release_valid),
       .win_release_bytes(win_release_bytes)
   );

@@ -15,6 +15,8 @@ module fxn_rate
     input  ns_cfg_t                     ns_cfg           [CFG.num_ns],
     input  io_cfg_t                     io_cfg,
     input  logic       [CFG.num_qp-1:0] sq_deleting,
+    // Namespaces whose waiting pieces are admitted at once without charge
+    input  logic       [CFG.num_ns-1:0] free_ns,
     // Commands from decode
     input  logic                        adm_req_valid,
     output logic                        adm_req_ready,
@@ -30,6 +32,7 @@ module fxn_rate
     output logic                        piece_gnt_valid,
     input  logic                        piece_gnt_ready,
     output ns_t                         piece_gnt_ns,
+    output logic                        piece_gnt_free,
     // Window release as each piece finishes
     input  logic                        win_release_valid,
     input  bytes_t                      win_release_bytes
@@ -64,6 +67,11 @@ module fxn_rate
   localparam int unsigned LINGER_W = 6;
 
   typedef logic [COST_W-1:0] cost_t;
+
+  typedef struct packed {
+    ns_t  ns;
+    logic free;
+  } grant_t;
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
   // One waiting piece, charges ready for the buckets
@@ -145,8 +153,16 @@ module fxn_rate
   logic [LEVEL_W-1:0] refill_level;
   deficit_t refill_amount;
 
+  // Free admissions of stopped commands
+  logic [NUM_NS-1:0] free_wait;
+  logic [NUM_NS-1:0] free_pick;
+  logic [NS_IDX_W-1:0] free_index;
+  logic free_go;
+
   // Charge, one cycle after selection
   logic charge_pending;
+  logic charge_free;
+  grant_t out_grant;
   logic [NS_IDX_W-1:0] charge_ns;
   entry_t charge_entry;
   logic charge_tokens;
@@ -275,7 +291,7 @@ module fxn_rate
       .clk(clk),
       .rst_n(rst_n),
       .ns_cfg(ns_cfg),
-      .charge_valid(charge_pending && charge_tokens),
+      .charge_valid(charge_pending && charge_tokens && !charge_free),
       .charge_ns(ns_t'(charge_ns)),
       .charge_total_bytes(charge_entry.total_bytes),
       .charge_bytes(charge_entry.bytes),
@@ -304,8 +320,9 @@ module fxn_rate
 
   always_comb begin
     for (int n = 0; n < NUM_NS; n++) begin
-      admissible[n] = pending[n] && (tokens[n] || (soft_limit[n] && !any_tokens));
-      admissible_next[n] = (count_next[n] != '0) && (tokens_next[n] || (soft_limit[n] && !any_tokens));
+      admissible[n] = pending[n] && !free_ns[n] && (tokens[n] || (soft_limit[n] && !any_tokens));
+      admissible_next[n] = (count_next[n] != '0) && !free_ns[n]
+          && (tokens_next[n] || (soft_limit[n] && !any_tokens));
     end
   end
 
@@ -331,8 +348,23 @@ module fxn_rate
       .grant_valid(grant_valid)
   );
 
-  assign select = grant_valid && ((grant & fits) != '0);
-  assign taken  = grant & {NUM_NS{select}};
+  // Take the waiting pieces of stopped commands first, lowest namespace first, and charge nothing.
+  // The tracker makes no other request of such a namespace, so no live piece is taken here.
+  assign free_wait = free_ns & pending;
+  assign free_pick = free_wait & (~free_wait + 1'b1);
+
+  always_comb begin
+    free_index = '0;
+    for (int n = 0; n < NUM_NS; n++) begin
+      if (free_pick[n]) begin
+        free_index = NS_IDX_W'(n);
+      end
+    end
+  end
+
+  assign free_go = (free_wait != '0) && credit_ok;
+  assign select  = grant_valid && ((grant & fits) != '0) && !free_go;
+  assign taken   = (grant & {NUM_NS{select}}) | (free_pick & {NUM_NS{free_go}});
 
   always_comb begin
     select_entry  = '0;
@@ -392,7 +424,7 @@ module fxn_rate
 
   always_comb begin
     for (int n = 0; n < NUM_NS; n++) begin
-      if (charge_pending && (charge_ns == NS_IDX_W'(n))) begin
+      if (charge_pending && !charge_free && (charge_ns == NS_IDX_W'(n))) begin
         eligible_next[n] = admissible_next[n] && !charged[DEFICIT_W-1] && (charged != '0);
       end else begin
         eligible_next[n] = admissible_next[n] && credit[n];
@@ -415,7 +447,7 @@ module fxn_rate
               : deficit[n] + refill_amount;
         end
       end
-      if (charge_pending) begin
+      if (charge_pending && !charge_free) begin
         deficit[charge_ns] <= charged;
       end
       eligible <= eligible_next;
@@ -426,12 +458,18 @@ module fxn_rate
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       charge_pending <= 1'b0;
+      charge_free <= 1'b0;
       charge_ns <= '0;
       charge_entry <= '0;
       charge_tokens <= 1'b0;
     end else begin
-      charge_pending <= select;
-      if (select) begin
+      charge_pending <= select || free_go;
+      charge_free <= free_go;
+      if (free_go) begin
+        charge_ns <= free_index;
+        charge_entry <= head[free_index];
+        charge_tokens <= 1'b0;
+      end else if (select) begin
         charge_ns <= grant_ns;
         charge_entry <= select_entry;
         charge_tokens <= select_tokens;
@@ -444,25 +482,28 @@ module fxn_rate
     if (!rst_n) begin
       credits <= CREDIT_W'(OUT_DEPTH);
     end else begin
-      credits <= credits - CREDIT_W'(select) + CREDIT_W'(piece_gnt_valid && piece_gnt_ready);
+      credits <= credits - CREDIT_W'(select || free_go) + CREDIT_W'(piece_gnt_valid && piece_gnt_ready);
     end
   end
 
   // Queue grants toward the tracker
   fxn_lib_fifo #(
-      .T(ns_t),
+      .T(grant_t),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(charge_pending),
       .in_ready(out_in_ready),
-      .in_data(ns_t'(charge_ns)),
+      .in_data({ns_t'(charge_ns), charge_free}),
       .out_valid(piece_gnt_valid),
       .out_ready(piece_gnt_ready),
-      .out_data(piece_gnt_ns),
+      .out_data(out_grant),
       .count(out_count)
   );
+
+  assign piece_gnt_ns = out_grant.ns;
+  assign piece_gnt_free = out_grant.free;
 
   // Track bytes of pieces in progress
   assign sum_after_release = win_release_valid ? window_sum - SUM_W'(win_release_bytes) : window_sum;
@@ -476,7 +517,7 @@ module fxn_rate
       tight <= 1'b1;
       recent <= '0;
     end else begin
-      window_sum <= charge_pending ? sum_after_release + SUM_W'(charge_entry.bytes)
+      window_sum <= (charge_pending && !charge_free) ? sum_after_release + SUM_W'(charge_entry.bytes)
           : sum_after_release;
       room <= room_next;
       sum_zero <= (window_sum == '0);
@@ -533,14 +574,14 @@ module fxn_rate
   assert property (@(posedge clk) disable iff (!rst_n) charge_pending |-> out_in_ready)
   else $error("fxn_rate: grant pushed into a full FIFO");
   assert property (@(posedge clk) disable iff (!rst_n)
-      charge_pending && (window_sum != '0) |->
+      charge_pending && !charge_free && (window_sum != '0) |->
       SUM_W'(window_sum) + SUM_W'(charge_entry.bytes) <= SUM_W'(io_cfg.admit_window))
   else $error("fxn_rate: window exceeded");
   assert property (@(posedge clk) disable iff (!rst_n)
       win_release_valid |-> window_sum >= SUM_W'(win_release_bytes))
   else $error("fxn_rate: window release underflow");
   assert property (@(posedge clk) disable iff (!rst_n)
-      charge_pending |=> !charge_pending || (charge_ns != $past(
+      charge_pending && !charge_free |=> !charge_pending || charge_free || (charge_ns != $past(
       charge_ns
   )))
   else $error("fxn_rate: namespace admitted in consecutive cycles");
@@ -548,9 +589,28 @@ module fxn_rate
   else $error("fxn_rate: grant FIFO past depth");
   assert property (@(posedge clk) disable iff (!rst_n)
       piece_gnt_valid && !piece_gnt_ready |=> piece_gnt_valid && $stable(
-      piece_gnt_ns
+      out_grant
   ))
   else $error("fxn_rate: grant changed under backpressure");
+  assert property (@(posedge clk) disable iff (!rst_n) select |-> (grant & free_ns) == '0)
+  else $error("fxn_rate: namespace with free pieces admitted with a charge");
+  assert property (@(posedge clk) disable iff (!rst_n) free_go |-> $onehot(free_pick))
+  else $error("fxn_rate: free admission without one namespace");
+  // Bound the wait of a stopped command's pieces, which no token may hold back
+  logic [8:0] free_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_age <= '0;
+    end else if (free_go || (free_wait == '0)) begin
+      free_age <= '0;
+    end else if (free_age != '1) begin
+      free_age <= free_age + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_age != '1)
+  else $error("fxn_rate: free piece waited 511 cycles for a grant entry");
   assert property (@(posedge clk) disable iff (!rst_n)
       adm_cmd_valid && !adm_cmd_ready |=> adm_cmd_valid && $stable(
       adm_cmd

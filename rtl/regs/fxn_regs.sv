@@ -49,6 +49,7 @@ module fxn_regs
     input  QCMD_RSP_T                       qcmd_rsp,
     // Controller enable and clear sequence
     output logic                            ctrl_en,
+    output logic                            ctrl_stop,
     output logic                            ctrl_clear,
     input  logic                            ctrl_clear_done,
     input  logic                            ctrl_idle,
@@ -365,6 +366,7 @@ module fxn_regs
       .qcmd_rsp_valid(qcmd_rsp_valid),
       .qcmd_rsp(qcmd_rsp),
       .ctrl_en(ctrl_en),
+      .ctrl_stop(ctrl_stop),
       .ctrl_clear(ctrl_clear),
       .ctrl_clear_done(ctrl_clear_done),
       .ctrl_idle(ctrl_idle),

@@ -30,6 +30,7 @@ module fxn_regs_ctrl
     input  QCMD_RSP_T        qcmd_rsp,
     // Controller state
     output logic             ctrl_en,
+    output logic             ctrl_stop,
     output logic             ctrl_clear,
     input  logic             ctrl_clear_done,
     input  logic             ctrl_idle,
@@ -285,6 +286,9 @@ module fxn_regs_ctrl
     end
   end
 
+  // Stop every I/O command while disabled or shutting down
+  assign ctrl_stop = !ctrl_en || (shutdown != 2'b00);
+
   // Report the phase in CTRL_STATE
   always_comb begin
     case (ctrl_state)
@@ -305,6 +309,32 @@ module fxn_regs_ctrl
   else $error("fxn_regs_ctrl: controller clear done while not clearing");
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_en |-> csts_rdy)
   else $error("fxn_regs_ctrl: enabled without ready");
+
+  // Bound the controller stop, a shutdown and every queue command, which no rate limit may stretch
+  localparam int unsigned STOP_BOUND_W = 20;
+
+  logic [STOP_BOUND_W:0] stop_age;
+  logic [STOP_BOUND_W:0] shutdown_age;
+  logic [STOP_BOUND_W:0] qcmd_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_age <= '0;
+      shutdown_age <= '0;
+      qcmd_age <= '0;
+    end else begin
+      stop_age <= (ctrl_phase == 2'd2) ? stop_age + 1'b1 : '0;
+      shutdown_age <= (csts_shst == 2'b01) ? shutdown_age + 1'b1 : '0;
+      qcmd_age <= (port_state == PORT_IDLE) ? '0 : qcmd_age + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !stop_age[STOP_BOUND_W])
+  else $error("fxn_regs_ctrl: controller stop took 2^%0d cycles", STOP_BOUND_W);
+  assert property (@(posedge clk) disable iff (!rst_n) !shutdown_age[STOP_BOUND_W])
+  else $error("fxn_regs_ctrl: shutdown took 2^%0d cycles", STOP_BOUND_W);
+  assert property (@(posedge clk) disable iff (!rst_n) !qcmd_age[STOP_BOUND_W])
+  else $error("fxn_regs_ctrl: queue command took 2^%0d cycles", STOP_BOUND_W);
 `endif
 
 endmodule

@@ -122,6 +122,7 @@ module fxn_top
 
   // Controller state
   logic ctrl_en;
+  logic ctrl_stop;
   logic ctrl_clear;
   logic ctrl_clear_done;
   logic ctrl_idle;
@@ -238,6 +239,8 @@ module fxn_top
   logic piece_gnt_valid;
   logic piece_gnt_ready;
   ns_t piece_gnt_ns;
+  logic piece_gnt_free;
+  logic [CFG.num_ns-1:0] free_ns;
   logic trk_cpl_valid;
   logic barrier_raise_valid;
   logic barrier_raise_ready;
@@ -334,9 +337,9 @@ module fxn_top
   assign med_req_op = med_req_op_enum;
   assign med_rsp_status_enum = media_status_e'(med_rsp_status);
 
-  // Treat a controller reset as the deletion of every SQ at the rate limiter's intake, so
-  // commands not yet queued in the tracker are aborted rather than run
-  assign rate_abort = sq_deleting | {CFG.num_qp{!ctrl_en}};
+  // Treat a controller reset or a shutdown as the deletion of every SQ at the rate limiter's
+  // intake and in the tracker, so no command waits for tokens
+  assign rate_abort = sq_deleting | {CFG.num_qp{ctrl_stop}};
 
   // Hold the stop sequence for MSI-X messages as well as commands
   assign ctrl_idle = fetch_idle && msix_idle;
@@ -381,6 +384,7 @@ module fxn_top
       .qcmd_rsp_valid(qcmd_rsp_valid),
       .qcmd_rsp(qcmd_rsp),
       .ctrl_en(ctrl_en),
+      .ctrl_stop(ctrl_stop),
       .ctrl_clear(ctrl_clear),
       .ctrl_clear_done(ctrl_clear_done),
       .ctrl_idle(ctrl_idle),
@@ -627,6 +631,7 @@ module fxn_top
       .ns_cfg(ns_cfg),
       .io_cfg(io_cfg),
       .sq_deleting(rate_abort),
+      .free_ns(free_ns),
       .adm_req_valid(adm_req_valid),
       .adm_req_ready(adm_req_ready),
       .adm_req(adm_req),
@@ -638,6 +643,7 @@ module fxn_top
       .piece_gnt_valid(piece_gnt_valid),
       .piece_gnt_ready(piece_gnt_ready),
       .piece_gnt_ns(piece_gnt_ns),
+      .piece_gnt_free(piece_gnt_free),
       .win_release_valid(win_release_valid),
       .win_release_bytes(win_release_bytes)
   );
@@ -687,6 +693,8 @@ module fxn_top
       .piece_gnt_valid(piece_gnt_valid),
       .piece_gnt_ready(piece_gnt_ready),
       .piece_gnt_ns(piece_gnt_ns),
+      .piece_gnt_free(piece_gnt_free),
+      .free_ns(free_ns),
       .win_release_valid(win_release_valid),
       .win_release_bytes(win_release_bytes),
       .piece_valid(piece_valid),

@@ -28,6 +28,8 @@ module fxn_track
     input  logic                        piece_gnt_valid,
     output logic                        piece_gnt_ready,
     input  ns_t                         piece_gnt_ns,
+    input  logic                        piece_gnt_free,
+    output logic       [CFG.num_ns-1:0] free_ns,
     output logic                        win_release_valid,
     output bytes_t                      win_release_bytes,
     // Pieces toward the data mover
@@ -112,6 +114,10 @@ module fxn_track
   adm_cmd_t adm_in;
   logic adm_valid;
   logic adm_ready;
+  logic scrub_hold;
+  logic scrub_valid;
+  logic scrub_ready;
+  slot_t scrub_slot;
   adm_cmd_t adm;
   logic enq_valid;
   slot_t enq_slot;
@@ -276,7 +282,7 @@ module fxn_track
   ) u_table (
       .clk(clk),
       .rst_n(rst_n),
-      .adm_valid(adm_valid),
+      .adm_valid(adm_valid && !scrub_hold),
       .adm_ready(adm_ready),
       .adm(adm),
       .enq_valid(enq_valid),
@@ -296,7 +302,8 @@ module fxn_track
 
   fxn_track_queue #(
       .NUM_NS  (NUM_NS),
-      .NUM_SLOT(CFG.num_slot)
+      .NUM_SLOT(CFG.num_slot),
+      .NUM_QP  (CFG.num_qp)
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -308,6 +315,12 @@ module fxn_track
       .enq_slot(enq_slot),
       .enq_second_slot(enq_second_slot),
       .enq_ns(enq_ns),
+      .enq_sqid(adm.sqid),
+      .sq_deleting(sq_deleting),
+      .scrub_hold(scrub_hold),
+      .scrub_abort_valid(scrub_valid),
+      .scrub_abort_ready(scrub_ready),
+      .scrub_abort_slot(scrub_slot),
       .active(active),
       .load_valid(load_valid),
       .load_ns(load_ns),
@@ -370,6 +383,9 @@ module fxn_track
       .cancel_ns(cancel_ns),
       .cancel_slot(cancel_slot),
       .sq_deleting(sq_deleting),
+      .scrub_end_valid(scrub_valid),
+      .scrub_end_ready(scrub_ready),
+      .scrub_end_slot(scrub_slot),
       .space_release_valid(space_release_valid),
       .space_release_ns(space_release_ns),
       .piece_req_valid(piece_req_valid),
@@ -377,6 +393,8 @@ module fxn_track
       .piece_gnt_valid(piece_gnt_valid),
       .piece_gnt_ready(piece_gnt_ready),
       .piece_gnt_ns(piece_gnt_ns),
+      .piece_gnt_free(piece_gnt_free),
+      .free_ns(free_ns),
       .drop_valid(drop_valid),
       .drop_ready(drop_ready),
       .drop_bytes(drop_bytes),

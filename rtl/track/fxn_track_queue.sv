@@ -5,11 +5,12 @@ module fxn_track_queue
   import fxn_track_pkg::*;
 #(
     parameter int unsigned NUM_NS   = 32,
-    parameter int unsigned NUM_SLOT = 512
+    parameter int unsigned NUM_SLOT = 512,
+    parameter int unsigned NUM_QP   = 129
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
-    input  ns_cfg_t                ns_cfg         [NUM_NS],
+    input  ns_cfg_t                ns_cfg           [NUM_NS],
     // Context broadcast
     input  logic                   ctx_write_valid,
     input  slot_t                  ctx_write_slot,
@@ -19,6 +20,13 @@ module fxn_track_queue
     input  slot_t                  enq_slot,
     input  slot_t                  enq_second_slot,
     input  ns_t                    enq_ns,
+    input  qid_t                   enq_sqid,
+    // SQs being deleted, and the scrub that takes their waiting commands out
+    input  logic      [NUM_QP-1:0] sq_deleting,
+    output logic                   scrub_hold,
+    output logic                   scrub_abort_valid,
+    input  logic                   scrub_abort_ready,
+    output slot_t                  scrub_abort_slot,
     // Splitter side
     input  logic      [NUM_NS-1:0] active,
     output logic                   load_valid,
@@ -30,6 +38,15 @@ module fxn_track_queue
   localparam int unsigned NS_IDX_W = (NUM_NS > 1) ? $clog2(NUM_NS) : 1;
   localparam int unsigned SLOT_IDX_W = $clog2(NUM_SLOT);
   localparam int unsigned COUNT_W = $clog2(NUM_SLOT + 1);
+  localparam int unsigned QP_SPAN = 2 ** QID_W;
+
+  typedef enum logic [2:0] {
+    SCRUB_IDLE,
+    SCRUB_START,
+    SCRUB_POP,
+    SCRUB_READ,
+    SCRUB_DECIDE
+  } scrub_state_e;
 
   logic [SLOT_IDX_W-1:0] head[NUM_NS];
   logic [SLOT_IDX_W-1:0] tail[NUM_NS];
@@ -44,6 +61,33 @@ module fxn_track_queue
   logic [NS_IDX_W-1:0] enq_index;
   logic [SLOT_IDX_W-1:0] enq_addr;
   logic [SLOT_IDX_W-1:0] next_data;
+  logic ram_read;
+  logic [SLOT_IDX_W-1:0] ram_read_addr;
+  logic link_write;
+  logic [SLOT_IDX_W-1:0] link_addr;
+  logic [SLOT_IDX_W-1:0] link_data;
+  logic push_valid;
+  logic [NS_IDX_W-1:0] push_index;
+  logic [SLOT_IDX_W-1:0] push_addr;
+
+  // Scrub of waiting commands of deleting SQs, one namespace list rotated at a time
+  scrub_state_e scrub_state;
+  logic [NS_IDX_W-1:0] scrub_ns;
+  logic [COUNT_W-1:0] scrub_left;
+  logic [SLOT_IDX_W-1:0] scrub_slot;
+  logic scrub_drop;
+  logic [QP_SPAN-1:0] deleting_span;
+  logic [NUM_QP-1:0] deleting_last;
+  logic delete_rise;
+  logic [NUM_NS-1:0] dirty;
+  logic [NUM_NS-1:0] scrub_can;
+  logic [NUM_NS-1:0] scrub_first;
+  logic [NS_IDX_W-1:0] scrub_pick;
+  logic scrub_go;
+  logic scrub_pop;
+  logic scrub_unlink;
+  logic scrub_append;
+  logic scrub_step_done;
   trk_ctx_t ctx_data;
   slot_t second_data;
 
@@ -101,8 +145,8 @@ module fxn_track_queue
       .write_en(ctx_write_valid),
       .write_addr(SLOT_IDX_W'(ctx_write_slot)),
       .write_data(ctx_write),
-      .read_en(pick_valid),
-      .read_addr(pick_slot),
+      .read_en(ram_read),
+      .read_addr(ram_read_addr),
       .read_data(ctx_data)
   );
 
@@ -115,8 +159,8 @@ module fxn_track_queue
       .write_en(enq_valid),
       .write_addr(enq_addr),
       .write_data(enq_second_slot),
-      .read_en(pick_valid),
-      .read_addr(pick_slot),
+      .read_en(ram_read),
+      .read_addr(ram_read_addr),
       .read_data(second_data)
   );
 
@@ -126,18 +170,31 @@ module fxn_track_queue
       .WIDTH(SLOT_IDX_W)
   ) u_next (
       .clk(clk),
-      .write_en(enq_valid && (count[enq_index] != '0)),
-      .write_addr(tail[enq_index]),
-      .write_data(enq_addr),
-      .read_en(pick_valid),
-      .read_addr(pick_slot),
+      .write_en(link_write),
+      .write_addr(link_addr),
+      .write_data(link_data),
+      .read_en(ram_read),
+      .read_addr(ram_read_addr),
       .read_data(next_data)
   );
+
+  // Share the RAM reads and the link write with the scrub, which holds new commands back while it
+  // runs and takes the read port only in its pop cycle
+  assign scrub_pop = (scrub_state == SCRUB_POP);
+  assign ram_read = pick_valid || scrub_pop;
+  assign ram_read_addr = scrub_pop ? head[scrub_ns] : pick_slot;
+  assign push_valid = enq_valid || scrub_append;
+  assign push_index = scrub_append ? scrub_ns : enq_index;
+  assign push_addr = scrub_append ? scrub_slot : enq_addr;
+  assign link_write = push_valid && (count[push_index] != '0);
+  assign link_addr = tail[push_index];
+  assign link_data = push_addr;
 
   // Pick a namespace whose splitter entry is free
   always_comb begin
     for (int n = 0; n < NUM_NS; n++) begin
-      eligible[n] = (count[n] != '0) && !active[n] && !loading[n] && !head_pending[n];
+      eligible[n] = (count[n] != '0) && !active[n] && !loading[n] && !head_pending[n] && !scrub_pop
+          && !((scrub_state != SCRUB_IDLE) && (scrub_ns == NS_IDX_W'(n)));
     end
   end
 
@@ -170,22 +227,117 @@ module fxn_track_queue
           head[n] <= next_data;
           head_pending[n] <= 1'b0;
         end
-        if (enq_valid && (enq_index == NS_IDX_W'(n))) begin
-          tail[n] <= enq_addr;
+        if (push_valid && (push_index == NS_IDX_W'(n))) begin
+          tail[n] <= push_addr;
         end
-        if (enq_valid && (enq_index == NS_IDX_W'(n))
+        if (push_valid && (push_index == NS_IDX_W'(n))
             && ((count[n] == '0) || ((count[n] == COUNT_W'(1)) && pick_grant[n]))) begin
-          head[n] <= enq_addr;
+          head[n] <= push_addr;
         end
         if (pick_grant[n] && (count[n] != COUNT_W'(1))) begin
           head_pending[n] <= 1'b1;
         end
-        if (enq_valid && (enq_index == NS_IDX_W'(n)) && !pick_grant[n]) begin
+        if (push_valid && (push_index == NS_IDX_W'(n)) && !pick_grant[n]) begin
           count[n] <= count[n] + 1'b1;
-        end else if (pick_grant[n] && !(enq_valid && (enq_index == NS_IDX_W'(n)))) begin
+        end else if (pick_grant[n] && !(push_valid && (push_index == NS_IDX_W'(n)))) begin
+          count[n] <= count[n] - 1'b1;
+        end
+        // Pop the scrubbed head, which no push or pick of this namespace can meet
+        if (scrub_unlink && (scrub_ns == NS_IDX_W'(n))) begin
+          head[n]  <= next_data;
           count[n] <= count[n] - 1'b1;
         end
       end
+    end
+  end
+
+  // Mark namespaces to scrub when an SQ starts deleting, and when a command of a deleting SQ
+  // enters a queue after that
+  assign deleting_span = QP_SPAN'(sq_deleting);
+  assign delete_rise   = (sq_deleting & ~deleting_last) != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deleting_last <= '0;
+      dirty <= '0;
+    end else begin
+      deleting_last <= sq_deleting;
+      for (int n = 0; n < NUM_NS; n++) begin
+        if (delete_rise && (count[n] != '0)) begin
+          dirty[n] <= 1'b1;
+        end else if (scrub_go && (scrub_pick == NS_IDX_W'(n))) begin
+          dirty[n] <= 1'b0;
+        end
+        if (enq_valid && (enq_index == NS_IDX_W'(n)) && deleting_span[enq_sqid]) begin
+          dirty[n] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Start on a marked namespace with no pick in flight, lowest first
+  always_comb begin
+    for (int n = 0; n < NUM_NS; n++) begin
+      scrub_can[n] = dirty[n] && !loading[n] && !head_pending[n] && !pick_grant[n];
+    end
+  end
+
+  assign scrub_first = scrub_can & (~scrub_can + 1'b1);
+
+  always_comb begin
+    scrub_pick = '0;
+    for (int n = 0; n < NUM_NS; n++) begin
+      if (scrub_first[n]) begin
+        scrub_pick = NS_IDX_W'(n);
+      end
+    end
+  end
+
+  assign scrub_go = (scrub_state == SCRUB_IDLE) && (scrub_can != '0);
+  assign scrub_hold = (scrub_state != SCRUB_IDLE);
+
+  // Pop each waiting command once, abort it if its SQ is deleting, else append it again
+  assign scrub_unlink = (scrub_state == SCRUB_READ);
+  assign scrub_abort_valid = (scrub_state == SCRUB_DECIDE) && scrub_drop;
+  assign scrub_abort_slot = SLOT_W'(scrub_slot);
+  assign scrub_append = (scrub_state == SCRUB_DECIDE) && !scrub_drop;
+  assign scrub_step_done = scrub_append || (scrub_abort_valid && scrub_abort_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_state <= SCRUB_IDLE;
+      scrub_ns <= '0;
+      scrub_left <= '0;
+      scrub_slot <= '0;
+      scrub_drop <= 1'b0;
+    end else begin
+      case (scrub_state)
+        SCRUB_IDLE: begin
+          if (scrub_go) begin
+            scrub_ns <= scrub_pick;
+            scrub_state <= SCRUB_START;
+          end
+        end
+        SCRUB_START: begin
+          scrub_left  <= count[scrub_ns];
+          scrub_state <= (count[scrub_ns] == '0) ? SCRUB_IDLE : SCRUB_POP;
+        end
+        SCRUB_POP: begin
+          scrub_slot  <= head[scrub_ns];
+          scrub_state <= SCRUB_READ;
+        end
+        SCRUB_READ: begin
+          scrub_drop  <= deleting_span[ctx_data.sqid];
+          scrub_left  <= scrub_left - 1'b1;
+          scrub_state <= SCRUB_DECIDE;
+        end
+        SCRUB_DECIDE: begin
+          if (scrub_step_done) begin
+            scrub_state <= (scrub_left == '0) ? SCRUB_IDLE : SCRUB_POP;
+          end
+        end
+        default: scrub_state <= SCRUB_IDLE;
+      endcase
     end
   end
 
@@ -304,6 +456,18 @@ module fxn_track_queue
   end
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_hold |-> !enq_valid)
+  else $error("fxn_track_queue: command queued during a scrub");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_hold |-> !pick_grant[scrub_ns] && !loading[scrub_ns])
+  else $error("fxn_track_queue: namespace picked while it is scrubbed");
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_unlink |-> count[scrub_ns] != '0)
+  else $error("fxn_track_queue: scrub popped an empty namespace");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_abort_valid && !scrub_abort_ready |=> scrub_abort_valid && $stable(
+      scrub_abort_slot
+  ))
+  else $error("fxn_track_queue: scrub abort changed while waiting");
   assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> 32'(enq_ns) < NUM_NS)
   else $error("fxn_track_queue: namespace out of range");
   assert property (@(posedge clk) disable iff (!rst_n)

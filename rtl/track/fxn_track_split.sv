@@ -4,9 +4,9 @@ module fxn_track_split
   import fxn_pkg::*;
   import fxn_track_pkg::*;
 #(
-    parameter int unsigned NUM_NS  = 32,
+    parameter int unsigned NUM_NS = 32,
     parameter int unsigned NUM_TAG = 512,
-    parameter int unsigned NUM_QP  = 129,
+    parameter int unsigned NUM_QP = 129,
     parameter int unsigned NUM_TENANT = 32
 ) (
     input  logic                        clk,
@@ -27,8 +27,11 @@ module fxn_track_split
     input  logic                        cancel_valid,
     input  ns_t                         cancel_ns,
     input  slot_t                       cancel_slot,
-    // SQs being deleted
+    // SQs being deleted, and waiting commands of theirs taken out of the namespace queues
     input  logic           [NUM_QP-1:0] sq_deleting,
+    input  logic                        scrub_end_valid,
+    output logic                        scrub_end_ready,
+    input  slot_t                       scrub_end_slot,
     // Barrier commands finished by the space engine
     input  logic                        space_release_valid,
     input  ns_t                         space_release_ns,
@@ -38,6 +41,9 @@ module fxn_track_split
     input  logic                        piece_gnt_valid,
     output logic                        piece_gnt_ready,
     input  ns_t                         piece_gnt_ns,
+    input  logic                        piece_gnt_free,
+    // Namespaces whose requests belong to stopped commands only
+    output logic           [NUM_NS-1:0] free_ns,
     // Grants of pieces dropped for SQ deletion, whose bytes go back to the window
     output logic                        drop_valid,
     input  logic                        drop_ready,
@@ -105,6 +111,8 @@ module fxn_track_split
   logic [NUM_NS-1:0] deleted;
   logic [NUM_NS-1:0] delete_seen;
   logic [NUM_NS-1:0] delete_now;
+  logic [NUM_NS-1:0] cut_ok;
+  logic select_free;
   logic [AHEAD_W-1:0] stale[NUM_NS];
   logic [NS_IDX_W-1:0] gnt_index;
   logic gnt_from_stale;
@@ -201,10 +209,12 @@ module fxn_track_split
   logic end_space;
   logic step_fire;
   trk_split_end_t end_entry;
+  trk_split_end_t scrub_entry;
+  logic end_take;
   trk_piece_t step_out;
   logic [$clog2(END_DEPTH + 1)-1:0] unused_end_count;
 
-  assign load_index   = NS_IDX_W'(load_ns);
+  assign load_index = NS_IDX_W'(load_ns);
   assign retire_index = NS_IDX_W'(retire_class.ns);
   assign cancel_index = NS_IDX_W'(cancel_ns);
   assign release_index = NS_IDX_W'(space_release_ns);
@@ -254,7 +264,8 @@ module fxn_track_split
   assign gnt_select = piece_gnt_valid && !gnt_stale;
   assign gnt_drop = piece_gnt_valid && gnt_stale && drop_ready;
   assign drop_valid = piece_gnt_valid && gnt_stale;
-  assign drop_bytes = bytes_t'(req_bytes[gnt_index][req_head[gnt_index]]);
+  // A free grant added nothing to the window, so its drop returns nothing
+  assign drop_bytes = piece_gnt_free ? '0 : bytes_t'(req_bytes[gnt_index][req_head[gnt_index]]);
 
   assign pick_load = !select_valid || step_fire;
   assign piece_gnt_ready = gnt_stale ? drop_ready : pick_load;
@@ -264,10 +275,12 @@ module fxn_track_split
       select_valid <= 1'b0;
       select_ns <= '0;
       select_granted <= 1'b0;
+      select_free <= 1'b0;
     end else if (pick_load) begin
       select_valid <= gnt_select || pick_valid;
       select_ns <= gnt_select ? gnt_index : pick_ns;
       select_granted <= gnt_select;
+      select_free <= gnt_select && piece_gnt_free;
     end
   end
 
@@ -288,10 +301,18 @@ module fxn_track_split
     end
   end
 
+  // Cut a command that has issued pieces, except a Copy still in its list check and a Dataset
+  // Management command past its list, whose engines hold the list until the next step comes
   always_comb begin
     for (int n = 0; n < NUM_NS; n++) begin
-      delete_now[n] = delete_seen[n] && active[n] && !deleted[n] && (state_count[n] == '0)
-          && !(select_valid && (select_ns == NS_IDX_W'(n)));
+      cut_ok[n] = (state_count[n] == '0) || (state_kind[n] == KIND_READ)
+          || (state_kind[n] == KIND_WRITE) || (state_kind[n] == KIND_COMPARE)
+          || (state_kind[n] == KIND_VERIFY) || (state_kind[n] == KIND_ZEROES_PI)
+          || ((state_kind[n] == KIND_COPY) && copy_run[n]);
+      delete_now[n] = delete_seen[n] && active[n] && !deleted[n] && cut_ok[n]
+          && !(select_valid && (select_ns == NS_IDX_W'(n)))
+          && !(gnt_select && pick_load && (gnt_index == NS_IDX_W'(n)));
+      free_ns[n] = (stale[n] != '0) || (active[n] && delete_seen[n]);
     end
   end
 
@@ -299,7 +320,7 @@ module fxn_track_split
   always_comb begin
     for (int n = 0; n < NUM_NS; n++) begin
       request_ok[n] = active[n] && data_kind[n] && !cancel[n] && (request_left[n] != '0)
-          && ((3'(ahead[n]) + 3'(stale[n])) < 3'(PIECE_AHEAD)) && !(space_kind[n] && space_blocked[n])
+          && (ahead[n] < PIECE_AHEAD) && (stale[n] == '0) && !(space_kind[n] && space_blocked[n])
           && !copy_hold[n] && !list_due[n]
           && !((state_atomic[n] && (multi_count[n] != '0))
           || (state_multi[n] && (atomic_count[n] != '0))) && !zero_wait[n];
@@ -359,8 +380,7 @@ module fxn_track_split
   // Hold a Write Zeroes with PRACT while its tenant has a zero piece on the way to the write stream
   always_comb begin
     for (int n = 0; n < NUM_NS; n++) begin
-      zero_wait[n] = (state_kind[n] == KIND_ZEROES_PI)
-          && zero_busy[TENANT_IDX_W'(state_tenant[n])];
+      zero_wait[n] = (state_kind[n] == KIND_ZEROES_PI) && zero_busy[TENANT_IDX_W'(state_tenant[n])];
     end
   end
 
@@ -380,7 +400,7 @@ module fxn_track_split
   // is dropped
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      zero_busy <= '0;
+      zero_busy   <= '0;
       req_zero[0] <= '0;
       req_zero[1] <= '0;
       for (int n = 0; n < NUM_NS; n++) begin
@@ -474,12 +494,12 @@ module fxn_track_split
       end
       if (load_valid) begin
         request_first[load_index] <= 1'b1;
-        request_left[load_index] <= (load.kind == KIND_COPY) ? '0 : load.blocks;
-        request_edge[load_index] <= load.to_edge;
+        request_left[load_index]  <= (load.kind == KIND_COPY) ? '0 : load.blocks;
+        request_edge[load_index]  <= load.to_edge;
       end
       if (go_match && !copy_go.resume) begin
         request_first[go_index] <= 1'b1;
-        request_left[go_index] <= copy_go.blocks;
+        request_left[go_index]  <= copy_go.blocks;
       end
     end
   end
@@ -487,10 +507,10 @@ module fxn_track_split
   // Let the next destination piece of a Copy be requested once the engine has walked the last
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      copy_wait <= '0;
-      copy_run <= '0;
+      copy_wait  <= '0;
+      copy_run   <= '0;
       copy_empty <= '0;
-      copy_hold <= '0;
+      copy_hold  <= '0;
     end else begin
       for (int n = 0; n < NUM_NS; n++) begin
         if (request_grant[n] && (state_kind[n] == KIND_COPY) && (request_blocks != request_left[n])) begin
@@ -503,15 +523,15 @@ module fxn_track_split
         copy_wait[select_ns] <= 1'b1;
       end
       if (go_match && !copy_go.resume) begin
-        copy_wait[go_index] <= 1'b0;
-        copy_run[go_index] <= (copy_go.blocks != '0);
+        copy_wait[go_index]  <= 1'b0;
+        copy_run[go_index]   <= (copy_go.blocks != '0);
         copy_empty[go_index] <= (copy_go.blocks == '0);
       end
       if (load_valid) begin
-        copy_wait[load_index] <= 1'b0;
-        copy_run[load_index] <= 1'b0;
+        copy_wait[load_index]  <= 1'b0;
+        copy_run[load_index]   <= 1'b0;
         copy_empty[load_index] <= 1'b0;
-        copy_hold[load_index] <= 1'b0;
+        copy_hold[load_index]  <= 1'b0;
       end
     end
   end
@@ -673,7 +693,7 @@ module fxn_track_split
         end
       end
       if (go_match && !copy_go.resume) begin
-        state_left[go_index] <= copy_go.blocks;
+        state_left[go_index]   <= copy_go.blocks;
         state_blocks[go_index] <= copy_go.blocks;
       end
       if (load_valid) begin
@@ -761,9 +781,9 @@ module fxn_track_split
       step_out.nblk = step_blocks;
     end
     step_out.last = step_last;
-    step_out.fua = state_fua[select_ns];
+    step_out.fua  = state_fua[select_ns];
     step_out.deac = state_deac[select_ns];
-    step_out.lr = state_lr[select_ns];
+    step_out.lr   = state_lr[select_ns];
   end
 
   fxn_lib_skid #(
@@ -781,14 +801,19 @@ module fxn_track_split
 
   // Report the bytes that the rate limiter charged to the window
   assign issue_valid = step_fire && step_piece;
-  assign issue_tag   = tag;
-  assign issue_bytes = (select_granted && !space_kind[select_ns])
+  assign issue_tag = tag;
+  assign issue_bytes = (select_granted && !select_free && !space_kind[select_ns])
       ? bytes_t'(step_blocks) << (state_4k[select_ns] ? 12 : 9) : '0;
 
-  // Queue the end of each command
+  // Queue the end of each command, a scrubbed one in a cycle without a step end
   assign end_entry.slot = state_slot[select_ns];
   assign end_entry.count = step_end_count;
   assign end_entry.deleted = deleted[select_ns];
+  assign scrub_entry.slot = scrub_end_slot;
+  assign scrub_entry.count = '0;
+  assign scrub_entry.deleted = 1'b1;
+  assign end_take = step_fire && step_end;
+  assign scrub_end_ready = end_space && !end_take;
 
   fxn_lib_fifo #(
       .T(trk_split_end_t),
@@ -796,9 +821,9 @@ module fxn_track_split
   ) u_end (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(step_fire && step_end),
+      .in_valid(end_take || scrub_end_valid),
       .in_ready(end_space),
-      .in_data(end_entry),
+      .in_data(end_take ? end_entry : scrub_entry),
       .out_valid(split_end_valid),
       .out_ready(split_end_ready),
       .out_data(split_end),
@@ -813,8 +838,12 @@ module fxn_track_split
       select_valid && select_granted |-> !deleted[select_ns])
   else $error("fxn_track_split: piece granted to a command ended for SQ deletion");
   assert property (@(posedge clk) disable iff (!rst_n)
-      step_fire && step_end && deleted[select_ns] |-> step_end_count == '0)
-  else $error("fxn_track_split: command ended for SQ deletion after a piece was issued");
+      step_fire && step_end && deleted[select_ns] |-> !step_piece && ((step_end_count == '0)
+      || cut_ok[select_ns]))
+  else $error("fxn_track_split: command cut for SQ deletion in a state that can't be cut");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_valid |-> !free_ns[request_ns] || delete_seen[request_ns])
+  else $error("fxn_track_split: live request made while the namespace is admitted free");
   assert property (@(posedge clk) disable iff (!rst_n)
       request_valid |-> (3'(ahead[request_ns]) + 3'(stale[request_ns])) < 3'(PIECE_AHEAD))
   else $error("fxn_track_split: more than two pieces of a namespace requested");
@@ -859,8 +888,9 @@ module fxn_track_split
   assert property (@(posedge clk) disable iff (!rst_n)
       space_release_valid |-> space_open[release_index])
   else $error("fxn_track_split: barrier command finished that was never requested");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      load_valid && kind_is_space(load.kind) |-> load.to_edge == EDGE_FAR && !load.multi)
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid && kind_is_space(
+      load.kind
+  ) |-> load.to_edge == EDGE_FAR && !load.multi)
   else $error("fxn_track_split: barrier command split at a granule edge");
   assert property (@(posedge clk) disable iff (!rst_n)
       copy_go_valid && !copy_go.resume |-> go_match && copy_wait[go_index])
@@ -880,8 +910,8 @@ module fxn_track_split
   else $error("fxn_track_split: zero request left by an ended command not found");
   assert property (@(posedge clk) disable iff (!rst_n)
       request_valid && request_zero |-> !zero_busy[TENANT_IDX_W'(state_tenant[request_ns])])
-  else $error("fxn_track_split: second zero piece requested for tenant %0d",
-              state_tenant[request_ns]);
+  else
+    $error("fxn_track_split: second zero piece requested for tenant %0d", state_tenant[request_ns]);
   assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> load.kind != KIND_NONE)
   else $error("fxn_track_split: command with an unsupported opcode");
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -63,6 +63,7 @@ module fxn_track_table
     blkcnt_t done_count;
     blkcnt_t total;
     logic ended;
+    logic cut;
     logic failed;
     blkcnt_t best_offset;
     status_t best_status;
@@ -229,6 +230,7 @@ module fxn_track_table
       end
       OP_END: begin
         updated.ended = 1'b1;
+        updated.cut = work_req.deleted;
         updated.total = work_req.count;
         finish = (current.done_count == work_req.count);
       end
@@ -249,9 +251,11 @@ module fxn_track_table
   end
 
   always_comb begin
-    finish_entry.slot = work_req.slot;
+    finish_entry.slot  = work_req.slot;
     finish_entry.range = '0;
-    if ((work_req.kind == OP_ABORT) || ((work_req.kind == OP_END) && work_req.deleted)) begin
+    // A command cut for SQ deletion or a controller stop takes the abort status once its issued
+    // pieces are done, whatever they reported
+    if ((work_req.kind == OP_ABORT) || updated.cut) begin
       finish_entry.status = STATUS_SQ_DELETED;
       finish_entry.fused = (work_req.kind == OP_ABORT) ? work_req.fused : current.fused;
       finish_entry.second_slot = (work_req.kind == OP_ABORT) ? work_req.second_slot :
@@ -321,9 +325,6 @@ module fxn_track_table
       work_valid && (work_req.kind == OP_END || work_req.kind == OP_DONE)
       |-> open_slot[SLOT_IDX_W'(work_req.slot)])
   else $error("fxn_track_table: progress for a slot with no open command");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      work_valid && (work_req.kind == OP_END) && work_req.deleted |-> work_req.count == '0)
-  else $error("fxn_track_table: command ended for SQ deletion after a piece was issued");
   assert property (@(posedge clk) disable iff (!rst_n)
       work_valid && (work_req.kind == OP_END) |-> !current.ended
       && current.done_count <= work_req.count)

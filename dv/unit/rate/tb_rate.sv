@@ -28,6 +28,8 @@ module tb_rate;
   piece_req_t piece_req;
   logic piece_gnt_valid;
   logic piece_gnt_ready;
+  logic piece_gnt_free;
+  logic [NUM_NS-1:0] free_ns;
   ns_t piece_gnt_ns;
   logic win_release_valid;
   bytes_t win_release_bytes;
@@ -40,6 +42,7 @@ module tb_rate;
       .ns_cfg(ns_cfg),
       .io_cfg(io_cfg),
       .sq_deleting(sq_deleting),
+      .free_ns(free_ns),
       .adm_req_valid(adm_req_valid),
       .adm_req_ready(adm_req_ready),
       .adm_req(adm_req),
@@ -51,6 +54,7 @@ module tb_rate;
       .piece_gnt_valid(piece_gnt_valid),
       .piece_gnt_ready(piece_gnt_ready),
       .piece_gnt_ns(piece_gnt_ns),
+      .piece_gnt_free(piece_gnt_free),
       .win_release_valid(win_release_valid),
       .win_release_bytes(win_release_bytes)
   );
@@ -328,6 +332,43 @@ module tb_rate;
     end
   end
 
+  // Move a stopped namespace's piece to the grant order without a charge
+  bit selected_free[NUM_NS][$];
+  int free_taken;
+  logic [NUM_NS-1:0] free_before;
+  bit free_charge_last;
+  logic [$bits(dut.window_sum)-1:0] free_sum_last;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.select) begin
+      selected_free[int'(dut.grant_ns)].push_back(1'b0);
+    end
+    if (rst_n && dut.free_go) begin
+      int ns;
+      ns = int'(dut.free_index);
+      if (!free_ns[ns]) begin
+        fail($sformatf("namespace %0d admitted free without its free bit", ns));
+      end
+      if (requested[ns].size() == 0) begin
+        fail($sformatf("namespace %0d admitted free with no piece requested", ns));
+      end else begin
+        selected[ns].push_back(requested[ns].pop_front());
+        selected_free[ns].push_back(1'b1);
+        free_taken++;
+      end
+    end
+    if (rst_n && dut.charge_pending && !dut.charge_free && free_ns[int'(dut.charge_ns)]
+        && free_before[int'(dut.charge_ns)]) begin
+      fail($sformatf("namespace %0d charged while its free bit was set", int'(dut.charge_ns)));
+    end
+    if (rst_n && free_charge_last && (dut.window_sum != free_sum_last)) begin
+      fail("free piece added to the window");
+    end
+    free_before <= free_ns;
+    free_charge_last <= rst_n && dut.charge_pending && dut.charge_free;
+    free_sum_last <= dut.sum_after_release;
+  end
+
   // Take grants in selection order and check the window
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -342,16 +383,25 @@ module tb_rate;
         if (selected[ns].size() == 0) begin
           fail($sformatf("grant for namespace %0d with no piece selected", ns));
         end else begin
+          bit free;
           p = selected[ns].pop_front();
+          free = selected_free[ns].pop_front();
           outstanding[ns]--;
-          if (in_progress != 0 && in_progress + p.bytes > longint'(io_cfg.admit_window)) begin
-            fail($sformatf("window exceeded: %0d + %0d > %0d", in_progress, p.bytes,
-                           io_cfg.admit_window));
+          if (piece_gnt_free != free) begin
+            fail($sformatf("grant for namespace %0d with free flag %0d, expected %0d", ns,
+                           piece_gnt_free, free));
           end
-          in_progress += p.bytes;
-          rel.bytes = p.bytes;
-          rel.due = cycle + $urandom_range(latency_min, latency_max);
-          releases.push_back(rel);
+          // A free piece holds no window bytes, so it is never released
+          if (!free) begin
+            if (in_progress != 0 && in_progress + p.bytes > longint'(io_cfg.admit_window)) begin
+              fail($sformatf("window exceeded: %0d + %0d > %0d", in_progress, p.bytes,
+                             io_cfg.admit_window));
+            end
+            in_progress += p.bytes;
+            rel.bytes = p.bytes;
+            rel.due = cycle + $urandom_range(latency_min, latency_max);
+            releases.push_back(rel);
+          end
         end
       end
     end
@@ -526,6 +576,8 @@ module tb_rate;
       applied_units[n] = 0.0;
     end
     sq_deleting = '0;
+    free_ns = '0;
+    free_taken = 0;
     io_cfg = '0;
     io_cfg.mdts = 4'd6;
     io_cfg.admit_window = 32'h0010_0000;
@@ -800,6 +852,49 @@ module tb_rate;
     $display("[%0d] soft race: %0d cycles in which an eligible Soft namespace lost its turn to tokens",
              cycle, race_count);
     if (race_count == 0) fail("soft race: tokens never turned on beside an eligible Soft namespace");
+
+    // Stopped commands: pieces of a Hard namespace deep in debt are taken at once and not charged
+    $display("[%0d] free: Hard namespace in debt beside an unlimited busy one", cycle);
+    begin
+      longint free_start;
+      io_cfg.admit_window = 32'h0002_0000;
+      set_limits(9, 1'b1, 1'b1, 1, 0, 16, 16);
+      set_limits(10, 1'b0, 1'b0, 0, 0, 16, 16);
+      piece_min = 65536;
+      piece_max = 65536;
+      command_pieces = 1;
+      write_pct = 50;
+      latency_min = 200;
+      latency_max = 400;
+      ready_pct = 80;
+      wait_cycles(200);
+      active_ns = {9};
+      request_budget = 3;
+      drive_enable = 1'b1;
+      wait_cycles(100);
+      active_ns = {10};
+      request_budget = -1;
+      wait_cycles(3000);
+      if (outstanding[9] != 2) begin
+        fail($sformatf("free: namespace 9 has %0d pieces waiting before its free bit, expected 2",
+                       outstanding[9]));
+      end
+      free_start = cycle;
+      free_taken = 0;
+      free_ns[9] = 1'b1;
+      while (outstanding[9] != 0 && cycle - free_start < 200) @(posedge clk);
+      $display("[%0d] free: %0d pieces granted free %0d cycles after the free bit", cycle,
+               free_taken, cycle - free_start);
+      if (outstanding[9] != 0 || free_taken != 2) begin
+        fail($sformatf("free: %0d pieces left and %0d taken free after 200 cycles", outstanding[9],
+                       free_taken));
+      end
+      if (cycle - free_start > 40) begin
+        fail($sformatf("free: pieces took %0d cycles, bound 40", cycle - free_start));
+      end
+      free_ns[9] = 1'b0;
+      drain("free");
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -26,7 +26,7 @@ module fxn_regs_tb;
   logic qcmd_valid, qcmd_ready, qcmd_rsp_valid;
   qcmd_t qcmd;
   qcmd_rsp_t qcmd_rsp;
-  logic ctrl_en, ctrl_clear, ctrl_clear_done;
+  logic ctrl_en, ctrl_stop, ctrl_clear, ctrl_clear_done;
   logic ctrl_idle = 1'b1;
   ns_cfg_t ns_cfg[CFG.num_ns];
   tenant_cfg_t tenant_cfg[CFG.num_tenant];
@@ -95,6 +95,7 @@ module fxn_regs_tb;
       .qcmd_rsp_valid(qcmd_rsp_valid),
       .qcmd_rsp(qcmd_rsp),
       .ctrl_en(ctrl_en),
+      .ctrl_stop(ctrl_stop),
       .ctrl_clear(ctrl_clear),
       .ctrl_clear_done(ctrl_clear_done),
       .ctrl_idle(ctrl_idle),

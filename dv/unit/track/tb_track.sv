@@ -124,6 +124,8 @@ module tb_track;
   logic piece_gnt_valid;
   logic piece_gnt_ready;
   ns_t piece_gnt_ns;
+  logic piece_gnt_free;
+  logic [CFG.num_ns-1:0] free_ns;
   logic piece_valid;
   logic piece_ready;
   piece_t piece;
@@ -178,6 +180,8 @@ module tb_track;
       .piece_gnt_valid(piece_gnt_valid),
       .piece_gnt_ready(piece_gnt_ready),
       .piece_gnt_ns(piece_gnt_ns),
+      .piece_gnt_free(piece_gnt_free),
+      .free_ns(free_ns),
       .win_release_valid(win_release_valid),
       .win_release_bytes(win_release_bytes),
       .piece_valid(piece_valid),
@@ -259,6 +263,9 @@ module tb_track;
   int aborts;
   int deletions;
   int dropped_grants;
+  int free_grants;
+  int scrubbed;
+  int cut_commands;
   bit deleted_first;
   int one_piece_splits;
   int flush_open;
@@ -303,6 +310,7 @@ module tb_track;
     if (!rst_n) begin
       piece_gnt_valid <= 1'b0;
       piece_gnt_ns <= '0;
+      piece_gnt_free <= 1'b0;
     end else begin
       if (piece_req_valid) begin
         if (piece_req.bytes > 65536) fail($sformatf("piece request of %0d bytes", piece_req.bytes));
@@ -318,11 +326,16 @@ module tb_track;
       if ((!piece_gnt_valid || piece_gnt_ready) && granted_queue.size() > 0 &&
           $urandom_range(0, 99) >= busy_pct) begin
         piece_req_t head;
+        bit free;
         head = granted_queue.pop_front();
         ahead_count[int'(head.ns)]--;
-        window_bytes += longint'(head.bytes);
+        // A piece of a stopped command is granted without charge and holds no window bytes
+        free = free_ns[int'(head.ns)];
+        if (!free) window_bytes += longint'(head.bytes);
+        else free_grants++;
         piece_gnt_valid <= 1'b1;
         piece_gnt_ns <= head.ns;
+        piece_gnt_free <= free;
       end
       if (win_release_valid) begin
         window_bytes -= longint'(win_release_bytes);
@@ -985,10 +998,11 @@ module tb_track;
       end else begin
         want = STATUS_SUCCESS;
         deleted_first = 1'b0;
-        // A command of an SQ under deletion may end without a piece
-        if (cmds[slot].kind != CMD_ABORT && cmds[slot].may_delete && cmds[slot].issued == 0 &&
+        // A command of an SQ under deletion may end early, with or without pieces issued
+        if (cmds[slot].kind != CMD_ABORT && cmds[slot].may_delete &&
             cpl.status == make_status(SCT_GENERIC, SC_ABORT_SQ_DELETION, 1'b0)) begin
           want = cpl.status;
+          if (cmds[slot].issued != 0) cut_commands++;
           deleted_first = (cmds[slot].kind == CMD_CAW);
           deletions++;
           cancelled_pieces += expected[slot].size();
@@ -1034,6 +1048,7 @@ module tb_track;
   // Note the commands of an SQ as it starts being deleted, and count the grants dropped for them
   always @(posedge clk) begin
     if (rst_n && dut.u_split.gnt_drop) dropped_grants++;
+    if (rst_n && dut.u_queue.scrub_abort_valid && dut.u_queue.scrub_abort_ready) scrubbed++;
     for (int s = 0; s < NUM_SLOT; s++) begin
       if (cmds[s].busy && !cmds[s].is_second && sq_deleting[cmds[s].sqid]) cmds[s].may_delete = 1'b1;
     end
@@ -1158,8 +1173,10 @@ module tb_track;
       end
     join
     drain(200000);
-    $display("phase delete done: %0d completed, %0d ended for deletion, %0d grants dropped, errors so far %0d",
-             completed, deletions, dropped_grants, errors);
+    $display("phase delete done: %0d completed, %0d ended for deletion (%0d cut after a piece, %0d taken out of a queue), %0d grants dropped, %0d granted free, errors so far %0d",
+             completed, deletions, cut_commands, scrubbed, dropped_grants, free_grants, errors);
+    if (scrubbed == 0) fail("no waiting command was taken out of its namespace queue");
+    if (cut_commands == 0) fail("no command was cut after issuing a piece");
     if (deletions == 0) fail("no command ended for SQ deletion");
     if (dropped_grants == 0) fail("no grant was dropped for a command ended for SQ deletion");
   endtask
