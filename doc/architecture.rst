@@ -241,7 +241,7 @@ nothing, so the splitter steps them without a request, as it does the end of a
 cancelled command once its requested pieces have been granted.
 
 A command whose SQ is being deleted is stopped by the splitter, as is every
-command while ``ctrl_stop`` is high (CC.EN clear, or CC.SHN set). The splitter sees
+command while ``ctrl_stop`` is high (CC.EN clear, or a shutdown in progress). The splitter sees
 the stop in the cycle after the SQ's deleting bit, and then cancels the command
 and ends it at once, with the count of pieces it has issued and a flag that makes
 the command table complete it with Command Aborted due to SQ Deletion once those
@@ -249,6 +249,9 @@ pieces are done. Two states are left alone. A Copy whose list is in the engine's
 check waits for its ``copy_go``, because the engine keeps the list until it
 answers. A Dataset Management command whose list piece is issued goes on to its
 deallocate piece, because the space engine holds its list until that piece comes.
+The space engine keeps the SQ of each command, and a deallocation whose SQ is
+deleting stops between its requests as after a failed response, with the status
+Command Aborted due to SQ Deletion, so a long list can't hold the stop.
 
 The requests of an ended command still in the rate limiter become stale and count
 toward the two-request limit, and no new request of the namespace is made while
@@ -257,7 +260,10 @@ namespace has stale requests or its command is being stopped. The rate limiter
 takes the head entry of such a namespace ahead of its round robin, one a cycle,
 without looking at tokens, and charges nothing: no bucket, no deficit and no
 window bytes. Because no other request of the namespace can be in the rate
-limiter while its bit is high, a free admission never reaches a live piece. Its
+limiter while its bit is high, a free admission never reaches a live piece. This
+holds because the splitter loads the next command of a namespace only once the
+current one has ended, which for a live command is after its last piece is
+granted, and makes no request while any is stale. Its
 grant carries a ``free`` flag. Grants of a namespace arrive in request order, so
 the stale ones come first, and the splitter drops each of them as it arrives. A
 stale grant that was charged, because it was admitted before the bit rose,
@@ -270,7 +276,9 @@ one three-input add and the eligibility logic).
 Commands of a deleted SQ that wait behind the active command of their namespace
 are taken out by a scrub in the namespace queues. When an SQ starts deleting or
 ``ctrl_stop`` rises, every namespace with waiting commands is marked, and so is a
-namespace that later takes in a command of a deleting SQ. The scrub takes one
+namespace that later takes in a command of a deleting SQ. The mark is cleared
+when the scrub takes the namespace, so a mark set during a rotation causes
+another one. The scrub takes one
 marked namespace at a time and rotates its list once: it pops each waiting command
 from the head, aborts it if its SQ is deleting, and otherwise appends it at the
 tail again, so the survivors keep their order. New commands wait at the tracker's
@@ -868,7 +876,9 @@ sends write data only after a write request has left the port.
 A controller reset (CC.EN cleared) is run by ``fxn_regs_ctrl``. Clearing
 ``ctrl_en`` stops fetch at once and makes the completion unit discard completions,
 release parked ones and drop the MSI-X coalescing state. The register block also
-drives ``ctrl_stop``, high while CC.EN is clear or CC.SHN is nonzero. At the top
+drives ``ctrl_stop`` from its own state, not from the CC.EN bit. It is high from
+the cycle CC.EN clears until the controller has been enabled again after CSTS.RDY
+cleared, and while CSTS.SHST is 01b. At the top
 level it marks every SQ as deleting at the rate limiter's intake and in the
 tracker, so every command is aborted or cut as on SQ deletion (see Admission and
 rate limiting), and no piece waits for tokens. The stop sequence waits for
@@ -879,9 +889,12 @@ shutdown reaches SHST = 10b.
 
 Three progress checks in ``fxn_regs_ctrl`` stand for the stop bound of the
 interface specification. Each counts the cycles of one wait and asserts an error
-when the count reaches 2^20: the stop sequence from CC.EN clear to CSTS.RDY clear,
+when the count reaches 2^21: the stop sequence from CC.EN clear to CSTS.RDY clear,
 a shutdown from SHST = 01b to 10b, and a queue command from its request to its
-answer, which covers an SQ delete. They are simulation checks only.
+answer, which covers an SQ delete. Cycles in which a completion is parked on a
+full CQ (``cq_parked`` from the completion unit) or the media drain asks
+(``med_drain_req``) are not counted, because the host and the backend set their
+length. They are simulation checks only.
 
 SGL walker
 ----------

@@ -488,8 +488,10 @@ written. The table gives the outcome by stage.
    * - Some piece issued, other pieces not yet issued (any command kind)
      - Cut. The issued pieces run to their end, every other piece is dropped
    * - Dataset Management command whose list piece has been issued
-     - Its one deallocate piece is still issued, without waiting for tokens, and
-       runs to its end
+     - Its one deallocate piece is still issued, without waiting for tokens. Once
+       its ranges have been checked, it sends no further deallocate request,
+       waits for those already sent, and ends with Command Aborted due to SQ
+       Deletion. The requests sent keep their effect
    * - Copy whose list is being checked
      - Cut once the check ends. A Copy whose list fails ends with the status of
        the check
@@ -536,16 +538,17 @@ no effect until it does. If the admin queue can't be created at enable (for exam
 ASQS = 0), CSTS.RDY stays 0, and clearing CC.EN runs the normal reset sequence.
 
 Writing CC.SHN with a nonzero value while the controller is enabled sets CSTS.SHST
-to 01b (shutdown in progress). Fetching goes on, but from that cycle until SHN is
-cleared every I/O command is stopped as at a controller reset: it is aborted or
-cut by the table above, and ends with Command Aborted due to SQ Deletion. Nothing
-is discarded, so these commands complete with their CQEs and MSI-X messages.
-Admin commands are not affected. CSTS.SHST becomes 10b (shutdown complete) once no
+to 01b (shutdown in progress). Fetching goes on, but while SHST is 01b every I/O
+command is stopped as at a controller reset. It is aborted or cut as the table
+above gives, and ends with Command Aborted due to SQ Deletion. Nothing is
+discarded, so these commands complete with their CQEs and MSI-X messages. Admin
+commands are not affected. CSTS.SHST becomes 10b (shutdown complete) once no
 command and no MSI-X message is outstanding. A completion parked on a full CQ keeps
 its command outstanding, so the host must free CQ entries for the shutdown to
 complete. A message still coalescing when SHST becomes 10b is sent when it falls
 due. SHST then stays 10b until SHN is cleared, even if the host rings more
-doorbells, which the NVMe base specification leaves undefined. Clearing SHN sets
+doorbells, which the NVMe base specification leaves undefined, and the commands
+fetched after that run normally. Clearing SHN sets
 SHST back to 00b. SHST changes only while the controller is enabled, so a
 controller reset started during a shutdown leaves it as it was until SHN is
 cleared.
@@ -556,18 +559,28 @@ Stop bound
 Neither a controller reset nor a shutdown waits for tokens, so its length does not
 depend on the rate limits. It is bounded by the work of the pieces already issued
 and by the latency of the host and the media. CSTS.RDY clears, and CSTS.SHST
-reaches 10b, within 2^20 cycles (about 2.33 ms) of the CC write that starts them,
+reaches 10b, within 2^21 cycles (about 4.66 ms) of the CC write that starts them,
 provided that:
 
 - the host answers every read and write, and the media every request, within
-  4,096 cycles,
-- no completion waits for space in a full CQ (for a shutdown), and no CQE write is
-  held by the host,
+  1,024 cycles of the cycle in which the block offers it,
+- no completion waits for space in a full CQ, and the media drain after an
+  instance reset has ended,
 - no SQ tail doorbell is written after SHN (for a shutdown).
+
+The bound follows from the work that can be left when the stop starts. At most
+512 pieces are issued. Even when all of them take one lock bucket in turn, each
+holds it for at most one media request and one host transfer of at most 1,024
+beats, which is 512 x 2,048 = 2^20 cycles. A Copy piece adds at most 128 source
+reads, one after another, and a Dataset Management piece at most 16 deallocate
+requests already sent, together less than 2^18 cycles. The free admission of the
+requested pieces, the queue scrub of at most 512 commands and the completions
+take less than 2^13 cycles.
 
 The bound is far below CAP.TO (20 s). The block checks it in simulation: the
 register block asserts an error when the stop sequence or a shutdown in progress
-lasts 2^20 cycles. The bound is not proved.
+lasts 2^21 cycles, not counting the cycles in which a completion waits for CQ room
+or the media drain runs. The bound is not proved.
 
 Doorbells
 ~~~~~~~~~
@@ -812,7 +825,9 @@ piece is issued, and the command completes with Command Aborted due to SQ Deleti
 once they have ended. For a Copy and for a Dataset Management command with AD set,
 the first piece is the list piece, which reads the list from host memory. A
 Dataset Management command whose list piece has been issued still issues its
-deallocate piece and completes with its own status. Where a command stands when the
+deallocate piece, stops sending deallocate requests once its ranges have been
+checked, and completes with Command Aborted due to SQ Deletion, unless a request
+had failed first, whose status it then gives. Where a command stands when the
 delete starts can't be seen at the ports, so for a command in flight any outcome of
 the table below is allowed, except that a command never completes successfully
 after a piece was dropped.
@@ -836,7 +851,7 @@ after a piece was dropped.
    * - some piece issued
      - cut, Command Aborted due to SQ Deletion
    * - Dataset Management with its list piece issued
-     - runs to its end, its own status
+     - cut between its deallocate requests, Command Aborted due to SQ Deletion
    * - every piece issued
      - runs to its end, its own status
    * - completion waiting for an entry of a full CQ
@@ -852,11 +867,12 @@ namespace. A command of the deleted SQ that waits behind commands of other SQs i
 its namespace's queue is taken out of the queue and aborted without waiting to
 reach its head. The commands of other SQs keep their order.
 
-A delete ends within 2^20 cycles of the QCMD_OP write under the conditions of the
-stop bound in Controller enable, with no completion of the SQ waiting for CQ space,
-whatever the rate limits of the namespaces that its commands use. The block checks
-this in simulation: the register block asserts an error when a queue command
-waits 2^20 cycles for its answer. The bound is not proved.
+A delete ends within 2^21 cycles of the QCMD_OP write under the conditions of the
+stop bound in Controller enable, whatever the rate limits of the namespaces that
+its commands use. The block checks this in simulation: the register block asserts
+an error when a queue command waits 2^21 cycles for its answer, not counting the
+cycles in which a completion waits for CQ room or the media drain runs. The bound
+is not proved.
 
 During the delete, a doorbell to the SQ raises DB_INVALID_REG and is ignored, and
 the SQ is not eligible for fetch. An SQ that was stopped by a fetch read error is

@@ -1,11 +1,15 @@
 // Controller reset with Copy, Verify and space management in flight
 
-  // Every block of a range holds its old image, or every block its new one
-  function automatic string whole_or_none(bit new_blocks[$]);
+  // Every block of a range holds its old image, or every block its new one, or for a command that
+  // can be cut, a run of new blocks from its start and old ones after it
+  function automatic string whole_or_none(bit new_blocks[$], bit may_cut);
     int fresh = 0;
+    int run = 0;
     foreach (new_blocks[i]) fresh += new_blocks[i];
+    while (run < new_blocks.size() && new_blocks[run]) run++;
     if (fresh == 0) return "untouched";
     if (fresh == new_blocks.size()) return "done";
+    if (may_cut && run == fresh) return $sformatf("cut, %0d of %0d blocks new", fresh, new_blocks.size());
     return $sformatf("torn, %0d of %0d blocks new", fresh, new_blocks.size());
   endfunction
 
@@ -43,7 +47,8 @@
       end
       default: return "untouched";
     endcase
-    return whole_or_none(new_blocks);
+    // Writes and Copies run in pieces, so a stop can cut them
+    return whole_or_none(new_blocks, cmd.opcode == OpWrite || cmd.opcode == OpCopy);
   endfunction
 
   // Commands of every kind, each kind on a namespace of its own, and behind a Hard command
@@ -162,7 +167,7 @@
       string outcome = reset_outcome(running[i]);
       if (running[i].done) done_count++;
       env.note($sformatf("%s: %s", running[i].describe(), outcome));
-      if (outcome != "done" && outcome != "untouched")
+      if (outcome != "done" && outcome != "untouched" && outcome.substr(0, 2) != "cut")
         env.fail($sformatf("%s after the controller reset: %s", running[i].describe(), outcome));
     end
     foreach (held[i]) begin

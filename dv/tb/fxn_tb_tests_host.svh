@@ -678,8 +678,17 @@
     fxn_tb_cmd commands[$];
     fxn_tb_cmd cmd;
     bit [31:0] status;
+    bytes_t buffers[int][$];
     basic_setup(0, 0, 0, 64);
     fill_stages(commands);
+
+    // Every I/O command still running may be cut by the shutdown
+    foreach (commands[i]) begin
+      if (commands[i].done) continue;
+      commands[i].allow(StAbortSqDeletion);
+      if (commands[i].opcode == OpRead)
+        for (int unsigned b = 0; b <= commands[i].nlb; b++) buffers[i].push_back(env.host_block(commands[i], b));
+    end
 
     env.note("set CC.SHN with commands in every stage");
     lite_write(RegCc, 32'h0046_4001);
@@ -697,6 +706,9 @@
     wait_csts(32'h9, 32'hD, 4000, 20);
     foreach (commands[i])
     if (!commands[i].done) env.fail($sformatf("%s has no CQE after shutdown", commands[i].describe()));
+    foreach (buffers[i]) expect_untouched(commands[i], buffers[i]);
+    foreach (commands[i]) if (commands[i].opcode == OpWrite) expect_untouched(commands[i], buffers[i]);
+    env.note($sformatf("%0d commands aborted by the shutdown", env.status_count[StAbortSqDeletion]));
 
     env.note("doorbells after shutdown complete run normally and SHST stays 10b");
     env.host_read_latency = 60;
@@ -856,25 +868,37 @@
     lite_write(FwQcmdOp, op);
   endtask
 
-  // A command aborted for SQ deletion must have touched neither the media nor its host buffer
+  // A command aborted for SQ deletion or a stop may have moved the blocks of the pieces it issued
+  // before it was cut, which are a run from its first block. Every later block is untouched.
   function automatic void expect_untouched(fxn_tb_cmd cmd, bytes_t buffer[$]);
+    int unsigned first_old = cmd.nlb + 1;
     if (!cmd.validated || cmd.status != StAbortSqDeletion) return;
     for (int unsigned b = 0; b <= cmd.nlb; b++) begin
+      bit is_new = 0;
       if (cmd.opcode == OpWrite) begin
         bytes_t now = env.media_block(cmd.ns_index, cmd.slba + b);
         bytes_t others[$];
         bit fits = env.same_bytes(now, cmd.old_image[b]);
         env.racing_images(cmd, cmd.slba + b, others);
         foreach (others[o]) if (env.same_bytes(now, others[o]) && !env.same_bytes(now, cmd.write_image[b])) fits = 1;
-        if (!fits) begin
-          env.fail($sformatf("%s ended with %s but wrote block %0d", cmd.describe(),
-                             status_name(cmd.status), cmd.slba + b));
+        if (!fits && env.same_bytes(now, cmd.write_image[b])) begin
+          is_new = 1;
+          fits = 1;
+        end
+        if (!fits || (is_new && first_old <= cmd.nlb)) begin
+          env.fail($sformatf("%s ended with %s but wrote block %0d%s", cmd.describe(),
+                             status_name(cmd.status), cmd.slba + b, fits ? " after an unwritten one" : ""));
           return;
         end
-      end else if (cmd.opcode == OpRead && !env.same_bytes(env.host_block(cmd, b), buffer[b])) begin
-        env.fail($sformatf("%s ended with %s but wrote host block %0d", cmd.describe(), status_name(cmd.status), b));
-        return;
+      end else if (cmd.opcode == OpRead) begin
+        is_new = !env.same_bytes(env.host_block(cmd, b), buffer[b]);
+        if (is_new && first_old <= cmd.nlb) begin
+          env.fail($sformatf("%s ended with %s but wrote host block %0d after an unwritten one",
+                             cmd.describe(), status_name(cmd.status), b));
+          return;
+        end
       end
+      if (!is_new && first_old > cmd.nlb) first_old = b;
     end
   endfunction
 

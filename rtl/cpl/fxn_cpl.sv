@@ -71,6 +71,8 @@ module fxn_cpl
     output logic                       msix_bready,
     input  logic      [1:0]            msix_bresp,
     output logic                       msix_idle,
+    // Some completion waits for room in a full CQ
+    output logic                       cq_parked,
     // Firmware events
     output logic                       evt_valid,
     input  logic                       evt_ready,
@@ -311,6 +313,7 @@ module fxn_cpl
   assign l1_status = (slot_err[SLOT_AW'(l1_slot)] && pend_info.status == STATUS_SUCCESS) ?
       STATUS_XFER_ERROR : pend_info.status;
   assign parked_wide = (2 ** CQ_AW)'(parked);
+  assign cq_parked = (parked != '0);
   assign l1_discard = !ctrl_en;
   assign l1_park = ctrl_en && !l1_retry && parked_wide[CQ_AW'(slot_info.cqid)];
   assign l1_reserve = ctrl_en && !l1_park;

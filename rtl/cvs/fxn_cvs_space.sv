@@ -12,6 +12,7 @@ module fxn_cvs_space
     input  logic      clk,
     input  logic      rst_n,
     input  ns_cfg_t   ns_cfg             [CFG.num_ns],
+    input  logic      [CFG.num_qp-1:0] sq_deleting,
     // Context broadcast
     input  logic      ctx_valid,
     input  CTX_T      ctx,
@@ -195,6 +196,7 @@ module fxn_cvs_space
       .clk(clk),
       .rst_n(rst_n),
       .ns_cfg(ns_cfg),
+      .sq_deleting(sq_deleting),
       .ctx_valid(ctx_valid),
       .ctx(ctx),
       .piece_valid(barrier_valid),

@@ -13,6 +13,7 @@ module fxn_cvs_space_barrier
     input  logic                 clk,
     input  logic                 rst_n,
     input  ns_cfg_t              ns_cfg              [CFG.num_ns],
+    input  logic     [CFG.num_qp-1:0] sq_deleting,
     // Context broadcast
     input  logic                 ctx_valid,
     input  CTX_T                 ctx,
@@ -81,6 +82,8 @@ module fxn_cvs_space_barrier
   // A media request covers at most 65,536 blocks
   localparam logic [LEFT_W-1:0] REQUEST_BLOCKS = LEFT_W'(33'h1_0000);
   localparam status_t STATUS_LBA_RANGE = make_status(SCT_GENERIC, SC_LBA_RANGE, 1'b1);
+  localparam status_t STATUS_SQ_DELETED = make_status(SCT_GENERIC, SC_ABORT_SQ_DELETION, 1'b0);
+  localparam int unsigned QP_SPAN = 2 ** QID_W;
 
   typedef logic [NS_IDX_W-1:0] ns_index_t;
 
@@ -106,6 +109,7 @@ module fxn_cvs_space_barrier
     logic deac;
     logic ad;
     logic [7:0] ranges_less;
+    qid_t sqid;
   } slot_fields_t;
 
   // Owner of each tag sent to the media
@@ -128,6 +132,8 @@ module fxn_cvs_space_barrier
   logic [7:0] ctx_range[NUM_NS];
   logic [NUM_NS-1:0] ctx_own_busy;
   logic [NUM_NS-1:0] ctx_stop;
+  logic [QP_SPAN-1:0] deleting_span;
+  logic [NUM_NS-1:0] cut_now;
   logic [INFLIGHT_W-1:0] ctx_inflight[NUM_NS];
 
   // Range list of each namespace's command, which lands ahead of its piece
@@ -196,6 +202,7 @@ module fxn_cvs_space_barrier
   assign slot_in.deac = ctx.cdw12[DEAC_BIT];
   assign slot_in.ad = ctx.cdw11[AD_BIT];
   assign slot_in.ranges_less = ctx.cdw10[7:0];
+  assign slot_in.sqid = ctx.sqid;
 
   fxn_lib_ram_1r1w #(
       .DEPTH(CFG.num_slot),
@@ -429,6 +436,18 @@ module fxn_cvs_space_barrier
   assign back_valid = rsp_stage_valid && rsp_note.spare;
   assign back_tag = rsp_stage_tag;
 
+  // Cut a deallocation between its requests when its SQ is deleted or the controller stops, because
+  // a list can hold far more requests than the stop bound allows
+  assign deleting_span = QP_SPAN'(sq_deleting);
+
+  always_comb begin
+    for (int n = 0; n < NUM_NS; n++) begin
+      cut_now[n] = (ctx_op[n] == POP_DEALLOCATE) && !ctx_stop[n]
+          && deleting_span[ctx_fields[n].sqid]
+          && ((step[n] == STEP_FETCH) || (step[n] == STEP_FETCH_WAIT) || (step[n] == STEP_SEND));
+    end
+  end
+
   // Step each namespace's command
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -548,6 +567,9 @@ module fxn_cvs_space_barrier
         // Keep the first failing response, send nothing more and wait for the rest
         if (rsp_n && rsp_fail && !ctx_stop[n]) begin
           ctx_status[n] <= rsp_stage_status;
+          ctx_stop[n] <= 1'b1;
+        end else if (cut_now[n]) begin
+          ctx_status[n] <= STATUS_SQ_DELETED;
           ctx_stop[n] <= 1'b1;
         end
         if (ctx_stop[n] && ((step[n] == STEP_FETCH) || (step[n] == STEP_SEND))) begin

@@ -50,6 +50,7 @@ module fxn_regs
     // Controller enable and clear sequence
     output logic                            ctrl_en,
     output logic                            ctrl_stop,
+    input  logic                            progress_hold,
     output logic                            ctrl_clear,
     input  logic                            ctrl_clear_done,
     input  logic                            ctrl_idle,
@@ -367,6 +368,7 @@ module fxn_regs
       .qcmd_rsp(qcmd_rsp),
       .ctrl_en(ctrl_en),
       .ctrl_stop(ctrl_stop),
+      .progress_hold(progress_hold),
       .ctrl_clear(ctrl_clear),
       .ctrl_clear_done(ctrl_clear_done),
       .ctrl_idle(ctrl_idle),

@@ -31,6 +31,7 @@ module fxn_regs_ctrl
     // Controller state
     output logic             ctrl_en,
     output logic             ctrl_stop,
+    input  logic             progress_hold,
     output logic             ctrl_clear,
     input  logic             ctrl_clear_done,
     input  logic             ctrl_idle,
@@ -286,8 +287,8 @@ module fxn_regs_ctrl
     end
   end
 
-  // Stop every I/O command while disabled or shutting down
-  assign ctrl_stop = !ctrl_en || (shutdown != 2'b00);
+  // Stop every I/O command while disabled or while a shutdown is in progress
+  assign ctrl_stop = !ctrl_en || (csts_shst == 2'b01);
 
   // Report the phase in CTRL_STATE
   always_comb begin
@@ -310,8 +311,10 @@ module fxn_regs_ctrl
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_en |-> csts_rdy)
   else $error("fxn_regs_ctrl: enabled without ready");
 
-  // Bound the controller stop, a shutdown and every queue command, which no rate limit may stretch
-  localparam int unsigned STOP_BOUND_W = 20;
+  // Bound the controller stop, a shutdown and every queue command, which no rate limit may stretch.
+  // Cycles in which a completion waits for CQ room or the media drain runs are not counted, because
+  // the host and the backend set their length.
+  localparam int unsigned STOP_BOUND_W = 21;
 
   logic [STOP_BOUND_W:0] stop_age;
   logic [STOP_BOUND_W:0] shutdown_age;
@@ -323,9 +326,21 @@ module fxn_regs_ctrl
       shutdown_age <= '0;
       qcmd_age <= '0;
     end else begin
-      stop_age <= (ctrl_phase == 2'd2) ? stop_age + 1'b1 : '0;
-      shutdown_age <= (csts_shst == 2'b01) ? shutdown_age + 1'b1 : '0;
-      qcmd_age <= (port_state == PORT_IDLE) ? '0 : qcmd_age + 1'b1;
+      if (ctrl_phase != 2'd2) begin
+        stop_age <= '0;
+      end else if (!progress_hold) begin
+        stop_age <= stop_age + 1'b1;
+      end
+      if (csts_shst != 2'b01) begin
+        shutdown_age <= '0;
+      end else if (!progress_hold) begin
+        shutdown_age <= shutdown_age + 1'b1;
+      end
+      if (port_state == PORT_IDLE) begin
+        qcmd_age <= '0;
+      end else if (!progress_hold) begin
+        qcmd_age <= qcmd_age + 1'b1;
+      end
     end
   end
 

@@ -128,6 +128,7 @@ module fxn_top
   logic ctrl_idle;
   logic fetch_idle;
   logic msix_idle;
+  logic cq_parked;
   logic [CFG.num_qp-1:0] rate_abort;
 
   // Register block to queue context
@@ -385,6 +386,7 @@ module fxn_top
       .qcmd_rsp(qcmd_rsp),
       .ctrl_en(ctrl_en),
       .ctrl_stop(ctrl_stop),
+      .progress_hold(cq_parked || med_drain_req),
       .ctrl_clear(ctrl_clear),
       .ctrl_clear_done(ctrl_clear_done),
       .ctrl_idle(ctrl_idle),
@@ -790,6 +792,7 @@ module fxn_top
       .clk(clk),
       .rst_n(sync_rst_n),
       .ns_cfg(ns_cfg),
+      .sq_deleting(rate_abort),
       .ctx_valid(ctx_valid),
       .ctx(ctx),
       .piece_valid(space_valid),
@@ -1113,6 +1116,7 @@ module fxn_top
       .msix_bready(msix_bready),
       .msix_bresp(msix_bresp),
       .msix_idle(msix_idle),
+      .cq_parked(cq_parked),
       .evt_valid(cpl_evt_valid),
       .evt_ready(cpl_evt_ready),
       .evt(cpl_evt)

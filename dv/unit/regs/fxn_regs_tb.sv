@@ -96,6 +96,7 @@ module fxn_regs_tb;
       .qcmd_rsp(qcmd_rsp),
       .ctrl_en(ctrl_en),
       .ctrl_stop(ctrl_stop),
+      .progress_hold(1'b0),
       .ctrl_clear(ctrl_clear),
       .ctrl_clear_done(ctrl_clear_done),
       .ctrl_idle(ctrl_idle),
