@@ -231,3 +231,51 @@ Review of the changes of this release
      - question
      - No design change was needed. Completion counts each host write of a slot as it is issued and each response as it returns, and writes the CQE only when the count is zero. The specification now says so.
      - The host memory model fails any CQE issued before a data write of its command has its response. Top-level test ``victim_64k_beside_4k_flood`` starts every other victim Read 32 bytes into its page, so its paused pieces write shared lines twice. Its run reported no CQE ahead of a response (it fails only its latency figure).
+
+Review of controller stop and SQ deletion under load
+----------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R40
+     - CC.EN clears, or the SQ is deleted, after the list piece of a Dataset Management command with one range of 2^32 - 1 blocks has been issued. Its deallocate piece ran to its end, 65,536 requests at most 16 at a time, so CSTS.RDY stayed set far past the stop bound and the progress check fired on a legal command.
+     - high
+     - The space engine keeps each command's SQ, and a deallocation whose SQ is deleting (which includes every SQ during a controller stop) stops between its requests once its ranges have been checked, as after a failed response. It waits for the requests already sent and ends with Command Aborted due to SQ Deletion.
+     - ``cvs_ctrl_reset`` and ``dsm_dealloc`` pass with the change, but in neither is a deallocation cut, and no test runs a list long enough to need it.
+   * - R41
+     - One 256 KiB Write in 512 one-block pieces on a namespace of one lock bucket is fully issued when CC.EN clears, and the media answers each write in 4,000 cycles. The pieces take the lock in turn and end after about 2.05 million cycles, past the stated 2^20.
+     - medium
+     - The bound is now derived from the issued work and stated as 2^21 cycles, with the host and the media answering within 1,024 cycles. The progress checks fire at 2^21.
+     - The progress checks run in every top-level test. No test builds the serialized worst case.
+   * - R42
+     - CC.EN is written back to 1 twenty cycles after it cleared. If the stop followed the register bit, a command of another SQ waiting behind a Hard-limited one would no longer be scrubbed and the stop would wait for tokens.
+     - medium
+     - No design change was needed. ``ctrl_stop`` follows the controller's own enable state, which stays low from CC.EN clear until the controller is enabled again after CSTS.RDY cleared. The design guide now says so.
+     - Not covered by a test of its own.
+   * - R43
+     - A shutdown or an SQ delete waits for a completion parked on a full CQ that the host frees after 1.1 million cycles, or an instance reset's drain acknowledge is held. The progress checks would fire although the specification sets no time for either.
+     - medium
+     - The checks do not count cycles in which a completion is parked on a full CQ or the media drain asks.
+     - ``shutdown_stages`` and ``sq_delete_stages`` hold a CQ full during the stop and pass. No test holds it past the bound.
+   * - R44
+     - ``shutdown_stages`` expects commands written after SHST = 10b to succeed, and the stage tests expect commands in flight to keep their own status or to be whole.
+     - low
+     - Commands are stopped only while SHST is 01b, so commands fetched after shutdown complete run normally. ``shutdown_stages``, ``sq_delete_stages`` and ``cvs_ctrl_reset`` now accept Command Aborted due to SQ Deletion for a command in flight, with written blocks that run from its first block.
+     - ``shutdown_stages`` (19 commands aborted), ``sq_delete_stages``, ``cvs_ctrl_reset`` (the Copy of 64 ranges cut after 16 of 256 blocks) and ``ctrl_reset_stages`` pass.
+   * - R45
+     - Command A's last piece is requested and not granted, command B of another SQ has a live request, and A's SQ is deleted. A free admission could take B's entry uncharged.
+     - low
+     - No design change was needed. The splitter loads the next command of a namespace only after the current one has ended, which for a live command is after its last grant, and makes no request while any is stale. The design guide now states it, and the splitter asserts that no live request is made while its namespace is admitted free.
+     - Unit tests ``track_unit_delete`` (18 grants free, 19 dropped) and ``rate_unit`` (its free phase checks that no free piece is charged to a bucket or the window).
+   * - R46
+     - SQ 2 starts deleting while a rotation started for SQ 1 has already passed a command of SQ 2. If the mark were cleared at the end of the rotation, that command would wait for the head.
+     - low
+     - No design change was needed. The mark is cleared when the scrub takes the namespace, so a mark set during the rotation causes a second one. The design guide now says so.
+     - Unit test ``track_unit_delete`` takes 56 commands out of their queues, but does not aim at a deletion during a rotation.
