@@ -40,7 +40,8 @@ through `sw/fxn_regs.h`.
 ## Features that work
 
 - Host registers (CAP, VS, CC, CSTS, AQA, ASQ, ACQ), doorbells with checks and
-  firmware events, MSI-X table and PBA, controller enable, disable and shutdown.
+  firmware events, MSI-X table and PBA, controller enable, disable and shutdown,
+  which cut every I/O command at its next piece so that no stop waits for tokens.
 - Reset of one instance while a shared media backend keeps running: after every
   reset the media port drains the instance's old requests through a request and
   acknowledge handshake before it sends new ones.
@@ -51,8 +52,9 @@ through `sw/fxn_regs.h`.
 - 129 queue pairs with fetch bursts of up to 8 entries, 16 fetches in flight,
   admin, urgent and weighted round robin arbitration with tenant-first order,
   slot quotas with a reserve slot for fused second halves, fetch error isolation,
-  and SQ deletion under traffic, which aborts every command of the SQ that has not
-  issued a piece without waiting for its namespace's tokens.
+  and SQ deletion under traffic, which cuts every command of the SQ at its next
+  piece, admits its requested pieces without tokens or charge, and takes its
+  waiting commands out of their namespace queues.
 - Decode and validation of every I/O command in a fixed check order, including
   namespace ownership by tenant, zero-based NLB range checks, MDTS and PRP
   offsets, PRINFO checks, and fused pairs held and admitted as one command.
@@ -216,13 +218,14 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    reads in flight (see Host transfers in `doc/interface.rst`), so a list of many
    small Data Blocks moves far below the host port's rate.
 3. The testbench has one instance, so a reset of one instance beside another
-   instance's traffic on the same backend is not run. A command that has issued a
-   piece when CC.EN clears runs to its end within its namespace's rate limits, so
-   a controller reset can wait for one command's pieces at the Hard rate. A
-   Verify and a Write Zeroes with PRACT set are not bounded by MDTS and can
-   cover 65,536 blocks, so at a low Hard rate either can keep CSTS.RDY set past
-   CAP.TO (20 s). Their pieces that have not been requested yet are not
-   cancelled at a controller reset.
+   instance's traffic on the same backend is not run. A controller reset, a
+   shutdown and an SQ delete end within 2^21 cycles only under the conditions of
+   the stop bound (see Controller enable in `doc/interface.rst`), and the bound is
+   checked in simulation by the register block's progress checks, not proved. No
+   test builds its worst case of issued pieces taking one lock bucket in turn, no
+   test cuts a deallocation between its requests, and no top-level test measures
+   a delete under a Hard limit. A cut Write or Copy leaves the blocks of its
+   issued pieces written.
 4. Read data goes to the host in 4 KiB turns by tenant, but the buffer credit
    stage and host-in still serve pieces in the tracker's order. The tracker
    presents one piece at a time and the data mover's ready on that channel is the
@@ -250,12 +253,13 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    after its media request. The round robin gives such a victim every other turn
    in its unit test, and what holds it was not found.
 6. The tracker requests two pieces of a namespace ahead of their admission, and
-   those pieces still run when their command fails. When an SQ is deleted, the
-   pieces already requested for its commands that have issued nothing are still
-   admitted and charged to their namespace's buckets before they are dropped, and
-   a command of the deleted SQ that waits behind commands of other SQs in its
-   namespace's queue is aborted only when it reaches the head. No listed test
-   checks how long a delete takes under a Hard limit.
+   those pieces still run when their command fails. A piece that the rate limiter
+   admitted just before a delete or a stop reached it stays charged (at most two
+   per namespace). The queue scrub holds every new command at the tracker's intake
+   while it rotates a namespace list, about 1,600 cycles for 512 waiting commands,
+   so a delete delays other tenants' new commands by up to that much. The formal
+   harness of the rate limiter ties its free admission input low, so free
+   admission is checked only in simulation.
 7. Lock concurrency is bounded by a namespace's bucket range. With one-block
    granules in 32 buckets, 128 KiB sequential 512 B + 8 B Writes reach 50% of the
    host port, because each piece holds its lock through the 450-cycle media write.
@@ -397,10 +401,8 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     chunks of its largest piece. No test fills the buffer with lists, and the
     credit stage still grants in the tracker's order, so a piece over its cap
     holds every tenant behind it until its own tenant's pieces end.
-22. A Copy whose destination run is longer than 131,071 blocks overflows the
-    tracker's block counts, so firmware must keep MCL below that. PRINFOW checks
-    are made as the sources land and again on the write stream, and the second
-    check can't fail for blocks that passed the first.
+22. PRINFOW checks of a Copy are made as the sources land and again on the write
+    stream, and the second check can't fail for blocks that passed the first.
 23. The full design meets the 2,222 ps clock with 13 ps to spare by the synthesis
     estimate, on the tree before the Copy engine's event stage fix, and that is
     the only timing of paths between units. Its latest path runs from the host
