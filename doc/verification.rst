@@ -123,13 +123,13 @@ Tests
    * - SGL
      - ``sgl_segments`` (SGL1 alone, one last segment, chains of segments, data blocks inside 64-byte beats, zero-length blocks, 4 KiB blocks), ``sgl_bit_bucket``, ``sgl_metadata`` (PSDT 01b and 10b, metadata lists over several segments, extended blocks split across descriptors), ``sgl_errors`` (each descriptor check and its status, segment read errors, faults past the end of the transfer, a last segment and a metadata SGL 8 bytes off a 16-byte boundary), ``sgl_small_blocks`` (64 KiB in 8-byte data blocks both ways), ``sgl_pi``
    * - Admin data, resets and deletion
-     - ``admin_data`` (Identify and a PRP-list log page to the host, an image download, move checks, a held ADM_DATA read, host errors, CQE order), ``ctrl_reset_stages`` and ``shutdown_stages`` (CC.EN cleared or CC.SHN set with commands in every stage), ``reset_instance`` (an instance reset with a read beat and a response on offer, a held drain acknowledge with a Read waiting, and a reset during a drain), ``sq_delete_stages`` (including a doorbell to the SQ being deleted), ``sq_fetch_error_recreate``, ``cvs_ctrl_reset`` (CC.EN cleared while a Verify, a Copy of 64 ranges, Write Zeroes, a deallocate of 16 ranges and Writes run on namespaces of their own, and while a Hard command limit holds a Verify, a Write Zeroes and a Write with no piece issued. Each command must have changed all of its blocks or none, the held ones none, and the controller is enabled again with the access that follows the CSTS read that shows RDY clear)
+     - ``admin_data`` (Identify and a PRP-list log page to the host, an image download, move checks, a held ADM_DATA read, host errors, CQE order), ``ctrl_reset_stages`` and ``shutdown_stages`` (CC.EN cleared or CC.SHN set with commands in every stage), ``reset_instance`` (an instance reset with a read beat and a response on offer, a held drain acknowledge with a Read waiting, and a reset during a drain), ``sq_delete_stages`` (including a doorbell to the SQ being deleted), ``sq_fetch_error_recreate``, ``cvs_ctrl_reset`` (CC.EN cleared while a Verify, a Copy of 64 ranges, Write Zeroes, a deallocate of 16 ranges and Writes run on namespaces of their own, and while a Hard command limit holds a Verify, a Write Zeroes and a Write with no piece issued. Each command must have changed all of its blocks or none, or for a Write or a Copy cut by the stop a run of blocks from its first, the held ones none, and the controller is enabled again with the access that follows the CSTS read that shows RDY clear). In the stage tests a command of a deleted SQ, or any command in flight at a shutdown, may end with Command Aborted due to SQ Deletion, and its written blocks must run from its first block
    * - Targets
      - ``perf_random_read``, ``perf_seq_4k``, ``perf_seq_512``, ``hard_bytes``, ``hard_commands``
    * - Isolation
      - ``soft_share_bytes``, ``soft_share_commands``, ``victim_read_flood``, ``victim_write_flood``, ``victim_zeroes_flood``, ``zeroes_pract_turns``, ``hard_caw``, ``caw_acwu_writer`` (see below)
    * - Units
-     - ``lib_ram``, ``lib_fifo``, ``regs_unit``, ``qctx_unit``, ``fetch_hif_s1``, ``fetch_hif_s7``, ``decode_unit``, ``rate_unit``, ``track_unit``, ``track_unit_reduced``, ``walk_unit``, ``dmov_unit``, ``dmov_unit_seed7``, ``dmov_buf_unit``, ``dmov_cmp_unit``, ``dmov_hsched_unit`` and ``dmov_hsched_unit_backlog``, ``dmov_hsched_unit_gate`` (the host-out round robin against a model, with 3,000 pieces over seven tenants, or two tenants with first blocks landing up to 1,500 cycles after grant. The testbench plays host-out and both builders: it pauses two in three held turns of pieces that did not fail, reports each turn's end 1 to 30 cycles after it took the turn, takes some of the piece's segments, and hands back a random remainder of the last one it took, so the checks cover the resumed start block, the hold flag and every segment of a resumed turn, the rest first), ``media_unit``, ``cpl_unit``, and the lock table tests below
+     - ``lib_ram``, ``lib_fifo``, ``regs_unit`` (with MCL writes around its ceiling of 131,071), ``qctx_unit``, ``fetch_hif_s1``, ``fetch_hif_s7``, ``decode_unit``, ``rate_unit`` (with a phase in which a Hard namespace deep in debt has its pieces admitted free, checked against no bucket charge and no window bytes), ``track_unit``, ``track_unit_delete`` (SQs deleted in turn under traffic, counting commands cut after a piece, taken out of a queue by the scrub, and grants dropped or admitted free), ``track_unit_reduced``, ``walk_unit``, ``dmov_unit``, ``dmov_unit_seed7``, ``dmov_buf_unit``, ``dmov_cmp_unit``, ``dmov_hsched_unit`` and ``dmov_hsched_unit_backlog``, ``dmov_hsched_unit_gate`` (the host-out round robin against a model, with 3,000 pieces over seven tenants, or two tenants with first blocks landing up to 1,500 cycles after grant. The testbench plays host-out and both builders: it pauses two in three held turns of pieces that did not fail, reports each turn's end 1 to 30 cycles after it took the turn, takes some of the piece's segments, and hands back a random remainder of the last one it took, so the checks cover the resumed start block, the hold flag and every segment of a resumed turn, the rest first), ``media_unit``, ``cpl_unit``, and the lock table tests below
 
 Random tests
 ~~~~~~~~~~~~
