@@ -12,6 +12,7 @@
       "reset_instance": budget = 300000;
       "admin_data": budget = 300000;
       "cvs_ctrl_reset": budget = 600000;
+      "stop_hard": budget = 400000;
       default: return 0;
     endcase
     return 1;
@@ -35,6 +36,7 @@
       "sq_fetch_error_recreate": test_sq_fetch_error_recreate();
       "admin_data": test_admin_data();
       "cvs_ctrl_reset": test_cvs_ctrl_reset();
+      "stop_hard": test_stop_hard();
       default: found = 0;
     endcase
   endtask
@@ -901,6 +903,93 @@
       if (!is_new && first_old > cmd.nlb) first_old = b;
     end
   endfunction
+
+  // Delete an SQ, then clear CC.EN, while a Hard byte limit of one 4 KiB piece in about a million
+  // cycles holds commands of another SQ ahead of them. Neither may wait for tokens.
+  task automatic test_stop_hard();
+    /*verilator no_inline_task*/
+    localparam longint unsigned StopBound = 64'd1 << 21;
+    fxn_tb_cmd cmd;
+    fxn_tb_cmd deleted[$];
+    fxn_tb_cmd kept[$];
+    longint unsigned start;
+    basic_setup(1, 0, 0, 64);
+    create_sq(2, 64, 1, 0);
+    set_namespace(1, 1, 0, 0, 0, 4096);
+    env.preload_blocks(0, 0, 1024);
+    env.preload_blocks(1, 0, 2048);
+    set_rate(0, 1, 16, 16, 4, 0);
+    set_rate(1, 1, 16, 16, 4, 0);
+
+    env.note("SQ 2 commands take the Hard namespace first, SQ 1 commands wait behind them");
+    cmd = make_io(2, OpRead, 1, 0, 63);
+    submit(cmd, 1);
+    kept.push_back(cmd);
+    cmd = make_io(2, OpWrite, 1, 100, 7);
+    submit(cmd, 1);
+    kept.push_back(cmd);
+    repeat (800) @(posedge clk);
+    cmd = make_io(1, OpWrite, 1, 200, 7);
+    submit(cmd, 0);
+    deleted.push_back(cmd);
+    cmd = make_blocks(1, OpVerify, 1, 300, 255);
+    submit(cmd, 0);
+    deleted.push_back(cmd);
+    cmd = make_io(1, OpRead, 1, 600, 15);
+    submit(cmd, 1);
+    deleted.push_back(cmd);
+    cmd = make_io(2, OpRead, 1, 700, 7);
+    submit(cmd, 1);
+    kept.push_back(cmd);
+    repeat (800) @(posedge clk);
+    foreach (deleted[i]) begin
+      deleted[i].allowed.delete();
+      deleted[i].allow(StAbortSqDeletion);
+    end
+
+    env.note("delete SQ 1 while its commands wait for tokens behind SQ 2");
+    start = env.cycle;
+    qcmd_start(QopDeleteSq, 1);
+    expect_event(EvSqDeleted, 1, int'(StopBound));
+    env.note($sformatf("SQ 1 deleted %0d cycles after the delete was written", env.cycle - start));
+    expect_event(EvQcmdDone, {4'(QstDone), 1'b0, 3'(QopDeleteSq), 8'd1});
+    env.sqs[1].exists = 0;
+    foreach (deleted[i])
+    if (!deleted[i].done) env.fail($sformatf("%s has no CQE after its SQ was deleted", deleted[i].describe()));
+    foreach (kept[i])
+    if (kept[i].done)
+      env.fail($sformatf("%s completed although it waits for tokens", kept[i].describe()));
+
+    env.note("clear CC.EN with a Verify of 2,048 blocks on a second Hard namespace, one piece issued");
+    cmd = make_blocks(2, OpVerify, 2, 0, 2047);
+    submit(cmd, 1);
+    cmd.may_vanish = 1;
+    foreach (kept[i]) kept[i].may_vanish = 1;
+    repeat (800) @(posedge clk);
+    env.discard_completions = 1;
+    start = env.cycle;
+    lite_write(RegCc, 32'h0046_0000);
+    wait_csts(0, 1, 15000, 20);
+    env.note($sformatf("CSTS.RDY cleared %0d cycles after CC.EN", env.cycle - start));
+    if (env.cycle - start >= StopBound)
+      env.fail($sformatf("CSTS.RDY cleared after %0d cycles, bound %0d", env.cycle - start, StopBound));
+    forget_outstanding();
+    foreach (env.sqs[q]) env.sqs[q].exists = 0;
+    foreach (env.cqs[q]) env.cqs[q].exists = 0;
+    expect_event(EvCtrlStopped, 0, 20000);
+    expect_event(EvCtrlCleared, 0, 20000);
+
+    env.note("enable again without the limit");
+    env.discard_completions = 0;
+    lite_write(FwNamespace + 'h18, 0);
+    lite_write(FwNamespace + 64 + 'h18, 0);
+    host_enable();
+    create_cq(1, 64, 1, 1);
+    create_sq(1, 64, 1, 0);
+    env.sqs[1].next_cid = 3000;
+    write_read(1, 1, 900, 7);
+    wait_idle();
+  endtask
 
   task automatic test_sq_delete_stages();
     /*verilator no_inline_task*/
