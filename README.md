@@ -222,9 +222,10 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    shutdown and an SQ delete end within 2^21 cycles only under the conditions of
    the stop bound (see Controller enable in `doc/interface.rst`), and the bound is
    checked in simulation by the register block's progress checks, not proved. No
-   test builds its worst case of issued pieces taking one lock bucket in turn, no
-   test cuts a deallocation between its requests, and no top-level test measures
-   a delete under a Hard limit. A cut Write or Copy leaves the blocks of its
+   test builds its worst case of issued pieces taking one lock bucket in turn,
+   and no test cuts a deallocation between its requests. `stop_hard` checks an SQ
+   delete and a controller reset under a Hard limit, but only with short queues
+   behind the limited commands. A cut Write or Copy leaves the blocks of its
    issued pieces written.
 4. Read data goes to the host in 4 KiB turns by tenant, but the buffer credit
    stage and host-in still serve pieces in the tracker's order. The tracker
