@@ -154,6 +154,7 @@ module fxn_rate
   deficit_t refill_amount;
 
   // Free admissions of stopped commands
+  logic [NUM_NS-1:0] free_seen;
   logic [NUM_NS-1:0] free_wait;
   logic [NUM_NS-1:0] free_pick;
   logic [NS_IDX_W-1:0] free_index;
@@ -320,8 +321,8 @@ module fxn_rate
 
   always_comb begin
     for (int n = 0; n < NUM_NS; n++) begin
-      admissible[n] = pending[n] && !free_ns[n] && (tokens[n] || (soft_limit[n] && !any_tokens));
-      admissible_next[n] = (count_next[n] != '0) && !free_ns[n]
+      admissible[n] = pending[n] && !free_seen[n] && (tokens[n] || (soft_limit[n] && !any_tokens));
+      admissible_next[n] = (count_next[n] != '0) && !free_seen[n]
           && (tokens_next[n] || (soft_limit[n] && !any_tokens));
     end
   end
@@ -350,7 +351,17 @@ module fxn_rate
 
   // Take the waiting pieces of stopped commands first, lowest namespace first, and charge nothing.
   // The tracker makes no other request of such a namespace, so no live piece is taken here.
-  assign free_wait = free_ns & pending;
+  // Register the tracker's bits, which keeps the admission loop inside this unit. A bit that falls
+  // a cycle late is safe, because a new request of the namespace needs the cost pipeline first.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_seen <= '0;
+    end else begin
+      free_seen <= free_ns;
+    end
+  end
+
+  assign free_wait = free_seen & pending;
   assign free_pick = free_wait & (~free_wait + 1'b1);
 
   always_comb begin
@@ -592,7 +603,7 @@ module fxn_rate
       out_grant
   ))
   else $error("fxn_rate: grant changed under backpressure");
-  assert property (@(posedge clk) disable iff (!rst_n) select |-> (grant & free_ns) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) select |-> (grant & free_seen) == '0)
   else $error("fxn_rate: namespace with free pieces admitted with a charge");
   assert property (@(posedge clk) disable iff (!rst_n) free_go |-> $onehot(free_pick))
   else $error("fxn_rate: free admission without one namespace");

@@ -336,6 +336,7 @@ module tb_rate;
   bit selected_free[NUM_NS][$];
   int free_taken;
   logic [NUM_NS-1:0] free_before;
+  logic [NUM_NS-1:0] free_before2;
   bit free_charge_last;
   logic [$bits(dut.window_sum)-1:0] free_sum_last;
 
@@ -346,7 +347,7 @@ module tb_rate;
     if (rst_n && dut.free_go) begin
       int ns;
       ns = int'(dut.free_index);
-      if (!free_ns[ns]) begin
+      if (!free_before[ns]) begin
         fail($sformatf("namespace %0d admitted free without its free bit", ns));
       end
       if (requested[ns].size() == 0) begin
@@ -358,13 +359,14 @@ module tb_rate;
       end
     end
     if (rst_n && dut.charge_pending && !dut.charge_free && free_ns[int'(dut.charge_ns)]
-        && free_before[int'(dut.charge_ns)]) begin
+        && free_before[int'(dut.charge_ns)] && free_before2[int'(dut.charge_ns)]) begin
       fail($sformatf("namespace %0d charged while its free bit was set", int'(dut.charge_ns)));
     end
     if (rst_n && free_charge_last && (dut.window_sum != free_sum_last)) begin
       fail("free piece added to the window");
     end
     free_before <= free_ns;
+    free_before2 <= free_before;
     free_charge_last <= rst_n && dut.charge_pending && dut.charge_free;
     free_sum_last <= dut.sum_after_release;
   end
