@@ -467,11 +467,28 @@ module fxn_regs_tb;
     expect_read(FW + 17'h0010, 32'h0);
 
     $display("regs test: shutdown and controller disable");
+    if (ctrl_stop) begin
+      $error("I/O commands stopped while the controller is enabled");
+      errors++;
+    end
     write(17'h0014, 32'h0000_4001);
     repeat (4) @(negedge clk);
     expect_read(17'h001C, 32'h0000_0009);
+    if (ctrl_stop) begin
+      $error("I/O commands still stopped after shutdown complete");
+      errors++;
+    end
     write(17'h0014, 32'h0000_0000);
+    @(negedge clk);
+    if (!ctrl_stop) begin
+      $error("I/O commands not stopped after CC.EN cleared");
+      errors++;
+    end
     wait_ready(0);
+    if (!ctrl_stop) begin
+      $error("I/O commands not stopped while the controller is disabled");
+      errors++;
+    end
     expect_event(EVT_CTRL_STOPPED, 0);
     expect_event(EVT_CTRL_CLEARED, 0);
     expect_read(FW + 17'h0004, 32'd0);
