@@ -240,53 +240,54 @@ Flush commands and the fetch of a Copy or Dataset Management range list charge
 nothing, so the splitter steps them without a request, as it does the end of a
 cancelled command once its requested pieces have been granted.
 
-A command whose SQ is being deleted is stopped by the splitter, as is every
-command while ``ctrl_stop`` is high (CC.EN clear, or a shutdown in progress). The splitter sees
-the stop in the cycle after the SQ's deleting bit, and then cancels the command
+A command whose SQ is being deleted is stopped by the splitter, as is every command
+while ``ctrl_stop`` is high (CC.EN clear, or a shutdown in progress). The splitter
+sees the stop in the cycle after the SQ's deleting bit, and then cancels the command
 and ends it at once, with the count of pieces it has issued and a flag that makes
 the command table complete it with Command Aborted due to SQ Deletion once those
 pieces are done. Two states are left alone. A Copy whose list is in the engine's
-check waits for its ``copy_go``, because the engine keeps the list until it
-answers. A Dataset Management command whose list piece is issued goes on to its
-deallocate piece, because the space engine holds its list until that piece comes.
-The space engine keeps the SQ of each command, and a deallocation whose SQ is
-deleting stops between its requests as after a failed response, with the status
-Command Aborted due to SQ Deletion, so a long list can't hold the stop.
+check waits for its ``copy_go``, because the engine keeps the list until it answers.
+A Dataset Management command whose list piece is issued goes on to its deallocate
+piece, because the space engine holds its list until that piece comes. The space
+engine keeps the SQ of each command, and a deallocation whose SQ is deleting stops
+between its requests as after a failed response, with the status Command Aborted due
+to SQ Deletion, so a long list can't hold the stop.
 
 The requests of an ended command still in the rate limiter become stale and count
-toward the two-request limit, and no new request of the namespace is made while
-any is stale. The splitter drives ``free_ns``, one bit per namespace, while the
+toward the two-request limit, and no new request of the namespace is made while any
+is stale. The splitter drives ``free_ns``, one bit per namespace, while the
 namespace has stale requests or its command is being stopped. The rate limiter
-takes the head entry of such a namespace ahead of its round robin, one a cycle,
-without looking at tokens, and charges nothing: no bucket, no deficit and no
-window bytes. Because no other request of the namespace can be in the rate
-limiter while its bit is high, a free admission never reaches a live piece. This
-holds because the splitter loads the next command of a namespace only once the
-current one has ended, which for a live command is after its last piece is
-granted, and makes no request while any is stale. Its
-grant carries a ``free`` flag. Grants of a namespace arrive in request order, so
-the stale ones come first, and the splitter drops each of them as it arrives. A
-stale grant that was charged, because it was admitted before the bit rose,
-returns its bytes to the window from a two-entry queue per namespace that holds
-the bytes of the requests in flight, and a free one returns nothing. A drop is
-reported in a cycle without a tag free, so the window release stays one value a
-cycle. The longest path is the charge in stage 3 (a 32-way read of the bucket,
-one three-input add and the eligibility logic).
+registers these bits, takes the head entry of such a namespace ahead of its round
+robin, one a cycle, without looking at tokens, and charges nothing: no bucket, no
+deficit and no window bytes. No other request of the namespace can be in the rate
+limiter while its bit is high, because the splitter loads the next command of a
+namespace only once the current one has ended (for a live command, after its last
+piece is granted), and makes no request while any is stale. A free admission
+therefore never reaches a live piece. A bit that falls a cycle late in the rate
+limiter is safe, because a new request spends five cycles in the cost pipeline.
 
-Commands of a deleted SQ that wait behind the active command of their namespace
-are taken out by a scrub in the namespace queues. When an SQ starts deleting or
+A grant carries a ``free`` flag. Grants of a namespace arrive in request order, so
+the stale ones come first, and the splitter drops each of them as it arrives. A
+stale grant that was charged, because it was admitted before the bit rose, returns
+its bytes to the window from a two-entry queue per namespace that holds the bytes of
+the requests in flight, and a free one returns nothing. A drop is reported in a
+cycle without a tag free, so the window release stays one value a cycle. The longest
+path is the charge in stage 3 (a 32-way read of the bucket, one three-input add and
+the eligibility logic).
+
+Commands of a deleted SQ that wait behind the active command of their namespace are
+taken out by a scrub in the namespace queues. When an SQ starts deleting or
 ``ctrl_stop`` rises, every namespace with waiting commands is marked, and so is a
-namespace that later takes in a command of a deleting SQ. The mark is cleared
-when the scrub takes the namespace, so a mark set during a rotation causes
-another one. The scrub takes one
-marked namespace at a time and rotates its list once: it pops each waiting command
-from the head, aborts it if its SQ is deleting, and otherwise appends it at the
-tail again, so the survivors keep their order. New commands wait at the tracker's
-intake, and the splitter loads nothing from that namespace, while the rotation
-runs. Each command takes three cycles (the pop, the read of its context and next
-link, and the decision), so a full table of 512 commands is scrubbed in about
-1,600 cycles. An aborted command leaves through the splitter's end queue with a
-count of zero.
+namespace that later takes in a command of a deleting SQ. The mark is cleared when
+the scrub takes the namespace, so a mark set during a rotation causes another one.
+The scrub takes one marked namespace at a time and rotates its list once. It pops
+each waiting command from the head, aborts it if its SQ is deleting, and otherwise
+appends it at the tail again, so the survivors keep their order. New commands wait
+at the tracker's intake, and the splitter loads nothing from that namespace, while
+the rotation runs. Each command takes three cycles (the pop, the read of its context
+and next link, and the decision), so a full table of 512 commands is scrubbed in
+about 1,600 cycles. An aborted command leaves through the splitter's end queue with
+a count of zero.
 
 Buffer
 ------
