@@ -155,13 +155,13 @@ cells. The flow, its constraints and its results are described in
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,055 against 2,066 cycles, 1.48 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_zeroes_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.18% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.8% of branches, every unit at 95.9% or more, every cover point of the corner cases hit, in one run of the whole list (170 passed, 4 known-failing) | `make coverage` |
-| Rate limiter synthesis alone at the slow corner | 450 MHz | 88,557 cells, 18,536 registers, 2,222 ps met with 12 ps to spare by the synthesis estimate | `make synth TOP=fxn_rate` |
+| Rate limiter synthesis alone at the slow corner | 450 MHz | 90,025 cells, 18,564 registers, 2,222 ps met with 20 ps to spare by the synthesis estimate, with the free admission of stopped commands | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
 | Full design synthesis at the slow corner | 450 MHz | 1,254,737 cells, 276,833 registers, 2,222 ps met with 13 ps to spare by the synthesis estimate, measured before the Copy engine's event stage fix | `make synth` |
 | `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 180.8 and 539.4 ps, hold 54.2 and 13.2 ps, none, none, proved (54,930 cells routed) | `make pnr UNIT=fxn_hif JOBS=3` |
 | `fxn_decode` laid out, the same figures | the same | setup 189.2 and 550.9 ps, hold 48.6 and 10.0 ps, none, none, proved (38,717 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
 | `fxn_pi` laid out, the same figures | the same | setup 446.5 and 675.1 ps, hold 50.5 and 12.0 ps, none, none, proved (29,393 cells routed) | `make pnr UNIT=fxn_pi JOBS=3` |
-| `fxn_rate` laid out, the same figures | the same | setup 20.2 and 831.6 ps, hold 50.4 and 11.1 ps, none, none, proved (105,443 cells routed) | `make pnr UNIT=fxn_rate JOBS=3` |
+| `fxn_rate` laid out, the same figures | the same | setup 20.2 and 831.6 ps, hold 50.4 and 11.1 ps, none, none, proved (105,443 cells routed), before the free admission of stopped commands, and not laid out since | `make pnr UNIT=fxn_rate JOBS=3` |
 | `fxn_qctx` laid out, the same figures | the same | setup 256.1 and 661.3 ps, hold 42.8 and 14.2 ps, none, none, proved (46,150 cells routed, with the RAM macros aligned to the tracks) | `make pnr UNIT=fxn_qctx JOBS=3` |
 | `fxn_cpl` laid out, the same figures | the same | setup -26.5 and 591.3 ps, hold 21.9 and 15.4 ps, none, none, proved (104,616 cells routed). Setup fails at the slow corner on paths from the input `msix_function_mask` that carry hold buffers (known issue 10) | `make pnr UNIT=fxn_cpl JOBS=3` |
 | `fxn_fetch` laid out, the same figures | the same | setup 13.7 and 825.3 ps, hold 52.9 and 8.8 ps, none, 3 (one M5 end-of-line fault between two macro pin vias), proved (81,017 cells routed) | `make pnr UNIT=fxn_fetch JOBS=3` |
