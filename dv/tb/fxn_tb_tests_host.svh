@@ -13,6 +13,7 @@
       "admin_data": budget = 300000;
       "cvs_ctrl_reset": budget = 600000;
       "stop_hard": budget = 400000;
+      "stop_dsm": budget = 200000;
       default: return 0;
     endcase
     return 1;
@@ -37,6 +38,7 @@
       "admin_data": test_admin_data();
       "cvs_ctrl_reset": test_cvs_ctrl_reset();
       "stop_hard": test_stop_hard();
+      "stop_dsm": test_stop_dsm();
       default: found = 0;
     endcase
   endtask
@@ -989,6 +991,60 @@
     env.sqs[1].next_cid = 3000;
     write_read(1, 1, 900, 7);
     wait_idle();
+  endtask
+
+  // Delete the SQ of a deallocate of 256 ranges of 65,536 blocks once its first request is out.
+  // It must stop sending, end with Command Aborted due to SQ Deletion and leave later ranges alone.
+  task automatic test_stop_dsm();
+    /*verilator no_inline_task*/
+    localparam int unsigned RangeCount = 256;
+    localparam longint unsigned RangeBlocks = 65536;
+    fxn_tb_source_range ranges[$];
+    fxn_tb_cmd cmd;
+    int earlier;
+    int sent;
+    int at_delete;
+    longint unsigned start;
+    basic_setup();
+    set_namespace(1, 0, 0, 0, 0, RangeCount * RangeBlocks);
+    for (int r = 0; r < RangeCount; r++) begin
+      env.preload_blocks(1, r * RangeBlocks, 1);
+      ranges.push_back(cvs.source_range(r * RangeBlocks, RangeBlocks));
+    end
+    env.media_write_latency = 2000;
+    earlier = cvs.media_requests.exists(MediaDeallocate) ? cvs.media_requests[MediaDeallocate] : 0;
+
+    env.note("deallocate 256 ranges of 65,536 blocks, 2,000 cycles a request");
+    cmd = make_dsm(1, 2, ranges);
+    submit(cmd, 1);
+    cmd.allowed.delete();
+    cmd.allow(StAbortSqDeletion);
+    start = env.cycle;
+    do @(posedge clk);
+    while ((cvs.media_requests.exists(MediaDeallocate) ? cvs.media_requests[MediaDeallocate] : 0) == earlier
+           && env.cycle < start + 50000);
+    at_delete = cvs.media_requests[MediaDeallocate] - earlier;
+    if (at_delete == 0) env.fail("no deallocate request reached the media");
+
+    env.note("delete SQ 1 once the first request is out");
+    start = env.cycle;
+    qcmd_start(QopDeleteSq, 1);
+    expect_event(EvSqDeleted, 1, 100000);
+    env.note($sformatf("SQ 1 deleted %0d cycles after the delete was written", env.cycle - start));
+    expect_event(EvQcmdDone, {4'(QstDone), 1'b0, 3'(QopDeleteSq), 8'd1});
+    env.sqs[1].exists = 0;
+    if (!cmd.done) env.fail($sformatf("%s has no CQE after its SQ was deleted", cmd.describe()));
+    sent = cvs.media_requests[MediaDeallocate] - earlier;
+    env.note($sformatf("%0d of %0d deallocate requests sent, %0d before the delete", sent, RangeCount,
+                       at_delete));
+    if (sent >= RangeCount) env.fail("the deallocate was not cut");
+    for (int r = 0; r < RangeCount; r++) begin
+      if (env.block_deallocated(1, r * RangeBlocks) != (r < sent)) begin
+        env.fail($sformatf("range %0d is %s after %0d requests were sent", r,
+                           (r < sent) ? "still allocated" : "deallocated", sent));
+        break;
+      end
+    end
   endtask
 
   task automatic test_sq_delete_stages();
