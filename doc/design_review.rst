@@ -248,12 +248,12 @@ Review of controller stop and SQ deletion under load
      - CC.EN clears, or the SQ is deleted, after the list piece of a Dataset Management command with one range of 2^32 - 1 blocks has been issued. Its deallocate piece ran to its end, 65,536 requests at most 16 at a time, so CSTS.RDY stayed set far past the stop bound and the progress check fired on a legal command.
      - high
      - The space engine keeps each command's SQ, and a deallocation whose SQ is deleting (which includes every SQ during a controller stop) stops between its requests once its ranges have been checked, as after a failed response. It waits for the requests already sent and ends with Command Aborted due to SQ Deletion.
-     - ``cvs_ctrl_reset`` and ``dsm_dealloc`` pass with the change, but in neither is a deallocation cut, and no test runs a list long enough to need it.
+     - Top-level test ``stop_dsm``: the SQ of a deallocate of 256 ranges of 65,536 blocks, at 2,000 cycles a media request, is deleted once its first request is out. The command ends with Command Aborted due to SQ Deletion after 2 of its 256 requests, and the delete ends 2,137 cycles after it was written. On the design before the change all 256 requests were sent, the command succeeded and the delete took 32,487 cycles. ``cvs_ctrl_reset`` and ``dsm_dealloc`` pass with the change.
    * - R41
      - One 256 KiB Write in 512 one-block pieces on a namespace of one lock bucket is fully issued when CC.EN clears, and the media answers each write in 4,000 cycles. The pieces take the lock in turn and end after about 2.05 million cycles, past the stated 2^20.
      - medium
      - The bound is now derived from the issued work and stated as 2^21 cycles, with the host and the media answering within 1,024 cycles. The progress checks fire at 2^21.
-     - The progress checks run in every top-level test. No test builds the serialized worst case.
+     - The progress checks run in every top-level test. Top-level test ``stop_hard`` deletes an SQ whose commands wait behind another SQ's commands in a namespace held to one 4 KiB piece in about a million cycles (the delete ends in 149 cycles), then clears CC.EN with a Verify of 2,048 blocks on a second such namespace (CSTS.RDY clears in 38 cycles). On the design before the change its delete did not end within the 400,000 cycles of the test. No test builds the serialized worst case.
    * - R42
      - CC.EN is written back to 1 twenty cycles after it cleared. If the stop followed the register bit, a command of another SQ waiting behind a Hard-limited one would no longer be scrubbed and the stop would wait for tokens.
      - medium

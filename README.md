@@ -222,11 +222,11 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    shutdown and an SQ delete end within 2^21 cycles only under the conditions of
    the stop bound (see Controller enable in `doc/interface.rst`), and the bound is
    checked in simulation by the register block's progress checks, not proved. No
-   test builds its worst case of issued pieces taking one lock bucket in turn,
-   and no test cuts a deallocation between its requests. `stop_hard` checks an SQ
-   delete and a controller reset under a Hard limit, but only with short queues
-   behind the limited commands. A cut Write or Copy leaves the blocks of its
-   issued pieces written.
+   test builds its worst case of issued pieces taking one lock bucket in turn.
+   `stop_hard` checks an SQ delete and a controller reset under a Hard limit, and
+   `stop_dsm` the cut of a long deallocation, but only with short queues behind
+   the limited commands. A cut Write or Copy leaves the blocks of its issued
+   pieces written.
 4. Read data goes to the host in 4 KiB turns by tenant, but the buffer credit
    stage and host-in still serve pieces in the tracker's order. The tracker
    presents one piece at a time and the data mover's ready on that channel is the
