@@ -273,9 +273,9 @@ Review of controller stop and SQ deletion under load
      - Command A's last piece is requested and not granted, command B of another SQ has a live request, and A's SQ is deleted. A free admission could take B's entry uncharged.
      - low
      - No design change was needed. The splitter loads the next command of a namespace only after the current one has ended, which for a live command is after its last grant, and makes no request while any is stale. The design guide now states it, and the splitter asserts that no live request is made while its namespace is admitted free.
-     - Unit tests ``track_unit_delete`` (18 grants free, 19 dropped) and ``rate_unit`` (its free phase checks that no free piece is charged to a bucket or the window).
+     - Unit tests ``track_unit_delete`` (14 grants free, 14 dropped) and ``rate_unit`` (its free phase checks that no free piece is charged to a bucket or the window).
    * - R46
      - SQ 2 starts deleting while a rotation started for SQ 1 has already passed a command of SQ 2. If the mark were cleared at the end of the rotation, that command would wait for the head.
      - low
      - No design change was needed. The mark is cleared when the scrub takes the namespace, so a mark set during the rotation causes a second one. The design guide now says so.
-     - Unit test ``track_unit_delete`` takes 56 commands out of their queues, but does not aim at a deletion during a rotation.
+     - Unit test ``track_unit_delete`` takes 51 commands out of their queues and checks that the 526 commands loaded from the namespace queues keep their arrival order, but does not aim at a deletion during a rotation.

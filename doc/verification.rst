@@ -129,7 +129,7 @@ Tests
    * - Isolation
      - ``soft_share_bytes``, ``soft_share_commands``, ``victim_read_flood``, ``victim_write_flood``, ``victim_zeroes_flood``, ``zeroes_pract_turns``, ``hard_caw``, ``caw_acwu_writer`` (see below)
    * - Units
-     - ``lib_ram``, ``lib_fifo``, ``regs_unit`` (with MCL writes around its ceiling of 131,071), ``qctx_unit``, ``fetch_hif_s1``, ``fetch_hif_s7``, ``decode_unit``, ``rate_unit`` (with a phase in which a Hard namespace deep in debt has its pieces admitted free, checked against no bucket charge and no window bytes), ``track_unit``, ``track_unit_delete`` (SQs deleted in turn under traffic, counting commands cut after a piece, taken out of a queue by the scrub, and grants dropped or admitted free), ``track_unit_reduced``, ``walk_unit``, ``dmov_unit``, ``dmov_unit_seed7``, ``dmov_buf_unit``, ``dmov_cmp_unit``, ``dmov_hsched_unit`` and ``dmov_hsched_unit_backlog``, ``dmov_hsched_unit_gate`` (the host-out round robin against a model, with 3,000 pieces over seven tenants, or two tenants with first blocks landing up to 1,500 cycles after grant. The testbench plays host-out and both builders: it pauses two in three held turns of pieces that did not fail, reports each turn's end 1 to 30 cycles after it took the turn, takes some of the piece's segments, and hands back a random remainder of the last one it took, so the checks cover the resumed start block, the hold flag and every segment of a resumed turn, the rest first), ``media_unit``, ``cpl_unit``, and the lock table tests below
+     - ``lib_ram``, ``lib_fifo``, ``regs_unit`` (with MCL writes around its ceiling of 131,071), ``qctx_unit``, ``fetch_hif_s1``, ``fetch_hif_s7``, ``decode_unit``, ``rate_unit`` (with a phase in which a Hard namespace deep in debt has its pieces admitted free, checked against no bucket charge and no window bytes), ``track_unit``, ``track_unit_delete`` (SQs deleted in turn under traffic, counting commands cut after a piece, taken out of a queue by the scrub, and grants dropped or admitted free, and checking that every namespace loads its commands in arrival order less those taken out), ``track_unit_reduced``, ``walk_unit``, ``dmov_unit``, ``dmov_unit_seed7``, ``dmov_buf_unit``, ``dmov_cmp_unit``, ``dmov_hsched_unit`` and ``dmov_hsched_unit_backlog``, ``dmov_hsched_unit_gate`` (the host-out round robin against a model, with 3,000 pieces over seven tenants, or two tenants with first blocks landing up to 1,500 cycles after grant. The testbench plays host-out and both builders: it pauses two in three held turns of pieces that did not fail, reports each turn's end 1 to 30 cycles after it took the turn, takes some of the piece's segments, and hands back a random remainder of the last one it took, so the checks cover the resumed start block, the hold flag and every segment of a resumed turn, the rest first), ``media_unit``, ``cpl_unit``, and the lock table tests below
 
 Random tests
 ~~~~~~~~~~~~

@@ -1045,6 +1045,39 @@ module tb_track;
     end
   end
 
+  // Check that each namespace loads its commands in arrival order, less those the scrub took out
+  int arrival[NUM_NS][$];
+  int loads_checked;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_queue.enq_valid) arrival[int'(dut.u_queue.enq_ns)].push_back(int'(dut.u_queue.enq_slot));
+      if (dut.u_queue.scrub_abort_valid && dut.u_queue.scrub_abort_ready) begin
+        int ns;
+        int found;
+        ns = int'(dut.u_queue.scrub_ns);
+        found = -1;
+        foreach (arrival[ns][i]) if (found < 0 && arrival[ns][i] == int'(dut.u_queue.scrub_abort_slot)) found = i;
+        if (found < 0) fail($sformatf("scrub took out slot %0d, which does not wait in namespace %0d",
+                                      dut.u_queue.scrub_abort_slot, ns));
+        else arrival[ns].delete(found);
+      end
+      if (dut.u_queue.load_valid) begin
+        int ns;
+        ns = int'(dut.u_queue.load_ns);
+        if (arrival[ns].size() == 0) begin
+          fail($sformatf("namespace %0d loaded slot %0d with none waiting", ns, dut.u_queue.load.slot));
+        end else begin
+          if (arrival[ns][0] != int'(dut.u_queue.load.slot))
+            fail($sformatf("namespace %0d loaded slot %0d ahead of slot %0d", ns, dut.u_queue.load.slot,
+                           arrival[ns][0]));
+          void'(arrival[ns].pop_front());
+          loads_checked++;
+        end
+      end
+    end
+  end
+
   // Note the commands of an SQ as it starts being deleted, and count the grants dropped for them
   always @(posedge clk) begin
     if (rst_n && dut.u_split.gnt_drop) dropped_grants++;
@@ -1173,8 +1206,8 @@ module tb_track;
       end
     join
     drain(200000);
-    $display("phase delete done: %0d completed, %0d ended for deletion (%0d cut after a piece, %0d taken out of a queue), %0d grants dropped, %0d granted free, errors so far %0d",
-             completed, deletions, cut_commands, scrubbed, dropped_grants, free_grants, errors);
+    $display("phase delete done: %0d completed, %0d ended for deletion (%0d cut after a piece, %0d taken out of a queue), %0d grants dropped, %0d granted free, %0d loads in arrival order, errors so far %0d",
+             completed, deletions, cut_commands, scrubbed, dropped_grants, free_grants, loads_checked, errors);
     if (scrubbed == 0) fail("no waiting command was taken out of its namespace queue");
     if (cut_commands == 0) fail("no command was cut after issuing a piece");
     if (deletions == 0) fail("no command ended for SQ deletion");
