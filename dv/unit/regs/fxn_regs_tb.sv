@@ -495,6 +495,35 @@ module fxn_regs_tb;
     write(17'h1000, 32'h1);
     expect_event(EVT_DB_INVALID_REG, 0);
 
+    // Hold the stop with commands left, and write CC.EN back to 1 meanwhile
+    $display("regs test: CC.EN written back during a stop");
+    write(17'h0014, 32'h0000_0001);
+    wait_ready(1);
+    expect_event(EVT_CTRL_READY, 0);
+    ctrl_idle = 1'b0;
+    write(17'h0014, 32'h0000_0000);
+    repeat (4) @(negedge clk);
+    write(17'h0014, 32'h0000_0001);
+    repeat (50) @(negedge clk);
+    expect_read(17'h001C, 32'h0000_0001);
+    if (!ctrl_stop) begin
+      $error("I/O commands no longer stopped after CC.EN was written back during the stop");
+      errors++;
+    end
+    ctrl_idle = 1'b1;
+    expect_event(EVT_CTRL_STOPPED, 0);
+    expect_event(EVT_CTRL_CLEARED, 0);
+    expect_event(EVT_CTRL_READY, 0);
+    wait_ready(1);
+    if (ctrl_stop) begin
+      $error("I/O commands still stopped after the controller was enabled again");
+      errors++;
+    end
+    write(17'h0014, 32'h0000_0000);
+    wait_ready(0);
+    expect_event(EVT_CTRL_STOPPED, 0);
+    expect_event(EVT_CTRL_CLEARED, 0);
+
     // Vector 5 still holds its entry in the table RAM, which has no reset. After a reset
     // the entry must read zero, even once only its mask word has been written.
     $display("regs test: MSI-X table after reset");
