@@ -491,7 +491,8 @@ written. The table gives the outcome by stage.
      - Its one deallocate piece is still issued, without waiting for tokens. Once
        its ranges have been checked, it sends no further deallocate request,
        waits for those already sent, and ends with Command Aborted due to SQ
-       Deletion. The requests sent keep their effect
+       Deletion, or with the status of a request that failed first. The
+       requests sent keep their effect
    * - Copy whose list is being checked
      - Cut once the check ends. A Copy whose list fails ends with the status of
        the check
@@ -506,8 +507,10 @@ An aborted or cut command ends with Command Aborted due to SQ Deletion (generic
 08h, DNR clear). This is the status the NVM Express Base Specification gives to
 the commands still outstanding when the host deletes the I/O SQs, which its
 shutdown and reset procedures do. A cut command gets this status even when one of
-its issued pieces failed, and a cut Write or Copy may have written some of its
-blocks to the media. The piece requests that the tracker had already sent to the
+its issued pieces failed. A cut Write or Copy may have written the blocks of its
+issued pieces to the media, and a cut Read may have written them to host memory.
+Pieces are issued in block order, so these blocks run from the first block of the
+command, and no later block is touched. The piece requests that the tracker had already sent to the
 rate limiter for a cut or aborted command are admitted without tokens, ahead of
 every other namespace, and are not charged to any bucket or to the admission
 window (see Admission and isolation).
@@ -548,10 +551,9 @@ its command outstanding, so the host must free CQ entries for the shutdown to
 complete. A message still coalescing when SHST becomes 10b is sent when it falls
 due. SHST then stays 10b until SHN is cleared, even if the host rings more
 doorbells, which the NVMe base specification leaves undefined, and the commands
-fetched after that run normally. Clearing SHN sets
-SHST back to 00b. SHST changes only while the controller is enabled, so a
-controller reset started during a shutdown leaves it as it was until SHN is
-cleared.
+fetched after that run normally. Clearing SHN sets SHST back to 00b. SHST changes
+only while the controller is enabled, so a controller reset started during a
+shutdown leaves it as it was until SHN is cleared.
 
 Stop bound
 ^^^^^^^^^^
