@@ -380,7 +380,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     table's format, rather than drawn by `dv/mutants/draw.sh`, which picks lines
     at random across a whole unit.
 19. `fxn_dmov.sv` holds about 1,100 lines of logic and `fxn_track_split.sv`
-    about 690, most of them port connections and per-namespace state, past the 600
+    about 715, most of them port connections and per-namespace state, past the 600
     lines of logic after which a module is split. Lines of logic here leave out
     blank lines, comments and simulation checks. `fxn_media`, `fxn_regs` and
     `fxn_track_event` have been split along their stages, into `fxn_media_land`
