@@ -453,7 +453,7 @@ Host window registers
 Doorbell words read 0. MSI-X table entries reset to address 0, data 0 and mask 1.
 There are 129 vectors, one per queue pair. Table entries past the last vector and
 PBA bits past the last vector read 0. In the firmware window, words of a namespace
-entry past +0x2C and of a tenant entry at +0xC are unmapped.
+entry past +0x2C are unmapped.
 
 Controller enable
 ~~~~~~~~~~~~~~~~~

@@ -297,7 +297,7 @@ module fxn_regs_tb;
     expect_read(FW + 17'h1800, 32'd16);
     expect_read(FW + 17'h1804, 32'd512);
     expect_read(FW + 17'h1808, 32'd40960);
-    expect_read(FW + 17'h180C, 32'h0, 3'b000, AXI_RESP_SLVERR);
+    expect_read(FW + 17'h180C, 32'd131072);
     expect_read(17'h2000 + 16 * 7 + 12, 32'h1);
     expect_read(17'h2000 + 16 * 7, 32'h0);
     expect_read(17'h2000 + 16 * 200, 32'h0);
