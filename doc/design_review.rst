@@ -258,7 +258,7 @@ Review of controller stop and SQ deletion under load
      - CC.EN is written back to 1 twenty cycles after it cleared. If the stop followed the register bit, a command of another SQ waiting behind a Hard-limited one would no longer be scrubbed and the stop would wait for tokens.
      - medium
      - No design change was needed. ``ctrl_stop`` follows the controller's own enable state, which stays low from CC.EN clear until the controller is enabled again after CSTS.RDY cleared. The design guide now says so.
-     - Unit test ``regs_unit``: CC.EN is written back to 1 while the stop waits for commands, and the stop output stays high until the controller has been enabled again. ``regs_unit`` as a whole fails two older checks of the tenant table's word at +0xC, which are not part of this change.
+     - Unit test ``regs_unit``: CC.EN is written back to 1 while the stop waits for commands, and the stop output stays high until the controller has been enabled again.
    * - R43
      - A shutdown or an SQ delete waits for a completion parked on a full CQ that the host frees after 1.1 million cycles, or an instance reset's drain acknowledge is held. The progress checks would fire although the specification sets no time for either.
      - medium
