@@ -12,6 +12,8 @@
       "reset_instance": budget = 300000;
       "admin_data": budget = 300000;
       "cvs_ctrl_reset": budget = 600000;
+      "stop_hard": budget = 400000;
+      "stop_dsm": budget = 200000;
       default: return 0;
     endcase
     return 1;
@@ -35,6 +37,8 @@
       "sq_fetch_error_recreate": test_sq_fetch_error_recreate();
       "admin_data": test_admin_data();
       "cvs_ctrl_reset": test_cvs_ctrl_reset();
+      "stop_hard": test_stop_hard();
+      "stop_dsm": test_stop_dsm();
       default: found = 0;
     endcase
   endtask
@@ -678,8 +682,17 @@
     fxn_tb_cmd commands[$];
     fxn_tb_cmd cmd;
     bit [31:0] status;
+    bytes_t buffers[int][$];
     basic_setup(0, 0, 0, 64);
     fill_stages(commands);
+
+    // Every I/O command still running may be cut by the shutdown
+    foreach (commands[i]) begin
+      if (commands[i].done) continue;
+      commands[i].allow(StAbortSqDeletion);
+      if (commands[i].opcode == OpRead)
+        for (int unsigned b = 0; b <= commands[i].nlb; b++) buffers[i].push_back(env.host_block(commands[i], b));
+    end
 
     env.note("set CC.SHN with commands in every stage");
     lite_write(RegCc, 32'h0046_4001);
@@ -697,6 +710,9 @@
     wait_csts(32'h9, 32'hD, 4000, 20);
     foreach (commands[i])
     if (!commands[i].done) env.fail($sformatf("%s has no CQE after shutdown", commands[i].describe()));
+    foreach (buffers[i]) expect_untouched(commands[i], buffers[i]);
+    foreach (commands[i]) if (commands[i].opcode == OpWrite) expect_untouched(commands[i], buffers[i]);
+    env.note($sformatf("%0d commands aborted by the shutdown", env.status_count[StAbortSqDeletion]));
 
     env.note("doorbells after shutdown complete run normally and SHST stays 10b");
     env.host_read_latency = 60;
@@ -856,27 +872,180 @@
     lite_write(FwQcmdOp, op);
   endtask
 
-  // A command aborted for SQ deletion must have touched neither the media nor its host buffer
+  // A command aborted for SQ deletion or a stop may have moved the blocks of the pieces it issued
+  // before it was cut, which are a run from its first block. Every later block is untouched.
   function automatic void expect_untouched(fxn_tb_cmd cmd, bytes_t buffer[$]);
+    int unsigned first_old = cmd.nlb + 1;
     if (!cmd.validated || cmd.status != StAbortSqDeletion) return;
     for (int unsigned b = 0; b <= cmd.nlb; b++) begin
+      bit is_new = 0;
       if (cmd.opcode == OpWrite) begin
         bytes_t now = env.media_block(cmd.ns_index, cmd.slba + b);
         bytes_t others[$];
         bit fits = env.same_bytes(now, cmd.old_image[b]);
         env.racing_images(cmd, cmd.slba + b, others);
         foreach (others[o]) if (env.same_bytes(now, others[o]) && !env.same_bytes(now, cmd.write_image[b])) fits = 1;
-        if (!fits) begin
-          env.fail($sformatf("%s ended with %s but wrote block %0d", cmd.describe(),
-                             status_name(cmd.status), cmd.slba + b));
+        if (!fits && env.same_bytes(now, cmd.write_image[b])) begin
+          is_new = 1;
+          fits = 1;
+        end
+        if (!fits || (is_new && first_old <= cmd.nlb)) begin
+          env.fail($sformatf("%s ended with %s but wrote block %0d%s", cmd.describe(),
+                             status_name(cmd.status), cmd.slba + b, fits ? " after an unwritten one" : ""));
           return;
         end
-      end else if (cmd.opcode == OpRead && !env.same_bytes(env.host_block(cmd, b), buffer[b])) begin
-        env.fail($sformatf("%s ended with %s but wrote host block %0d", cmd.describe(), status_name(cmd.status), b));
-        return;
+      end else if (cmd.opcode == OpRead) begin
+        is_new = !env.same_bytes(env.host_block(cmd, b), buffer[b]);
+        if (is_new && first_old <= cmd.nlb) begin
+          env.fail($sformatf("%s ended with %s but wrote host block %0d after an unwritten one",
+                             cmd.describe(), status_name(cmd.status), b));
+          return;
+        end
       end
+      if (!is_new && first_old > cmd.nlb) first_old = b;
     end
   endfunction
+
+  // Delete an SQ, then clear CC.EN, while a Hard byte limit of one 4 KiB piece in about a million
+  // cycles holds commands of another SQ ahead of them. Neither may wait for tokens.
+  task automatic test_stop_hard();
+    /*verilator no_inline_task*/
+    localparam longint unsigned StopBound = 64'd1 << 21;
+    fxn_tb_cmd cmd;
+    fxn_tb_cmd deleted[$];
+    fxn_tb_cmd kept[$];
+    longint unsigned start;
+    basic_setup(1, 0, 0, 64);
+    create_sq(2, 64, 1, 0);
+    set_namespace(1, 1, 0, 0, 0, 4096);
+    env.preload_blocks(0, 0, 1024);
+    env.preload_blocks(1, 0, 2048);
+    set_rate(0, 1, 16, 16, 4, 0);
+    set_rate(1, 1, 16, 16, 4, 0);
+
+    env.note("SQ 2 commands take the Hard namespace first, SQ 1 commands wait behind them");
+    cmd = make_io(2, OpRead, 1, 0, 63);
+    submit(cmd, 1);
+    kept.push_back(cmd);
+    cmd = make_io(2, OpWrite, 1, 100, 7);
+    submit(cmd, 1);
+    kept.push_back(cmd);
+    repeat (800) @(posedge clk);
+    cmd = make_io(1, OpWrite, 1, 200, 7);
+    submit(cmd, 0);
+    deleted.push_back(cmd);
+    cmd = make_blocks(1, OpVerify, 1, 300, 255);
+    submit(cmd, 0);
+    deleted.push_back(cmd);
+    cmd = make_io(1, OpRead, 1, 600, 15);
+    submit(cmd, 1);
+    deleted.push_back(cmd);
+    cmd = make_io(2, OpRead, 1, 700, 7);
+    submit(cmd, 1);
+    kept.push_back(cmd);
+    repeat (800) @(posedge clk);
+    foreach (deleted[i]) begin
+      deleted[i].allowed.delete();
+      deleted[i].allow(StAbortSqDeletion);
+    end
+
+    env.note("delete SQ 1 while its commands wait for tokens behind SQ 2");
+    start = env.cycle;
+    qcmd_start(QopDeleteSq, 1);
+    expect_event(EvSqDeleted, 1, int'(StopBound));
+    env.note($sformatf("SQ 1 deleted %0d cycles after the delete was written", env.cycle - start));
+    expect_event(EvQcmdDone, {4'(QstDone), 1'b0, 3'(QopDeleteSq), 8'd1});
+    env.sqs[1].exists = 0;
+    foreach (deleted[i])
+    if (!deleted[i].done) env.fail($sformatf("%s has no CQE after its SQ was deleted", deleted[i].describe()));
+    foreach (kept[i])
+    if (kept[i].done)
+      env.fail($sformatf("%s completed although it waits for tokens", kept[i].describe()));
+
+    env.note("clear CC.EN with a Verify of 2,048 blocks on a second Hard namespace, one piece issued");
+    cmd = make_blocks(2, OpVerify, 2, 0, 2047);
+    submit(cmd, 1);
+    cmd.may_vanish = 1;
+    foreach (kept[i]) kept[i].may_vanish = 1;
+    repeat (800) @(posedge clk);
+    env.discard_completions = 1;
+    start = env.cycle;
+    lite_write(RegCc, 32'h0046_0000);
+    wait_csts(0, 1, 15000, 20);
+    env.note($sformatf("CSTS.RDY cleared %0d cycles after CC.EN", env.cycle - start));
+    if (env.cycle - start >= StopBound)
+      env.fail($sformatf("CSTS.RDY cleared after %0d cycles, bound %0d", env.cycle - start, StopBound));
+    forget_outstanding();
+    foreach (env.sqs[q]) env.sqs[q].exists = 0;
+    foreach (env.cqs[q]) env.cqs[q].exists = 0;
+    expect_event(EvCtrlStopped, 0, 20000);
+    expect_event(EvCtrlCleared, 0, 20000);
+
+    env.note("enable again without the limit");
+    env.discard_completions = 0;
+    lite_write(FwNamespace + 'h18, 0);
+    lite_write(FwNamespace + 64 + 'h18, 0);
+    host_enable();
+    create_cq(1, 64, 1, 1);
+    create_sq(1, 64, 1, 0);
+    env.sqs[1].next_cid = 3000;
+    write_read(1, 1, 900, 7);
+    wait_idle();
+  endtask
+
+  // Delete the SQ of a deallocate of 256 ranges of 65,536 blocks once its first request is out.
+  // It must stop sending, end with Command Aborted due to SQ Deletion and leave later ranges alone.
+  task automatic test_stop_dsm();
+    /*verilator no_inline_task*/
+    localparam int unsigned RangeCount = 256;
+    localparam longint unsigned RangeBlocks = 65536;
+    fxn_tb_source_range ranges[$];
+    fxn_tb_cmd cmd;
+    int earlier;
+    int sent;
+    int at_delete;
+    longint unsigned start;
+    basic_setup();
+    set_namespace(1, 0, 0, 0, 0, RangeCount * RangeBlocks);
+    for (int r = 0; r < RangeCount; r++) begin
+      env.preload_blocks(1, r * RangeBlocks, 1);
+      ranges.push_back(cvs.source_range(r * RangeBlocks, RangeBlocks));
+    end
+    env.media_write_latency = 2000;
+    earlier = cvs.media_requests.exists(MediaDeallocate) ? cvs.media_requests[MediaDeallocate] : 0;
+
+    env.note("deallocate 256 ranges of 65,536 blocks, 2,000 cycles a request");
+    cmd = make_dsm(1, 2, ranges);
+    submit(cmd, 1);
+    cmd.allowed.delete();
+    cmd.allow(StAbortSqDeletion);
+    start = env.cycle;
+    do @(posedge clk);
+    while ((cvs.media_requests.exists(MediaDeallocate) ? cvs.media_requests[MediaDeallocate] : 0) == earlier
+           && env.cycle < start + 50000);
+    at_delete = cvs.media_requests[MediaDeallocate] - earlier;
+    if (at_delete == 0) env.fail("no deallocate request reached the media");
+
+    env.note("delete SQ 1 once the first request is out");
+    start = env.cycle;
+    qcmd_start(QopDeleteSq, 1);
+    expect_event(EvSqDeleted, 1, 100000);
+    env.note($sformatf("SQ 1 deleted %0d cycles after the delete was written", env.cycle - start));
+    expect_event(EvQcmdDone, {4'(QstDone), 1'b0, 3'(QopDeleteSq), 8'd1});
+    env.sqs[1].exists = 0;
+    if (!cmd.done) env.fail($sformatf("%s has no CQE after its SQ was deleted", cmd.describe()));
+    sent = cvs.media_requests[MediaDeallocate] - earlier;
+    env.note($sformatf("%0d of %0d deallocate requests sent, %0d before the delete", sent, RangeCount,
+                       at_delete));
+    if (sent >= RangeCount) env.fail("the deallocate was not cut");
+    for (int r = 0; r < RangeCount; r++) begin
+      if (env.block_deallocated(1, r * RangeBlocks) != (r < sent)) begin
+        env.fail($sformatf("range %0d is %s after %0d requests were sent", r,
+                           (r < sent) ? "still allocated" : "deallocated", sent));
+        break;
+      end
+    end
+  endtask
 
   task automatic test_sq_delete_stages();
     /*verilator no_inline_task*/

@@ -122,11 +122,13 @@ module fxn_top
 
   // Controller state
   logic ctrl_en;
+  logic ctrl_stop;
   logic ctrl_clear;
   logic ctrl_clear_done;
   logic ctrl_idle;
   logic fetch_idle;
   logic msix_idle;
+  logic cq_parked;
   logic [CFG.num_qp-1:0] rate_abort;
 
   // Register block to queue context
@@ -238,6 +240,8 @@ module fxn_top
   logic piece_gnt_valid;
   logic piece_gnt_ready;
   ns_t piece_gnt_ns;
+  logic piece_gnt_free;
+  logic [CFG.num_ns-1:0] free_ns;
   logic trk_cpl_valid;
   logic barrier_raise_valid;
   logic barrier_raise_ready;
@@ -338,9 +342,9 @@ module fxn_top
   assign med_req_op = med_req_op_enum;
   assign med_rsp_status_enum = media_status_e'(med_rsp_status);
 
-  // Treat a controller reset as the deletion of every SQ at the rate limiter's intake, so
-  // commands not yet queued in the tracker are aborted rather than run
-  assign rate_abort = sq_deleting | {CFG.num_qp{!ctrl_en}};
+  // Treat a controller reset or a shutdown as the deletion of every SQ at the rate limiter's
+  // intake and in the tracker, so no command waits for tokens
+  assign rate_abort = sq_deleting | {CFG.num_qp{ctrl_stop}};
 
   // Hold the stop sequence for MSI-X messages as well as commands
   assign ctrl_idle = fetch_idle && msix_idle;
@@ -385,6 +389,8 @@ module fxn_top
       .qcmd_rsp_valid(qcmd_rsp_valid),
       .qcmd_rsp(qcmd_rsp),
       .ctrl_en(ctrl_en),
+      .ctrl_stop(ctrl_stop),
+      .progress_hold(cq_parked || med_drain_req),
       .ctrl_clear(ctrl_clear),
       .ctrl_clear_done(ctrl_clear_done),
       .ctrl_idle(ctrl_idle),
@@ -632,6 +638,7 @@ module fxn_top
       .io_cfg(io_cfg),
       .sq_deleting(rate_abort),
       .tenant_hold(tenant_hold),
+      .free_ns(free_ns),
       .adm_req_valid(adm_req_valid),
       .adm_req_ready(adm_req_ready),
       .adm_req(adm_req),
@@ -643,6 +650,7 @@ module fxn_top
       .piece_gnt_valid(piece_gnt_valid),
       .piece_gnt_ready(piece_gnt_ready),
       .piece_gnt_ns(piece_gnt_ns),
+      .piece_gnt_free(piece_gnt_free),
       .win_release_valid(win_release_valid),
       .win_release_bytes(win_release_bytes)
   );
@@ -692,6 +700,8 @@ module fxn_top
       .piece_gnt_valid(piece_gnt_valid),
       .piece_gnt_ready(piece_gnt_ready),
       .piece_gnt_ns(piece_gnt_ns),
+      .piece_gnt_free(piece_gnt_free),
+      .free_ns(free_ns),
       .win_release_valid(win_release_valid),
       .win_release_bytes(win_release_bytes),
       .piece_valid(piece_valid),
@@ -791,6 +801,7 @@ module fxn_top
       .clk(clk),
       .rst_n(sync_rst_n),
       .ns_cfg(ns_cfg),
+      .sq_deleting(rate_abort),
       .ctx_valid(ctx_valid),
       .ctx(ctx),
       .piece_valid(space_valid),
@@ -1123,6 +1134,7 @@ module fxn_top
       .msix_bready(msix_bready),
       .msix_bresp(msix_bresp),
       .msix_idle(msix_idle),
+      .cq_parked(cq_parked),
       .evt_valid(cpl_evt_valid),
       .evt_ready(cpl_evt_ready),
       .evt(cpl_evt)

@@ -26,7 +26,7 @@ module fxn_regs_tb;
   logic qcmd_valid, qcmd_ready, qcmd_rsp_valid;
   qcmd_t qcmd;
   qcmd_rsp_t qcmd_rsp;
-  logic ctrl_en, ctrl_clear, ctrl_clear_done;
+  logic ctrl_en, ctrl_stop, ctrl_clear, ctrl_clear_done;
   logic ctrl_idle = 1'b1;
   ns_cfg_t ns_cfg[CFG.num_ns];
   tenant_cfg_t tenant_cfg[CFG.num_tenant];
@@ -95,6 +95,8 @@ module fxn_regs_tb;
       .qcmd_rsp_valid(qcmd_rsp_valid),
       .qcmd_rsp(qcmd_rsp),
       .ctrl_en(ctrl_en),
+      .ctrl_stop(ctrl_stop),
+      .progress_hold(1'b0),
       .ctrl_clear(ctrl_clear),
       .ctrl_clear_done(ctrl_clear_done),
       .ctrl_idle(ctrl_idle),
@@ -295,7 +297,7 @@ module fxn_regs_tb;
     expect_read(FW + 17'h1800, 32'd16);
     expect_read(FW + 17'h1804, 32'd512);
     expect_read(FW + 17'h1808, 32'd40960);
-    expect_read(FW + 17'h180C, 32'h0, 3'b000, AXI_RESP_SLVERR);
+    expect_read(FW + 17'h180C, 32'd131072);
     expect_read(17'h2000 + 16 * 7 + 12, 32'h1);
     expect_read(17'h2000 + 16 * 7, 32'h0);
     expect_read(17'h2000 + 16 * 200, 32'h0);
@@ -313,6 +315,25 @@ module fxn_regs_tb;
     write(FW + 17'h2000 + 4 * 128, 32'h0001_0A05);
     if (vec_cfg[128].threshold != 8'h05 || vec_cfg[128].time_units != 8'h0A || !vec_cfg[128].coal_disable) begin
       $error("vector 128 configuration not driven");
+      errors++;
+    end
+
+    // Check MCL against its 131,071-block ceiling
+    $display("regs test: MCL ceiling");
+    write(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'd131071);
+    expect_read(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'd131071);
+    write(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'd131072);
+    expect_read(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'd131071);
+    write(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'd100);
+    expect_read(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'd100);
+    write(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'h0003_0000, 4'b0100);
+    expect_read(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'd131071);
+    write(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'h0001_0000, 4'b0100);
+    expect_read(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'h0001_FFFF);
+    write(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'hFFFF_FFFF);
+    expect_read(FW + 17'h1000 + 64 * 5 + 17'h2C, 32'd131071);
+    if (ns_cfg[5].mcl != 32'd131071) begin
+      $error("namespace 5 MCL driven as %0d", ns_cfg[5].mcl);
       errors++;
     end
 
@@ -446,16 +467,62 @@ module fxn_regs_tb;
     expect_read(FW + 17'h0010, 32'h0);
 
     $display("regs test: shutdown and controller disable");
+    if (ctrl_stop) begin
+      $error("I/O commands stopped while the controller is enabled");
+      errors++;
+    end
     write(17'h0014, 32'h0000_4001);
     repeat (4) @(negedge clk);
     expect_read(17'h001C, 32'h0000_0009);
+    if (ctrl_stop) begin
+      $error("I/O commands still stopped after shutdown complete");
+      errors++;
+    end
     write(17'h0014, 32'h0000_0000);
+    @(negedge clk);
+    if (!ctrl_stop) begin
+      $error("I/O commands not stopped after CC.EN cleared");
+      errors++;
+    end
     wait_ready(0);
+    if (!ctrl_stop) begin
+      $error("I/O commands not stopped while the controller is disabled");
+      errors++;
+    end
     expect_event(EVT_CTRL_STOPPED, 0);
     expect_event(EVT_CTRL_CLEARED, 0);
     expect_read(FW + 17'h0004, 32'd0);
     write(17'h1000, 32'h1);
     expect_event(EVT_DB_INVALID_REG, 0);
+
+    // Hold the stop with commands left, and write CC.EN back to 1 meanwhile
+    $display("regs test: CC.EN written back during a stop");
+    write(17'h0014, 32'h0000_0001);
+    wait_ready(1);
+    expect_event(EVT_CTRL_READY, 0);
+    ctrl_idle = 1'b0;
+    write(17'h0014, 32'h0000_0000);
+    repeat (4) @(negedge clk);
+    write(17'h0014, 32'h0000_0001);
+    repeat (50) @(negedge clk);
+    expect_read(17'h001C, 32'h0000_0001);
+    if (!ctrl_stop) begin
+      $error("I/O commands no longer stopped after CC.EN was written back during the stop");
+      errors++;
+    end
+    ctrl_idle = 1'b1;
+    expect_event(EVT_CTRL_STOPPED, 0);
+    expect_event(EVT_CTRL_CLEARED, 0);
+    expect_event(EVT_CTRL_READY, 0);
+    wait_ready(1);
+    if (ctrl_stop) begin
+      $error("I/O commands still stopped after the controller was enabled again");
+      errors++;
+    end
+    write(17'h0014, 32'h0000_0000);
+    wait_ready(0);
+    expect_event(EVT_CTRL_STOPPED, 0);
+    expect_event(EVT_CTRL_CLEARED, 0);
 
     // Vector 5 still holds its entry in the table RAM, which has no reset. After a reset
     // the entry must read zero, even once only its mask word has been written.

@@ -40,7 +40,8 @@ through `sw/fxn_regs.h`.
 ## Features that work
 
 - Host registers (CAP, VS, CC, CSTS, AQA, ASQ, ACQ), doorbells with checks and
-  firmware events, MSI-X table and PBA, controller enable, disable and shutdown.
+  firmware events, MSI-X table and PBA, controller enable, disable and shutdown,
+  which cut every I/O command at its next piece so that no stop waits for tokens.
 - Reset of one instance while a shared media backend keeps running: after every
   reset the media port drains the instance's old requests through a request and
   acknowledge handshake before it sends new ones.
@@ -51,8 +52,9 @@ through `sw/fxn_regs.h`.
 - 129 queue pairs with fetch bursts of up to 8 entries, 16 fetches in flight,
   admin, urgent and weighted round robin arbitration with tenant-first order,
   slot quotas with a reserve slot for fused second halves, fetch error isolation,
-  and SQ deletion under traffic, which aborts every command of the SQ that has not
-  issued a piece without waiting for its namespace's tokens.
+  and SQ deletion under traffic, which cuts every command of the SQ at its next
+  piece, admits its requested pieces without tokens or charge, and takes its
+  waiting commands out of their namespace queues.
 - Decode and validation of every I/O command in a fixed check order, including
   namespace ownership by tenant, zero-based NLB range checks, MDTS and PRP
   offsets, PRINFO checks, and fused pairs held and admitted as one command.
@@ -163,13 +165,13 @@ cells. The flow, its constraints and its results are described in
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,055 against 2,066 cycles, 1.48 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_zeroes_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.18% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.8% of branches, every unit at 95.9% or more, every cover point of the corner cases hit, in one run of the whole list (170 passed, 4 known-failing) | `make coverage` |
-| Rate limiter synthesis alone at the slow corner | 450 MHz | 88,557 cells, 18,536 registers, 2,222 ps met with 12 ps to spare by the synthesis estimate | `make synth TOP=fxn_rate` |
+| Rate limiter synthesis alone at the slow corner | 450 MHz | 90,025 cells, 18,564 registers, 2,222 ps met with 20 ps to spare by the synthesis estimate, with the free admission of stopped commands | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
 | Full design synthesis at the slow corner | 450 MHz | 1,254,737 cells, 276,833 registers, 2,222 ps met with 13 ps to spare by the synthesis estimate, measured before the Copy engine's event stage fix | `make synth` |
 | `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 180.8 and 539.4 ps, hold 54.2 and 13.2 ps, none, none, proved (54,930 cells routed) | `make pnr UNIT=fxn_hif JOBS=3` |
 | `fxn_decode` laid out, the same figures | the same | setup 189.2 and 550.9 ps, hold 48.6 and 10.0 ps, none, none, proved (38,717 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
 | `fxn_pi` laid out, the same figures | the same | setup 446.5 and 675.1 ps, hold 50.5 and 12.0 ps, none, none, proved (29,393 cells routed) | `make pnr UNIT=fxn_pi JOBS=3` |
-| `fxn_rate` laid out, the same figures | the same | setup 20.2 and 831.6 ps, hold 50.4 and 11.1 ps, none, none, proved (105,443 cells routed) | `make pnr UNIT=fxn_rate JOBS=3` |
+| `fxn_rate` laid out, the same figures | the same | setup 20.2 and 831.6 ps, hold 50.4 and 11.1 ps, none, none, proved (105,443 cells routed), before the free admission of stopped commands, and not laid out since | `make pnr UNIT=fxn_rate JOBS=3` |
 | `fxn_qctx` laid out, the same figures | the same | setup 256.1 and 661.3 ps, hold 42.8 and 14.2 ps, none, none, proved (46,150 cells routed, with the RAM macros aligned to the tracks) | `make pnr UNIT=fxn_qctx JOBS=3` |
 | `fxn_cpl` laid out, the same figures | the same | setup -26.5 and 591.3 ps, hold 21.9 and 15.4 ps, none, none, proved (104,616 cells routed). Setup fails at the slow corner on paths from the input `msix_function_mask` that carry hold buffers (known issue 10) | `make pnr UNIT=fxn_cpl JOBS=3` |
 | `fxn_fetch` laid out, the same figures | the same | setup 13.7 and 825.3 ps, hold 52.9 and 8.8 ps, none, 3 (one M5 end-of-line fault between two macro pin vias), proved (81,017 cells routed) | `make pnr UNIT=fxn_fetch JOBS=3` |
@@ -228,13 +230,15 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    reads in flight (see Host transfers in `doc/interface.rst`), so a list of many
    small Data Blocks moves far below the host port's rate.
 3. The testbench has one instance, so a reset of one instance beside another
-   instance's traffic on the same backend is not run. A command that has issued a
-   piece when CC.EN clears runs to its end within its namespace's rate limits, so
-   a controller reset can wait for one command's pieces at the Hard rate. A
-   Verify and a Write Zeroes with PRACT set are not bounded by MDTS and can
-   cover 65,536 blocks, so at a low Hard rate either can keep CSTS.RDY set past
-   CAP.TO (20 s). Their pieces that have not been requested yet are not
-   cancelled at a controller reset.
+   instance's traffic on the same backend is not run. A controller reset, a
+   shutdown and an SQ delete end within 2^21 cycles only under the conditions of
+   the stop bound (see Controller enable in `doc/interface.rst`), and the bound is
+   checked in simulation by the register block's progress checks, not proved. No
+   test builds its worst case of issued pieces taking one lock bucket in turn.
+   `stop_hard` checks an SQ delete and a controller reset under a Hard limit, and
+   `stop_dsm` the cut of a long deallocation, but only with short queues behind
+   the limited commands. A cut Write or Copy leaves the blocks of its issued
+   pieces written.
 4. Read data goes to the host in 4 KiB turns by tenant, pieces wait for buffer
    credit in lists by tenant, and host-in issues the host reads of write pieces by
    tenant in 4 KiB turns and retires their landing slots by tenant. Host-in still
@@ -252,12 +256,13 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    The wait after the media request comes from the testbench's media model, which
    served ready reads in random packet order (issue 42).
 6. The tracker requests two pieces of a namespace ahead of their admission, and
-   those pieces still run when their command fails. When an SQ is deleted, the
-   pieces already requested for its commands that have issued nothing are still
-   admitted and charged to their namespace's buckets before they are dropped, and
-   a command of the deleted SQ that waits behind commands of other SQs in its
-   namespace's queue is aborted only when it reaches the head. No listed test
-   checks how long a delete takes under a Hard limit.
+   those pieces still run when their command fails. A piece that the rate limiter
+   admitted just before a delete or a stop reached it stays charged (at most two
+   per namespace). The queue scrub holds every new command at the tracker's intake
+   while it rotates a namespace list, about 1,600 cycles for 512 waiting commands,
+   so a delete delays other tenants' new commands by up to that much. The formal
+   harness of the rate limiter ties its free admission input low, so free
+   admission is checked only in simulation.
 7. Lock concurrency is bounded by a namespace's bucket range. With one-block
    granules in 32 buckets, 128 KiB sequential 512 B + 8 B Writes reach 50% of the
    host port, because each piece holds its lock through the 450-cycle media write.
@@ -385,7 +390,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     table's format, rather than drawn by `dv/mutants/draw.sh`, which picks lines
     at random across a whole unit.
 19. `fxn_dmov.sv` holds about 1,100 lines of logic and `fxn_track_split.sv`
-    about 690, most of them port connections and per-namespace state, past the 600
+    about 715, most of them port connections and per-namespace state, past the 600
     lines of logic after which a module is split. Lines of logic here leave out
     blank lines, comments and simulation checks. `fxn_media`, `fxn_regs` and
     `fxn_track_event` have been split along their stages, into `fxn_media_land`
@@ -405,10 +410,8 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     sum of the caps, plus 11 chunks for every Copy and Dataset Management command
     that the slot quotas allow at once, below the buffer's 512 chunks less the
     chunks of its largest piece. No test fills the buffer with lists.
-22. A Copy whose destination run is longer than 131,071 blocks overflows the
-    tracker's block counts, so firmware must keep MCL below that. PRINFOW checks
-    are made as the sources land and again on the write stream, and the second
-    check can't fail for blocks that passed the first.
+22. PRINFOW checks of a Copy are made as the sources land and again on the write
+    stream, and the second check can't fail for blocks that passed the first.
 23. The full design meets the 2,222 ps clock with 13 ps to spare by the synthesis
     estimate, on the tree before the Copy engine's event stage fix, and that is
     the only timing of paths between units. Its latest path runs from the host
