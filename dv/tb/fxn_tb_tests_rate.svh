@@ -14,7 +14,7 @@
       "copy_hard": budget = 800000;
       "victim_read_flood_64k", "victim_write_flood_64k": budget = 2000000;
       "victim_64k_beside_4k_flood": budget = 1500000;
-      default: return 0;
+      default: return budget_isolation(name, budget);
     endcase
     return 1;
   endfunction
@@ -65,7 +65,7 @@
       "victim_64k_beside_4k_flood": fork
         test_victim_64k_beside_4k();
       join
-      default: found = 0;
+      default: run_test_isolation(name, found);
     endcase
   endtask
 
@@ -546,3 +546,4 @@
 
 `include "fxn_tb_large.svh"
 `include "fxn_tb_victim_turns.svh"
+`include "fxn_tb_isolation.svh"

@@ -1,0 +1,332 @@
+// Victims beside floods of capped Writes, fused pairs, Copies and large Writes
+
+  // Cycle budget of a test of this file
+  function automatic bit budget_isolation(input string name, output longint unsigned budget);
+    budget = 0;
+    case (name)
+      "victim_write_flood_caps": budget = 1200000;
+      "victim_caw_flood": budget = 1200000;
+      "victim_copy_flood": budget = 1500000;
+      "victim_512_beside_64k_writes": budget = 1200000;
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+  task automatic run_test_isolation(input string name, output bit found);
+    /*verilator no_inline_task*/
+    found = 1;
+    case (name)
+      "victim_write_flood_caps": fork
+        test_victim_write_flood_caps();
+      join
+      "victim_caw_flood": fork
+        test_victim_caw_flood();
+      join
+      "victim_copy_flood": fork
+        test_victim_copy_flood();
+      join
+      "victim_512_beside_64k_writes": fork
+        test_victim_512_beside_64k_writes();
+      join
+      default: found = 0;
+    endcase
+  endtask
+
+  localparam int IsolationSamples = 60;
+  localparam int IsolationWarmup = 10000;
+
+  // Flood tenant caps of the capped Write run: 64 chunks of buffer and 8 KiB of host reads
+  localparam int CappedCredit = 64;
+  localparam int CappedReadBytes = 8192;
+
+  // Fused pair flood: two one-block pairs waiting in each SQ, each on a block of its own
+  localparam int PairBlocks = 4096;
+  localparam int PairsPerQueue = 2;
+
+  // Copy flood: one Copy at a time in each flood namespace, four SQs each
+  localparam int CopyNamespaces = 16;
+  localparam int CopyRanges = 128;
+  localparam int CopySourceBlocks = 1024;
+  localparam int CopyDestFirst = 4096;
+  localparam int CopyDestSlots = 8;
+
+  // Count the victim's media writes as well as its reads
+  longint unsigned victim_write_cycle;
+
+  always @(posedge clk) begin
+    if (med_req_valid && med_req_ready && med_req_ns == 0 && med_req_op == 4'(MediaWrite))
+      victim_write_cycle = env.cycle;
+  end
+
+  // Time one 4 KiB Write at a time of namespace 1 from its doorbell write to its CQE
+  task automatic victim_writes_timed(int samples);
+    /*verilator no_inline_task*/
+    latencies.delete();
+    to_media.delete();
+    for (int i = 0; i < samples; i++) begin
+      fxn_tb_cmd cmd = make_io(1, OpWrite, 1, $urandom_range(0, 255), 0);
+      longint unsigned rung;
+      submit(cmd, 0);
+      victim_write_cycle = 0;
+      ring_sq(1);
+      rung = env.cycle;
+      while (!cmd.done) @(posedge clk);
+      latencies.push_back(cmd.done_cycle - rung);
+      to_media.push_back((victim_write_cycle > rung) ? victim_write_cycle - rung : cmd.done_cycle - rung);
+      env.release_host_buffers(cmd);
+      if (i % 20 == 19)
+        $display("[%0d] %0d victim Writes done, the last in %0d cycles", env.cycle, i + 1, latencies[i]);
+      repeat ($urandom_range(20, 200)) @(posedge clk);
+    end
+  endtask
+
+  // Report the solo and loaded 99th percentiles and check the ratio against the target
+  task automatic victim_verdict(longint unsigned solo[$], longint unsigned loaded[$]);
+    /*verilator no_inline_task*/
+    longint unsigned solo_p99 = percentile_99(solo);
+    longint unsigned loaded_p99 = percentile_99(loaded);
+    real ratio = real'(loaded_p99) / real'(solo_p99);
+    $display("[%0d] victim alone: mean %0.0f, 99th percentile %0d cycles", env.cycle, mean_of(solo),
+             solo_p99);
+    $display("[%0d] victim under the flood: mean %0.0f, 99th percentile %0d cycles, %0.2f times",
+             env.cycle, mean_of(loaded), loaded_p99, ratio);
+    figure({test_name, "_solo_p99"}, real'(solo_p99), "cycles", "reference", 1);
+    figure({test_name, "_loaded_p99"}, real'(loaded_p99), "cycles", "reference", 1);
+    figure({test_name, "_p99_ratio"}, ratio, "times", "<2", ratio < 2.0);
+  endtask
+
+  function automatic int isolation_samples();
+    int samples = IsolationSamples;
+    void'($value$plusargs("samples=%d", samples));
+    return samples;
+  endfunction
+
+  // Victim 4 KiB Writes beside 4 KiB Writes of a tenant with lowered buffer and read caps
+
+  task automatic test_victim_write_flood_caps();
+    /*verilator no_inline_task*/
+    longint unsigned solo[$];
+    longint unsigned flood_start;
+    int flood_done;
+    int samples = isolation_samples();
+    victim_setup();
+    set_tenant(1, 192, CappedCredit, CappedReadBytes);
+
+    $display("[%0d] victim alone: %0d queue-depth-1 4 KiB Writes", env.cycle, samples);
+    victim_writes_timed(samples);
+    solo = latencies;
+    $display("[%0d] victim alone: mean %0.0f cycles before its media write", env.cycle, mean_of(to_media));
+
+    $display("[%0d] flood of 4 KiB Writes over %0d SQs, flood tenant at %0d chunks and %0d bytes of host reads",
+             env.cycle, FloodQueues, CappedCredit, CappedReadBytes);
+    flood_on = 1;
+    fork
+      flood(OpWrite);
+    join_none
+    repeat (IsolationWarmup) @(posedge clk);
+    flood_start = env.cycle;
+    flood_done = env.completions;
+    victim_writes_timed(samples);
+    $display("[%0d] victim under the flood: mean %0.0f cycles before its media write, flood at %0.1f bytes a cycle",
+             env.cycle, mean_of(to_media),
+             4096.0 * real'(env.completions - flood_done - samples) / real'(env.cycle - flood_start));
+    flood_on = 0;
+    victim_verdict(solo, latencies);
+    wait_idle(400000);
+  endtask
+
+  // Victim 4 KiB Reads beside one-block fused Compare-and-Write pairs
+
+  fxn_tb_cmd pair_owner[PairBlocks];
+  int pair_next;
+  int pairs_sent;
+
+  // Keep a few pairs waiting in every flood SQ until flood_on clears
+  task automatic pair_flood();
+    /*verilator no_inline_task*/
+    fxn_tb_cmd sent[$];
+    while (flood_on) begin
+      for (int q = 0; q < FloodQueues && flood_on; q++) begin
+        fxn_tb_sq sq = env.sqs[2+q];
+        int in_queue = (sq.tail + sq.entries - sq.head) % sq.entries;
+        if (in_queue >= 2 * PairsPerQueue) continue;
+        for (int k = 0; k < PairsPerQueue; k++) begin
+          fxn_tb_cmd first;
+          fxn_tb_cmd second;
+          while (pair_owner[pair_next] != null && !pair_owner[pair_next].done) begin
+            pair_next = (pair_next + 1) % PairBlocks;
+            if (pair_next == 0) @(posedge clk);
+          end
+          caw(first, second, 2 + q, 2, pair_next, 0, 1, 0, k == PairsPerQueue - 1);
+          pair_owner[pair_next] = second;
+          sent.push_back(first);
+          sent.push_back(second);
+          pair_next = (pair_next + 1) % PairBlocks;
+          pairs_sent++;
+        end
+      end
+
+      // Drop the host buffers of finished pairs
+      while (sent.size() > 0 && sent[0].done) begin
+        env.release_host_buffers(sent[0]);
+        void'(sent.pop_front());
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic test_victim_caw_flood();
+    /*verilator no_inline_task*/
+    longint unsigned solo[$];
+    longint unsigned flood_start;
+    int pairs_before;
+    int mismatched = 0;
+    int samples = isolation_samples();
+    victim_setup();
+    set_atomicity(1, 0, 0, 0, 0, 0, 0);
+    env.preload_blocks(1, 0, PairBlocks);
+
+    $display("[%0d] victim alone: %0d queue-depth-1 4 KiB Reads", env.cycle, samples);
+    victim_reads_beside(samples, 1, 0);
+    solo = latencies;
+    $display("[%0d] victim alone: mean %0.0f cycles before its media read", env.cycle, mean_of(to_media));
+
+    $display("[%0d] flood of one-block fused Compare-and-Write pairs over %0d SQs", env.cycle, FloodQueues);
+    flood_on = 1;
+    fork
+      pair_flood();
+    join_none
+    repeat (IsolationWarmup) @(posedge clk);
+    flood_start = env.cycle;
+    pairs_before = pairs_sent;
+    victim_reads_beside(samples, 1, 0);
+    $display("[%0d] victim under the flood: mean %0.0f cycles before its media read, %0.1f flood requests at the media meanwhile, %0d pairs sent in %0d cycles",
+             env.cycle, mean_of(to_media), mean_of(other_pieces), pairs_sent - pairs_before,
+             env.cycle - flood_start);
+    flood_on = 0;
+    victim_verdict(solo, latencies);
+    wait_idle(400000);
+
+    // Every pair compared against the media as it stood, so every pair must have written
+    foreach (pair_owner[b])
+    if (pair_owner[b] != null && pair_owner[b].status != StSuccess) mismatched++;
+    if (mismatched != 0) env.fail($sformatf("%0d matching pairs did not write", mismatched));
+  endtask
+
+  // Victim 4 KiB Reads beside Copies of 128 one-block ranges in several namespaces
+
+  fxn_tb_cmd copy_running[CopyNamespaces];
+  int copy_slot[CopyNamespaces];
+  int copies_sent;
+
+  // A Copy of CopyRanges one-block sources, spread over the source region, into a slot of its own
+  function automatic fxn_tb_cmd flood_copy(int unsigned index, int unsigned sqid);
+    fxn_tb_source_range ranges[$];
+    longint unsigned sdlba = CopyDestFirst + CopyRanges * copy_slot[index];
+    for (int r = 0; r < CopyRanges; r++)
+    ranges.push_back(cvs.source_range(8 * r + $urandom_range(0, 7), 1));
+    copy_slot[index] = (copy_slot[index] + 1) % CopyDestSlots;
+    return make_copy(sqid, 2 + index, sdlba, ranges, $urandom_range(0, 1), 0, 0, 32 * $urandom_range(0, 127));
+  endfunction
+
+  // Keep one Copy outstanding in every flood namespace, each from the next of its four SQs
+  task automatic copy_flood();
+    /*verilator no_inline_task*/
+    int turn[CopyNamespaces];
+    while (flood_on) begin
+      for (int n = 0; n < CopyNamespaces && flood_on; n++) begin
+        int unsigned sqid;
+        if (copy_running[n] != null && !copy_running[n].done) continue;
+        if (copy_running[n] != null) env.release_host_buffers(copy_running[n]);
+        sqid = 2 + n + CopyNamespaces * turn[n];
+        turn[n] = (turn[n] + 1) % (FloodQueues / CopyNamespaces);
+        copy_running[n] = flood_copy(n, sqid);
+        submit(copy_running[n]);
+        copies_sent++;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic test_victim_copy_flood();
+    /*verilator no_inline_task*/
+    longint unsigned solo[$];
+    longint unsigned flood_start;
+    int copies_before;
+    int done_before;
+    int failed = 0;
+    int samples = isolation_samples();
+    victim_setup();
+
+    // Give the flood tenant namespaces 2 to 17, 64 KiB destination pieces and 32 buckets each
+    for (int n = 0; n < CopyNamespaces; n++) begin
+      set_namespace(1 + n, 1, 0, 0, 1, 1 << 16);
+      set_atomicity(1 + n, 4, 0);
+      env.preload_blocks(1 + n, 0, CopySourceBlocks);
+    end
+
+    $display("[%0d] victim alone: %0d queue-depth-1 4 KiB Reads", env.cycle, samples);
+    victim_reads_beside(samples, 1, 0);
+    solo = latencies;
+    $display("[%0d] victim alone: mean %0.0f cycles before its media read", env.cycle, mean_of(to_media));
+
+    $display("[%0d] flood of %0d-range Copies in %0d namespaces over %0d SQs", env.cycle, CopyRanges,
+             CopyNamespaces, FloodQueues);
+    flood_on = 1;
+    fork
+      copy_flood();
+    join_none
+    repeat (IsolationWarmup) @(posedge clk);
+    flood_start = env.cycle;
+    copies_before = copies_sent;
+    done_before = env.completions;
+    victim_reads_beside(samples, 1, 0);
+    $display("[%0d] victim under the flood: mean %0.0f cycles before its media read, %0d Copies started and %0d completed in %0d cycles",
+             env.cycle, mean_of(to_media), copies_sent - copies_before,
+             env.completions - done_before - samples, env.cycle - flood_start);
+    flood_on = 0;
+    victim_verdict(solo, latencies);
+    wait_idle(600000);
+    foreach (copy_running[n])
+    if (copy_running[n] != null && copy_running[n].status != StSuccess) failed++;
+    if (failed != 0) env.fail($sformatf("%0d Copies of valid ranges did not succeed", failed));
+  endtask
+
+  // Queue-depth-1 512-byte Reads beside a flood of 64 KiB Writes
+
+  task automatic test_victim_512_beside_64k_writes();
+    /*verilator no_inline_task*/
+    longint unsigned solo[$];
+    longint unsigned flood_start;
+    int flood_done;
+    int samples = isolation_samples();
+    victim_setup();
+
+    // Make the victim namespace one of 512-byte blocks
+    set_namespace(0, 0, 0, 0, 0, 1 << 16);
+    env.preload_blocks(0, 0, 256);
+    set_atomicity(1, 4, 0);
+    flood_large_buffers();
+
+    $display("[%0d] victim alone: %0d queue-depth-1 512-byte Reads", env.cycle, samples);
+    victim_reads_beside(samples, 1, 1);
+    solo = latencies;
+    $display("[%0d] victim alone: mean %0.0f cycles before its media read", env.cycle, mean_of(to_media));
+
+    $display("[%0d] flood of 64 KiB Writes over %0d SQs, lock granules of 16 blocks", env.cycle, FloodQueues);
+    flood_on = 1;
+    fork
+      flood_large(OpWrite);
+    join_none
+    repeat (IsolationWarmup) @(posedge clk);
+    flood_start = env.cycle;
+    flood_done = env.completions;
+    victim_reads_beside(samples, 1, 1);
+    $display("[%0d] victim under the flood: mean %0.0f cycles before its media read, %0.1f flood writes at the media meanwhile, flood at %0.1f bytes a cycle",
+             env.cycle, mean_of(to_media), mean_of(other_pieces),
+             65536.0 * real'(env.completions - flood_done - samples) / real'(env.cycle - flood_start));
+    flood_on = 0;
+    victim_verdict(solo, latencies);
+    wait_idle(400000);
+  endtask
