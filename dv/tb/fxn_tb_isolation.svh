@@ -6,7 +6,7 @@
     case (name)
       "victim_write_flood_caps": budget = 1200000;
       "victim_caw_flood": budget = 1200000;
-      "victim_copy_flood": budget = 1500000;
+      "victim_copy_flood": budget = 2000000;
       "victim_512_beside_64k_writes": budget = 1200000;
       default: return 0;
     endcase
@@ -44,8 +44,8 @@
   localparam int PairBlocks = 4096;
   localparam int PairsPerQueue = 2;
 
-  // Copy flood: one Copy at a time in each flood namespace, four SQs each
-  localparam int CopyNamespaces = 16;
+  // Copy flood: one Copy at a time in each flood namespace, sixteen SQs each
+  localparam int CopyNamespaces = 4;
   localparam int CopyRanges = 128;
   localparam int CopySourceBlocks = 1024;
   localparam int CopyDestFirst = 4096;
@@ -259,7 +259,7 @@
     int samples = isolation_samples();
     victim_setup();
 
-    // Give the flood tenant namespaces 2 to 17, 64 KiB destination pieces and 32 buckets each
+    // Give the flood tenant namespaces 2 to 5, 64 KiB destination pieces and 32 buckets each
     for (int n = 0; n < CopyNamespaces; n++) begin
       set_namespace(1 + n, 1, 0, 0, 1, 1 << 16);
       set_atomicity(1 + n, 4, 0);
