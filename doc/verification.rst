@@ -24,6 +24,18 @@ the parts that are outside the block:
 - an MSI-X sink that checks every message against the programmed table and
   against the CQEs written on its vector before it.
 
+By default the media model starts the next read packet from a read picked at
+random among those whose data is ready, which the media port allows. The wait bound
+of media issue in the interface specification assumes instead that the packets of
+the earliest accepted ready read go first. With ``+media_order=oldest`` the model
+serves ready reads in that order, and with ``+media_order=seed`` it draws one of
+the two orders from the test's seed. In both orders the blocks of one read come in
+an order drawn from the seed, and ``+media_read_jitter=N`` adds to each read's
+ready time a draw of 0 to N cycles that does not depend on any other request,
+which the assumed order also allows. The runs that measure the media bound use
+``+media_order=oldest``, and every other run keeps the random order, so that the
+block sees packets of several reads interleaved.
+
 The reference model (``fxn_tb_pkg.sv``) predicts each command's CQE (status, DNR,
 CID, SQ number, DW0) and its effects on media and host memory, and accepts any
 outcome that the specification leaves free, such as the block order of

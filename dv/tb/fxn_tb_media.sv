@@ -93,6 +93,25 @@ module fxn_tb_media
   int drains;
   int drain_dropped;
 
+  // Service order of ready reads
+  // With +media_order=oldest the read stream starts the packets of the earliest accepted read
+  // whose data is ready, the order that the wait bound of media issue assumes. Otherwise it picks
+  // among the ready reads at random, which the port allows but the bound does not cover. The
+  // blocks of one read go in any order in both cases.
+  bit oldest_first;
+  int read_jitter;
+
+  initial begin
+    string order = "free";
+    void'($value$plusargs("media_order=%s", order));
+    if (!$value$plusargs("media_read_jitter=%d", read_jitter)) read_jitter = 0;
+    oldest_first = (order == "oldest") || (order == "seed" && $urandom_range(0, 1) == 1);
+    if (order != "free" && order != "oldest" && order != "seed")
+      env.fail($sformatf("media_order=%s is not free, oldest or seed", order));
+    $display("media model: ready reads served %s, read ready time jitter up to %0d cycles",
+             oldest_first ? "oldest accepted first" : "in random order", read_jitter);
+  end
+
   // Counters
   longint unsigned read_beats;
   longint unsigned write_beats;
@@ -145,7 +164,9 @@ module fxn_tb_media
     if (kind == MediaRead) begin
       for (int b = 0; b <= count_minus_one; b++) blocks_left[tag].push_back(b);
       if (env.media_random_order) blocks_left[tag].shuffle();
-      ready_at[tag] = env.cycle + env.media_read_latency + env.media_ns_latency[ns_index];
+      // Draw any extra ready time per request, never from the other requests
+      ready_at[tag] = env.cycle + env.media_read_latency + env.media_ns_latency[ns_index] +
+          ((read_jitter > 0) ? $urandom_range(0, read_jitter) : 0);
       read_tags.push_back(tag);
     end else if (kind == MediaWrite) begin
       write_order.push_back(tag);
@@ -250,7 +271,7 @@ module fxn_tb_media
     if (ready_at[read_tags[i]] <= env.cycle && blocks_left[read_tags[i]].size() > 0)
       ready_tags.push_back(i);
     if (ready_tags.size() == 0) return;
-    pick = ready_tags[env.media_random_order ? $urandom_range(0, ready_tags.size() - 1) : 0];
+    pick = ready_tags[(env.media_random_order && !oldest_first) ? $urandom_range(0, ready_tags.size() - 1) : 0];
     packet_tag = read_tags[pick];
     packet_block = blocks_left[packet_tag].pop_front();
     packet_beat = 0;
