@@ -236,6 +236,16 @@ the table says otherwise, so every piece is 4 KiB.
      - The victim runs above, with the flood tenant sending 64 KiB Reads or Writes on a namespace whose lock granule is 16 blocks of 4 KiB, so every flood command is one 64 KiB piece. Each flood command reuses one of 160 host buffers of 16 pages behind a PRP list, so at most 160 flood commands are outstanding. Same figures and target.
    * - ``victim_64k_beside_4k_flood``
      - The victim and flood queues of ``victim_read_flood``, with tenant 0 sending 64 KiB Reads at queue depth 1 on a namespace whose lock granule is 16 blocks of 4 KiB, so each is one piece held over 16 turns. Every other victim Read starts 32 bytes into its first page, so its paused turns share host lines. Same figures and target, and the victim's mean time before its media request.
+   * - ``victim_write_flood_caps``
+     - The victim and flood queues of ``victim_read_flood``, with the victim sending 4 KiB Writes and tenant 1 flooding 4 KiB Writes at CREDIT_CAP 64 chunks and READ_CAP 8 KiB (review row R23). The victim runs 20 times alone and 60 times beside the flood. Same figures and target, and the victim's mean time before its media write.
+   * - ``victim_caw_flood``
+     - The victim's 4 KiB Reads beside tenant 1's one-block fused Compare-and-Write pairs, two waiting in each of the 64 SQs, each pair on a block of its own among 4,096 preloaded blocks and matching the media as it stands, so every pair must write. Same figures and target.
+   * - ``victim_copy_flood``
+     - The victim's 4 KiB Reads beside tenant 1's Copies of 128 one-block ranges in format 0h or 1h, one Copy at a time in each of four namespaces with lock granules of 16 blocks, so each destination piece stages 64 KiB through 16 source reads. Every Copy must succeed. Same figures and target, 20 samples alone and beside the flood.
+   * - ``victim_512_beside_64k_writes``
+     - The flood of ``victim_write_flood_64k``, with the victim on a namespace of 512-byte blocks sending one-block Reads. Same figures and target.
+   * - ``victim_64k_beside_4k_oldest``
+     - ``victim_64k_beside_4k_flood`` with the media model serving ready reads oldest first (``+media_order=oldest``), the order that the media issue bound assumes.
    * - ``verify_big_shortage``, ``copy_big_shortage``
      - Tenant 0 sends 40 queue-depth-1 4 KiB Reads alone and then beside tenant 1's Verify of 65,536 blocks of 4 KiB (256 MiB), or beside its Copies of 256 KiB (64 MiB in all, fed eight at a time), on a namespace with lock granules of 64 KiB. The media is in shortage mode at 8,192 bytes per 1,000 cycles with the excess of a large request carried into the next window, ADMIT_WINDOW is 64 KiB, and tenant 1 is Hard at RATE_BW 6,144. Every victim Read must see at most A + 2 pieces of tenant 1 reach the media while it waits, with A = 155 from Sharing in the interface specification, and end within A + 2 times the shortage time of a 64 KiB piece plus 1,400 cycles. Tenant 1's charge over the window must stay within the Hard bound R x T + D + P. The large command is then ended early: the shortage ends, and an uncorrectable block in the Verify's next piece ends it with Unrecovered Read Error, or SQ 2 is deleted so that the Copies not yet admitted end with Command Aborted due to SQ Deletion and the running one finishes.
    * - ``copy_hard``

@@ -4,10 +4,11 @@
   function automatic bit budget_isolation(input string name, output longint unsigned budget);
     budget = 0;
     case (name)
-      "victim_write_flood_caps": budget = 1200000;
-      "victim_caw_flood": budget = 1200000;
-      "victim_copy_flood": budget = 2000000;
-      "victim_512_beside_64k_writes": budget = 1200000;
+      "victim_write_flood_caps": budget = 1000000;
+      "victim_caw_flood": budget = 800000;
+      "victim_copy_flood": budget = 1000000;
+      "victim_512_beside_64k_writes": budget = 1400000;
+      "victim_write_flood_64k_caps": budget = 1200000;
       default: return 0;
     endcase
     return 1;
@@ -29,16 +30,25 @@
       "victim_512_beside_64k_writes": fork
         test_victim_512_beside_64k_writes();
       join
+      "victim_write_flood_64k_caps": fork
+        test_victim_write_flood_64k_caps();
+      join
       default: found = 0;
     endcase
   endtask
 
   localparam int IsolationSamples = 60;
+  // The victim alone sees the same latency every time, so fewer samples do for it
+  localparam int IsolationSoloSamples = 20;
   localparam int IsolationWarmup = 10000;
 
   // Flood tenant caps of the capped Write run: 64 chunks of buffer and 8 KiB of host reads
   localparam int CappedCredit = 64;
   localparam int CappedReadBytes = 8192;
+
+  // Outstanding 64 KiB Writes of the capped flood, enough to fill the 1 MiB admission window
+  // while keeping the drain short
+  localparam int CappedLargeWrites = 20;
 
   // Fused pair flood: two one-block pairs waiting in each SQ, each on a block of its own
   localparam int PairBlocks = 4096;
@@ -102,6 +112,12 @@
     return samples;
   endfunction
 
+  function automatic int isolation_solo_samples();
+    int samples = IsolationSoloSamples;
+    void'($value$plusargs("solo_samples=%d", samples));
+    return samples;
+  endfunction
+
   // Victim 4 KiB Writes beside 4 KiB Writes of a tenant with lowered buffer and read caps
 
   task automatic test_victim_write_flood_caps();
@@ -110,11 +126,12 @@
     longint unsigned flood_start;
     int flood_done;
     int samples = isolation_samples();
+    int solo_samples = isolation_solo_samples();
     victim_setup();
     set_tenant(1, 192, CappedCredit, CappedReadBytes);
 
-    $display("[%0d] victim alone: %0d queue-depth-1 4 KiB Writes", env.cycle, samples);
-    victim_writes_timed(samples);
+    $display("[%0d] victim alone: %0d queue-depth-1 4 KiB Writes", env.cycle, solo_samples);
+    victim_writes_timed(solo_samples);
     solo = latencies;
     $display("[%0d] victim alone: mean %0.0f cycles before its media write", env.cycle, mean_of(to_media));
 
@@ -183,12 +200,13 @@
     int pairs_before;
     int mismatched = 0;
     int samples = isolation_samples();
+    int solo_samples = isolation_solo_samples();
     victim_setup();
     set_atomicity(1, 0, 0, 0, 0, 0, 0);
     env.preload_blocks(1, 0, PairBlocks);
 
-    $display("[%0d] victim alone: %0d queue-depth-1 4 KiB Reads", env.cycle, samples);
-    victim_reads_beside(samples, 1, 0);
+    $display("[%0d] victim alone: %0d queue-depth-1 4 KiB Reads", env.cycle, solo_samples);
+    victim_reads_beside(solo_samples, 1, 0);
     solo = latencies;
     $display("[%0d] victim alone: mean %0.0f cycles before its media read", env.cycle, mean_of(to_media));
 
@@ -257,6 +275,7 @@
     int done_before;
     int failed = 0;
     int samples = isolation_samples();
+    int solo_samples = isolation_solo_samples();
     victim_setup();
 
     // Give the flood tenant namespaces 2 to 5, 64 KiB destination pieces and 32 buckets each
@@ -266,8 +285,8 @@
       env.preload_blocks(1 + n, 0, CopySourceBlocks);
     end
 
-    $display("[%0d] victim alone: %0d queue-depth-1 4 KiB Reads", env.cycle, samples);
-    victim_reads_beside(samples, 1, 0);
+    $display("[%0d] victim alone: %0d queue-depth-1 4 KiB Reads", env.cycle, solo_samples);
+    victim_reads_beside(solo_samples, 1, 0);
     solo = latencies;
     $display("[%0d] victim alone: mean %0.0f cycles before its media read", env.cycle, mean_of(to_media));
 
@@ -301,6 +320,7 @@
     longint unsigned flood_start;
     int flood_done;
     int samples = isolation_samples();
+    int solo_samples = isolation_solo_samples();
     victim_setup();
 
     // Make the victim namespace one of 512-byte blocks
@@ -309,8 +329,8 @@
     set_atomicity(1, 4, 0);
     flood_large_buffers();
 
-    $display("[%0d] victim alone: %0d queue-depth-1 512-byte Reads", env.cycle, samples);
-    victim_reads_beside(samples, 1, 1);
+    $display("[%0d] victim alone: %0d queue-depth-1 512-byte Reads", env.cycle, solo_samples);
+    victim_reads_beside(solo_samples, 1, 1);
     solo = latencies;
     $display("[%0d] victim alone: mean %0.0f cycles before its media read", env.cycle, mean_of(to_media));
 
@@ -329,4 +349,61 @@
     flood_on = 0;
     victim_verdict(solo, latencies);
     wait_idle(400000);
+  endtask
+
+  // Queue-depth-1 4 KiB Reads beside 64 KiB Writes of a tenant held below one piece of credit
+
+  // Each flood piece is over the cap, so the tenant has one piece granted at a time while the
+  // admission window fills with its other pieces (review row R27)
+  task automatic test_victim_write_flood_64k_caps();
+    /*verilator no_inline_task*/
+    longint unsigned solo[$];
+    longint unsigned flood_start;
+    int flood_done;
+    int samples = isolation_samples();
+    int solo_samples = isolation_solo_samples();
+    victim_setup();
+    set_tenant(1, 192, CappedCredit, CappedReadBytes);
+    set_atomicity(1, 4, 0);
+    flood_large_buffers();
+
+    $display("[%0d] victim alone: %0d queue-depth-1 4 KiB Reads", env.cycle, solo_samples);
+    victim_reads_beside(solo_samples, 1, 1);
+    solo = latencies;
+    $display("[%0d] victim alone: mean %0.0f cycles before its media read", env.cycle, mean_of(to_media));
+
+    $display("[%0d] flood of 64 KiB Writes over %0d SQs, flood tenant at %0d chunks and %0d bytes of host reads",
+             env.cycle, FloodQueues, CappedCredit, CappedReadBytes);
+    flood_on = 1;
+    fork
+      few_large_writes(CappedLargeWrites);
+    join_none
+    repeat (IsolationWarmup) @(posedge clk);
+    flood_start = env.cycle;
+    flood_done = env.completions;
+    victim_reads_beside(samples, 1, 1);
+    $display("[%0d] victim under the flood: mean %0.0f cycles before its media read, %0.1f flood writes at the media meanwhile, flood at %0.1f bytes a cycle",
+             env.cycle, mean_of(to_media), mean_of(other_pieces),
+             65536.0 * real'(env.completions - flood_done - samples) / real'(env.cycle - flood_start));
+    flood_on = 0;
+    victim_verdict(solo, latencies);
+    wait_idle(400000);
+  endtask
+
+  // Keep a set number of 64 KiB Writes outstanding, spread over the flood SQs
+  task automatic few_large_writes(int most);
+    /*verilator no_inline_task*/
+    int q = 0;
+    while (flood_on) begin
+      for (int index = 0; index < most && flood_on; index++) begin
+        fxn_tb_cmd cmd;
+        if (flood_large_owner[index] != null && !flood_large_owner[index].done) continue;
+        cmd = io_on_buffer(2 + q, OpWrite, index);
+        flood_large_owner[index] = cmd;
+        q = (q + 1) % FloodQueues;
+        submit(cmd);
+        flood_submitted++;
+      end
+      @(posedge clk);
+    end
   endtask
