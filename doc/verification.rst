@@ -244,6 +244,8 @@ the table says otherwise, so every piece is 4 KiB.
      - The victim's 4 KiB Reads beside tenant 1's Copies of 128 one-block ranges in format 0h or 1h, one Copy at a time in each of four namespaces with lock granules of 16 blocks, so each destination piece stages 64 KiB through 16 source reads. Every Copy must succeed. Same figures and target, 20 samples alone and beside the flood.
    * - ``victim_512_beside_64k_writes``
      - The flood of ``victim_write_flood_64k``, with the victim on a namespace of 512-byte blocks sending one-block Reads. Same figures and target.
+   * - ``victim_write_flood_64k_caps``
+     - The victim's 4 KiB Reads beside tenant 1's 64 KiB Writes, 20 outstanding over the 64 SQs, with tenant 1 at CREDIT_CAP 64 chunks and READ_CAP 8 KiB, so that every flood piece is over the cap and tenant 1 holds one piece of credit at a time (review row R27). Same figures and target, 12 samples beside the flood.
    * - ``victim_64k_beside_4k_oldest``
      - ``victim_64k_beside_4k_flood`` with the media model serving ready reads oldest first (``+media_order=oldest``), the order that the media issue bound assumes.
    * - ``verify_big_shortage``, ``copy_big_shortage``

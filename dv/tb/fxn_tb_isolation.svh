@@ -61,13 +61,7 @@
   localparam int CopyDestFirst = 4096;
   localparam int CopyDestSlots = 8;
 
-  // Count the victim's media writes as well as its reads
   longint unsigned victim_write_cycle;
-
-  always @(posedge clk) begin
-    if (med_req_valid && med_req_ready && med_req_ns == 0 && med_req_op == 4'(MediaWrite))
-      victim_write_cycle = env.cycle;
-  end
 
   // Time one 4 KiB Write at a time of namespace 1 from its doorbell write to its CQE
   task automatic victim_writes_timed(int samples);
@@ -81,7 +75,14 @@
       victim_write_cycle = 0;
       ring_sq(1);
       rung = env.cycle;
-      while (!cmd.done) @(posedge clk);
+      // Note the victim's media write from the loop, not from a process of this file, because a
+      // new process would shift the random seeds of the processes declared after it
+      while (!cmd.done) begin
+        @(negedge clk);
+        if (med_req_valid && med_req_ready && med_req_ns == 0 && med_req_op == 4'(MediaWrite))
+          victim_write_cycle = env.cycle + 1;
+        @(posedge clk);
+      end
       latencies.push_back(cmd.done_cycle - rung);
       to_media.push_back((victim_write_cycle > rung) ? victim_write_cycle - rung : cmd.done_cycle - rung);
       env.release_host_buffers(cmd);

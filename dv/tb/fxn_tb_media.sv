@@ -98,19 +98,24 @@ module fxn_tb_media
   // whose data is ready, the order that the wait bound of media issue assumes. Otherwise it picks
   // among the ready reads at random, which the port allows but the bound does not cover. The
   // blocks of one read go in any order in both cases.
+  bit order_known;
   bit oldest_first;
   int read_jitter;
 
-  initial begin
+  // Read the order at the first request, not in an initial block, because a new process would
+  // shift the random seeds of the processes declared after it and change every run
+  function automatic void read_order();
     string order = "free";
+    order_known = 1;
     void'($value$plusargs("media_order=%s", order));
     if (!$value$plusargs("media_read_jitter=%d", read_jitter)) read_jitter = 0;
     oldest_first = (order == "oldest") || (order == "seed" && $urandom_range(0, 1) == 1);
     if (order != "free" && order != "oldest" && order != "seed")
       env.fail($sformatf("media_order=%s is not free, oldest or seed", order));
-    $display("media model: ready reads served %s, read ready time jitter up to %0d cycles",
-             oldest_first ? "oldest accepted first" : "in random order", read_jitter);
-  end
+    if (order != "free" || read_jitter > 0)
+      $display("media model: ready reads served %s, read ready time jitter up to %0d cycles",
+               oldest_first ? "oldest accepted first" : "in random order", read_jitter);
+  endfunction
 
   // Counters
   longint unsigned read_beats;
@@ -140,6 +145,7 @@ module fxn_tb_media
   function automatic void accept(int tag, int kind, int ns_index, longint unsigned first,
                                  int count_minus_one, bit fua, bit limited_retry, bit deac);
     fxn_tb_namespace space = env.namespaces[ns_index];
+    if (!order_known) read_order();
     if (busy[tag]) env.fail($sformatf("media tag %0d reused while outstanding", tag));
     if (!(kind inside {MediaRead, MediaWrite, MediaFlush, MediaWriteZeroes, MediaWriteUncorr,
                        MediaDeallocate}))
