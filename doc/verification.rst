@@ -246,6 +246,8 @@ the table says otherwise, so every piece is 4 KiB.
      - The flood of ``victim_write_flood_64k``, with the victim on a namespace of 512-byte blocks sending one-block Reads. Same figures and target.
    * - ``victim_write_flood_64k_caps``
      - The victim's 4 KiB Reads beside tenant 1's 64 KiB Writes, 20 outstanding over the 64 SQs, with tenant 1 at CREDIT_CAP 64 chunks and READ_CAP 8 KiB, so that every flood piece is over the cap and tenant 1 holds one piece of credit at a time (review row R27). Same figures and target, 12 samples beside the flood.
+   * - ``victim_write_beside_2k_writes``
+     - The victim's 4 KiB Writes beside tenant 1's Writes of four 512-byte blocks (one 2 KiB host read each), four waiting in each of the 64 SQs, with the global READ_CAP lowered to 12 KiB, so that six flood reads fill it (review row R36). Same figures and target, 30 samples beside the flood.
    * - ``victim_64k_beside_4k_oldest``
      - ``victim_64k_beside_4k_flood`` with the media model serving ready reads oldest first (``+media_order=oldest``), the order that the media issue bound assumes.
    * - ``verify_big_shortage``, ``copy_big_shortage``
@@ -744,6 +746,14 @@ No test checks the fairness of weighted round robin at the top level (the unit t
 ``fetch_hif_s1`` measures it).
 
 The sequential and random read targets run with Type 1 PI checked on every block.
+
+Only ``victim_64k_beside_4k_oldest`` runs with the media model serving ready reads
+oldest first. The other target and isolation runs keep the random order, and have
+not been run in the order that the media issue bound assumes.
+``victim_write_flood_64k_caps`` runs the case of review row R27 on a credit stage
+that still grants in the tracker's order, and ``victim_write_beside_2k_writes`` the
+case of row R36 on a host-in that still issues its reads in grant order. No run yet
+holds the host-in landing ring with one tenant's reads (review row R30).
 
 In the data mover's unit testbench (``dmov_unit``) the media returns the host
 compare data of a Compare or Compare-and-Write piece in media format, with one

@@ -9,6 +9,7 @@
       "victim_copy_flood": budget = 1000000;
       "victim_512_beside_64k_writes": budget = 1400000;
       "victim_write_flood_64k_caps": budget = 1200000;
+      "victim_write_beside_2k_writes": budget = 1200000;
       default: return 0;
     endcase
     return 1;
@@ -32,6 +33,9 @@
       join
       "victim_write_flood_64k_caps": fork
         test_victim_write_flood_64k_caps();
+      join
+      "victim_write_beside_2k_writes": fork
+        test_victim_write_beside_2k_writes();
       join
       default: found = 0;
     endcase
@@ -407,4 +411,84 @@
       end
       @(posedge clk);
     end
+  endtask
+
+  // Queue-depth-1 4 KiB Writes beside 2 KiB Writes under a low global read cap
+
+  // Lower the global READ_CAP to 12 KiB, so that six 2 KiB reads of the flood fill it while the
+  // victim's 4 KiB read waits for room (review row R36)
+  localparam int SmallWriteBlocks = 4;
+  localparam int SmallGlobalReadCap = 12288;
+
+  // A Write of four 512-byte blocks on a host page the caller owns
+  function automatic fxn_tb_cmd small_write_on_page(int unsigned sqid, addr_t page);
+    fxn_tb_cmd cmd = new();
+    cmd.sqid = sqid;
+    cmd.opcode = OpWrite;
+    cmd.nsid = 2;
+    cmd.slba = SmallWriteBlocks * $urandom_range(0, 1023);
+    cmd.nlb = SmallWriteBlocks - 1;
+    cmd.block_bytes = 512;
+    cmd.prp1 = page;
+    cmd.pages.push_back(page);
+    for (int unsigned offset = 0; offset < 512 * SmallWriteBlocks; offset += 4)
+    env.host_write_dword(page + offset, $urandom);
+    return cmd;
+  endfunction
+
+  // Keep four 2 KiB Writes waiting in each flood SQ until flood_on clears
+  task automatic small_write_flood();
+    /*verilator no_inline_task*/
+    while (flood_on) begin
+      for (int q = 0; q < FloodQueues && flood_on; q++) begin
+        fxn_tb_sq sq = env.sqs[2+q];
+        int in_queue = (sq.tail + sq.entries - sq.head) % sq.entries;
+        if (in_queue >= 4) continue;
+        for (int k = 0; k < 4; k++) begin
+          fxn_tb_cmd cmd;
+          while (flood_owner[flood_next] != null && !flood_owner[flood_next].done)
+            flood_next = (flood_next + 1) % FloodPages;
+          cmd = small_write_on_page(2 + q, flood_page[flood_next]);
+          flood_owner[flood_next] = cmd;
+          flood_next = (flood_next + 1) % FloodPages;
+          submit(cmd, k == 3);
+          flood_submitted++;
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic test_victim_write_beside_2k_writes();
+    /*verilator no_inline_task*/
+    longint unsigned solo[$];
+    longint unsigned flood_start;
+    int flood_done;
+    int samples = isolation_samples();
+    int solo_samples = isolation_solo_samples();
+    victim_setup();
+    set_namespace(1, 0, 0, 0, 1, 1 << 16);
+    lite_write(FwReadCap, SmallGlobalReadCap);
+
+    $display("[%0d] victim alone: %0d queue-depth-1 4 KiB Writes", env.cycle, solo_samples);
+    victim_writes_timed(solo_samples);
+    solo = latencies;
+    $display("[%0d] victim alone: mean %0.0f cycles before its media write", env.cycle, mean_of(to_media));
+
+    $display("[%0d] flood of 2 KiB Writes over %0d SQs, global READ_CAP %0d bytes", env.cycle, FloodQueues,
+             SmallGlobalReadCap);
+    flood_on = 1;
+    fork
+      small_write_flood();
+    join_none
+    repeat (IsolationWarmup) @(posedge clk);
+    flood_start = env.cycle;
+    flood_done = env.completions;
+    victim_writes_timed(samples);
+    $display("[%0d] victim under the flood: mean %0.0f cycles before its media write, flood at %0.1f bytes a cycle",
+             env.cycle, mean_of(to_media),
+             2048.0 * real'(env.completions - flood_done - samples) / real'(env.cycle - flood_start));
+    flood_on = 0;
+    victim_verdict(solo, latencies);
+    wait_idle(400000);
   endtask
