@@ -24,6 +24,18 @@ the parts that are outside the block:
 - an MSI-X sink that checks every message against the programmed table and
   against the CQEs written on its vector before it.
 
+By default the media model starts the next read packet from a read picked at
+random among those whose data is ready, which the media port allows. The wait bound
+of media issue in the interface specification assumes instead that the packets of
+the earliest accepted ready read go first. With ``+media_order=oldest`` the model
+serves ready reads in that order, and with ``+media_order=seed`` it draws one of
+the two orders from the test's seed. In both orders the blocks of one read come in
+an order drawn from the seed, and ``+media_read_jitter=N`` adds to each read's
+ready time a draw of 0 to N cycles that does not depend on any other request,
+which the assumed order also allows. The runs that measure the media bound use
+``+media_order=oldest``, and every other run keeps the random order, so that the
+block sees packets of several reads interleaved.
+
 The reference model (``fxn_tb_pkg.sv``) predicts each command's CQE (status, DNR,
 CID, SQ number, DW0) and its effects on media and host memory, and accepts any
 outcome that the specification leaves free, such as the block order of
@@ -248,6 +260,20 @@ the table says otherwise, so every piece is 4 KiB.
      - ``victim_write_flood_64k`` with the flood tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB (plusargs ``+flood_caps +flood_credit_cap=64 +flood_read_cap=8192``), so every flood piece is over its tenant's cap and is granted only when the piece before it has ended. It shows whether the waiting flood pieces keep the victim out at admission. Same figures and target.
    * - ``victim_64k_beside_4k_flood``
      - The victim and flood queues of ``victim_read_flood``, with tenant 0 sending 64 KiB Reads at queue depth 1 on a namespace whose lock granule is 16 blocks of 4 KiB, so each is one piece held over 16 turns. Every other victim Read starts 32 bytes into its first page, so its paused turns share host lines. Same figures and target, and the victim's mean time before its media request.
+   * - ``victim_write_flood_caps``
+     - The victim and flood queues of ``victim_read_flood``, with the victim sending 4 KiB Writes and tenant 1 flooding 4 KiB Writes at CREDIT_CAP 64 chunks and READ_CAP 8 KiB (review row R23). The victim runs 20 times alone and 60 times beside the flood. Same figures and target, and the victim's mean time before its media write.
+   * - ``victim_caw_flood``
+     - The victim's 4 KiB Reads beside tenant 1's one-block fused Compare-and-Write pairs, two waiting in each of the 64 SQs, each pair on a block of its own among 4,096 preloaded blocks and matching the media as it stands, so every pair must write. Same figures and target.
+   * - ``victim_copy_flood``
+     - The victim's 4 KiB Reads beside tenant 1's Copies of 128 one-block ranges in format 0h or 1h, one Copy at a time in each of four namespaces with lock granules of 16 blocks, so each destination piece stages 64 KiB through 16 source reads. Every Copy must succeed. Same figures and target, 20 samples alone and beside the flood.
+   * - ``victim_512_beside_64k_writes``
+     - The flood of ``victim_write_flood_64k``, with the victim on a namespace of 512-byte blocks sending one-block Reads. Same figures and target.
+   * - ``victim_write_flood_64k_caps``
+     - The victim's 4 KiB Reads beside tenant 1's 64 KiB Writes, 20 outstanding over the 64 SQs, with tenant 1 at CREDIT_CAP 64 chunks and READ_CAP 8 KiB, so that every flood piece is over the cap and tenant 1 holds one piece of credit at a time (review row R27). Same figures and target, 12 samples beside the flood.
+   * - ``victim_write_beside_2k_writes``
+     - The victim's 4 KiB Writes beside tenant 1's Writes of four 512-byte blocks (one 2 KiB host read each), four waiting in each of the 64 SQs, with the global READ_CAP lowered to 12 KiB, so that six flood reads fill it (review row R36). Same figures and target, 30 samples beside the flood.
+   * - ``victim_64k_beside_4k_oldest``
+     - ``victim_64k_beside_4k_flood`` with the media model serving ready reads oldest first (``+media_order=oldest``), the order that the media issue bound assumes.
    * - ``verify_big_shortage``, ``copy_big_shortage``
      - Tenant 0 sends 40 queue-depth-1 4 KiB Reads alone and then beside tenant 1's Verify of 65,536 blocks of 4 KiB (256 MiB), or beside its Copies of 256 KiB (64 MiB in all, fed eight at a time), on a namespace with lock granules of 64 KiB. The media is in shortage mode at 8,192 bytes per 1,000 cycles with the excess of a large request carried into the next window, ADMIT_WINDOW is 64 KiB, and tenant 1 is Hard at RATE_BW 6,144. Every victim Read must see at most A + 2 pieces of tenant 1 reach the media while it waits, with A = 155 from Sharing in the interface specification, and end within A + 2 times the shortage time of a 64 KiB piece plus 1,400 cycles. Tenant 1's charge over the window must stay within the Hard bound R x T + D + P. The large command is then ended early: the shortage ends, and an uncorrectable block in the Verify's next piece ends it with Unrecovered Read Error, or SQ 2 is deleted so that the Copies not yet admitted end with Command Aborted due to SQ Deletion and the running one finishes.
    * - ``copy_hard``
@@ -874,6 +900,14 @@ No test checks the fairness of weighted round robin at the top level (the unit t
 ``fetch_hif_s1`` measures it).
 
 The sequential and random read targets run with Type 1 PI checked on every block.
+
+Only ``victim_64k_beside_4k_oldest`` runs with the media model serving ready reads
+oldest first. The other target and isolation runs keep the random order, and have
+not been run in the order that the media issue bound assumes.
+``victim_write_flood_64k_caps`` runs the case of review row R27 on a credit stage
+that still grants in the tracker's order, and ``victim_write_beside_2k_writes`` the
+case of row R36 on a host-in that still issues its reads in grant order. No run yet
+holds the host-in landing ring with one tenant's reads (review row R30).
 
 In the data mover's unit testbench (``dmov_unit``) the media returns the host
 compare data of a Compare or Compare-and-Write piece in media format, with one
