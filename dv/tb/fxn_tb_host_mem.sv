@@ -36,6 +36,9 @@ module fxn_tb_host_mem
     input  logic           rready
 );
 
+  // Environment of the instance, which a bench of several instances sets for each one
+  fxn_tb_env env = fxn_tb_pkg::env;
+
   localparam int IdCount = 64;
 
   // Outstanding reads, one queue per ID

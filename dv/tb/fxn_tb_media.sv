@@ -41,6 +41,9 @@ module fxn_tb_media
     output logic         rd_tuser_uncorr
 );
 
+  // Environment of the instance, which a bench of several instances sets for each one
+  fxn_tb_env env = fxn_tb_pkg::env;
+
   localparam int TagCount = 512;
   // Deallocate requests of one command that may be outstanding together
   localparam int MediaDeallocateLimit = 16;

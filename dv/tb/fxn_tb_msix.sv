@@ -19,6 +19,9 @@ module fxn_tb_msix
     input  logic        function_mask
 );
 
+  // Environment of the instance, which a bench of several instances sets for each one
+  fxn_tb_env env = fxn_tb_pkg::env;
+
   bit address_taken;
   bit data_taken;
   addr_t address;

@@ -575,13 +575,16 @@ package fxn_tb_pkg;
     endfunction
 
     // Report a mismatch
+    // Set to tell apart the instances of a bench that has several
+    string label;
+
     function void fail(string message);
       errors++;
-      $error("[%0d] %s", cycle, message);
+      $error("[%0d] %s%s", cycle, label, message);
     endfunction
 
     function void note(string message);
-      if (verbosity > 0) $display("[%0d] %s", cycle, message);
+      if (verbosity > 0) $display("[%0d] %s%s", cycle, label, message);
     endfunction
 
     // Host memory access
