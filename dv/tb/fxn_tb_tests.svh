@@ -11,7 +11,8 @@
       "coalescing", "cq_wrap_full", "sq_delete", "ctrl_disable", "admin": return 200000;
       default: begin
         longint unsigned budget;
-        if (budget_cvs(name, budget) || budget_host(name, budget) || budget_rate(name, budget))
+        if (budget_cvs(name, budget) || budget_host(name, budget) || budget_rate(name, budget) ||
+            budget_stop(name, budget))
           return budget;
         return 150000;
       end
@@ -179,6 +180,7 @@
         run_test_cvs(name, found);
         if (!found) run_test_host(name, found);
         if (!found) run_test_rate(name, found);
+        if (!found) run_test_stop(name, found);
         if (!found) env.fail($sformatf("no test named %s", name));
       end
     endcase
