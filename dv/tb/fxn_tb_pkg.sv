@@ -1341,6 +1341,61 @@ package fxn_tb_pkg;
       end
     endfunction
 
+    // Images of a block that a Read or Compare may find: the one at its submission, then those
+    // of Writes alive beside it that did not fail
+    function void block_candidates(fxn_tb_cmd cmd, int unsigned block, ref bytes_t images[$], ref bit deallocated[$]);
+      longint unsigned lba = cmd.slba + block;
+      images.push_back(cmd.old_image[block]);
+      deallocated.push_back(cmd.old_dealloc[block]);
+      foreach (write_history[w]) begin
+        fxn_tb_cmd other = write_history[w];
+        if (other == cmd || other.ns_index != cmd.ns_index || !other.validated) continue;
+        if (lba < other.slba || lba > other.slba + other.nlb) continue;
+        if (other.submit_cycle > cycle) continue;
+        if (other.done && (other.done_cycle < cmd.submit_cycle || other.status != StSuccess)) continue;
+        images.push_back(other.write_image[lba-other.slba]);
+        deallocated.push_back(0);
+      end
+    endfunction
+
+    // Status of a Read or Compare whose order with overlapping Writes is free
+    // Each block is seen old or as one of the racing Writes left it, and the first failing block
+    // gives the status. A status is allowed when some block can end with it while every block
+    // before it can pass. Only commands that a Write overlapped are widened this way.
+    function bit racing_status_allowed(fxn_tb_cmd cmd, bit [14:0] status);
+      bit raced = 0;
+      bit earlier_pass = 1;
+      bit compare_fail = 0;
+      if (!cmd.validated || cmd.fuse != 0 || !(cmd.opcode inside {OpRead, OpCompare})) return 0;
+      if (cmd.old_image.size() <= cmd.nlb) return 0;
+      for (int unsigned b = 0; b <= cmd.nlb; b++) begin
+        bytes_t images[$];
+        bit deallocated[$];
+        bit pass = 0;
+        bit fails_with = 0;
+        bit unreadable = media_uncorr.exists(block_key(cmd.ns_index, cmd.slba + b));
+        block_candidates(cmd, b, images, deallocated);
+        if (images.size() > 1) raced = 1;
+        foreach (images[i]) begin
+          bit [14:0] block_status = StSuccess;
+          if (!deallocated[i] && !unreadable) begin
+            bytes_t copy = new[images[i].size()](images[i]);
+            block_status = pi_block(cmd, b, copy, 0);
+          end
+          if (block_status == status && status != StSuccess) fails_with = 1;
+          if (block_status == StSuccess) begin
+            if (cmd.opcode == OpCompare && !compare_equal(cmd, b, images[i], deallocated[i])) compare_fail = 1;
+            else pass = 1;
+          end
+        end
+        if (earlier_pass && fails_with && raced) return 1;
+        if (!pass) earlier_pass = 0;
+      end
+      if (!raced) return 0;
+      if (status == StSuccess) return earlier_pass;
+      return status == StCompareFailure && cmd.opcode == OpCompare && compare_fail;
+    endfunction
+
     // Name the Write whose image the media just took for a block
     function void record_block_write(int unsigned ns, longint unsigned lba, bytes_t image);
       addr_t key = block_key(ns, lba);
@@ -1622,7 +1677,10 @@ package fxn_tb_pkg;
       // Fields
       if (sqid >= QueueCount || sqs[sqid].cq != cqid)
         fail($sformatf("%s: CQE on CQ %0d, expected CQ %0d", cmd.describe(), cqid, sqs[sqid].cq));
-      if (!cmd.allows(status))
+      if (!cmd.allows(status) && racing_status_allowed(cmd, status))
+        note($sformatf("%s: status %s, allowed because an overlapping Write ran beside it", cmd.describe(),
+                       status_name(status)));
+      else if (!cmd.allows(status))
         fail($sformatf("%s: status %s (%04h), expected %s", cmd.describe(), status_name(status),
                        status, cmd.allowed_text()));
       if (dw[0] != cmd.dw0)
