@@ -185,8 +185,13 @@
       begin
         quad_stop_in_traffic(3, 1, 1);
         quad_reset_one(3);
-        quad_recover(3, 1, 1);
-        quad_stop_in_traffic(3, 2, 1);
+        quad_release_one(3, 1);
+        quad_check_cut_one(3);
+        quad_setup_one(3);
+        fork
+          quad_traffic_one(3, 100);
+        join_none
+        quad_stop_in_traffic(3, rounds_of(3) + 1, 1);
         quad_reset_one(3);
         quad_recover(3, 0, 1);
       end
