@@ -6,7 +6,7 @@
     case (name)
       "pi_pract_type3": budget = 65000;
       "stop_reset_hard", "stop_shutdown_hard", "stop_delete_hard": budget = 1300000;
-      "copy_mcl_limit": budget = 150000;
+      "copy_mcl_limit": budget = 20000;
       default: return 0;
     endcase
     return 1;
@@ -300,7 +300,7 @@
   task automatic test_copy_mcl_limit();
     /*verilator no_inline_task*/
     fxn_tb_source_range ranges[$];
-    longint unsigned written[3] = '{32'hFFFF_FFFF, 131072, 131071};
+    longint unsigned written[3] = '{131071, 131072, 32'hFFFF_FFFF};
     bit [31:0] word;
     fxn_tb_cmd cmd;
     basic_setup();
