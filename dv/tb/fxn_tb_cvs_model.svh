@@ -76,6 +76,8 @@
     fxn_tb_cmd history[$];
     int media_requests[int unsigned];
     int largest_deallocate;
+    longint unsigned zero_requests;
+    longint unsigned zero_blocks_done;
 
     static function fxn_tb_cvs_model attach();
       fxn_tb_cvs_model model = new();
@@ -290,26 +292,37 @@
       return cmd.opcode == OpWriteZeroes && cmd.prinfo[3] && env.namespaces[cmd.ns_index].pi_type != 0;
     endfunction
 
+    // Its blocks are built when they are checked, because a flood of them would keep every image
     function void predict_zero_write(fxn_tb_cmd cmd);
       int fault = MediaOk;
       cmd.detail.total_blocks = cmd.nlb + 1;
-      for (int unsigned b = 0; b <= cmd.nlb; b++) begin
-        bytes_t image = new[cmd.block_bytes + cmd.media_md];
-        bit [14:0] status;
-        foreach (image[i]) image[i] = 0;
-        status = env.pi_block(cmd, b, image, 1);
-        cmd.write_image.push_back(image);
-        if (fault == MediaOk) fault = armed_fault(cmd.ns_index, cmd.slba + b, MediaWrite);
-      end
+      for (int unsigned b = 0; b <= cmd.nlb && fault == MediaOk; b++)
+        fault = armed_fault(cmd.ns_index, cmd.slba + b, MediaWrite);
       cmd.allow(media_status(fault));
       snapshot_blocks(cmd, cmd.slba, cmd.nlb + 1);
     endfunction
 
+    // Media image of block b of such a Write Zeroes: zero data, zero metadata ahead of the PI,
+    // and the generated PI
+    function bytes_t zero_image(fxn_tb_cmd cmd, int unsigned block);
+      bytes_t image = new[cmd.block_bytes + cmd.media_md];
+      bit [14:0] unused_status;
+      foreach (image[i]) image[i] = 8'h00;
+      unused_status = env.pi_block(cmd, block, image, 1);
+      return image;
+    endfunction
+
     // A write request of such a Write Zeroes covers exactly one of its pieces
     function bit zero_write_piece(fxn_tb_cmd cmd, longint unsigned slba, int unsigned nlb);
+      fxn_tb_namespace space = env.namespaces[cmd.ns_index];
       longint unsigned first;
       longint unsigned last;
       if (slba < cmd.slba || slba + nlb > cmd.slba + cmd.nlb) return 0;
+
+      // Within AWUN and without boundaries the whole command is one piece, even across a granule edge
+      if (!space.boundary_en && cmd.nlb <= space.awun && cmd.nlb < 65536 / cmd.block_bytes &&
+          cmd.nlb < (longint'(1) << space.granule_shift))
+        return slba == cmd.slba && nlb == cmd.nlb;
       piece_of(cmd, slba - cmd.slba, first, last);
       return first == slba - cmd.slba && last == slba + nlb - cmd.slba;
     endfunction
@@ -571,8 +584,10 @@
           OpWriteZeroes:
           if (generates_pi(cmd)) begin
             if (op == MediaWrite && deac == detail.deac && zero_write_piece(cmd, slba, nlb) && fua == cmd.fua &&
-                limited_retry == cmd.limited_retry)
+                limited_retry == cmd.limited_retry) begin
+              zero_requests++;
               return count(op);
+            end
           end else if (op == MediaWriteZeroes && deac == detail.deac && slba == cmd.slba && nlb == cmd.nlb &&
                        fua == cmd.fua && limited_retry == cmd.limited_retry)
             return count(op);
@@ -729,7 +744,7 @@
             bytes_t image = env.media_block(cmd.ns_index, lba);
             ok = !env.media_uncorr.exists(key) && !env.block_deallocated(cmd.ns_index, lba);
             if (generates_pi(cmd)) begin
-              ok = ok && env.same_bytes(image, cmd.write_image[lba-cmd.slba]);
+              ok = ok && env.same_bytes(image, zero_image(cmd, lba - cmd.slba));
               seen = "a block that is not zero with the generated PI";
             end else begin
               ok = ok && zero_block(image);
@@ -753,6 +768,7 @@
           reported++;
         end
       end
+      if (generates_pi(cmd)) zero_blocks_done += count;
     endfunction
 
     // Zero data and zero metadata, PI included

@@ -142,7 +142,7 @@
     // Each block holds its old data or the generated zero block
     for (int unsigned b = 0; b <= cmd.nlb; b++) begin
       bytes_t now = env.media_block(1, cmd.slba + b);
-      if (!env.same_bytes(now, cmd.write_image[b]) && !env.same_bytes(now, cmd.old_image[b]))
+      if (!env.same_bytes(now, cvs.zero_image(cmd, b)) && !env.same_bytes(now, cmd.old_image[b]))
         env.fail($sformatf("failed Write Zeroes left block %0d holding neither old nor zero data", cmd.slba + b));
     end
     env.note($sformatf("%0d zero pieces seen, each tenant's one at a time on the write stream", zero_pieces_seen));

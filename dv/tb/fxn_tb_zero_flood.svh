@@ -1,130 +1,5 @@
 // Write Zeroes with PRACT flood
 
-  // Model of a Write Zeroes with PRACT on a PI namespace, which writes zero blocks with generated PI
-  class fxn_tb_zero_model extends fxn_tb_extension;
-    fxn_tb_cmd live[int];
-    fxn_tb_cmd history[$];
-    bit keep_history;
-    longint unsigned blocks_done;
-    longint unsigned requests;
-
-    static function fxn_tb_zero_model attach();
-      fxn_tb_zero_model model = new();
-      env.extensions.push_front(model);
-      return model;
-    endfunction
-
-    function bit generates_pi(fxn_tb_cmd cmd);
-      fxn_tb_namespace space;
-      if (cmd.opcode != OpWriteZeroes || !cmd.prinfo[3]) return 0;
-      if (cmd.nsid < 1 || cmd.nsid > NamespaceCount) return 0;
-      space = env.namespaces[cmd.nsid-1];
-      return space.valid && space.usable() && space.pi_type != 0 &&
-          space.tenant == env.sqs[cmd.sqid].tenant && cmd.dw[0][15:14] == 2'b00 &&
-          cmd.slba + cmd.nlb + 1 <= space.nsze;
-    endfunction
-
-    // Take only commands that pass every check, and leave refusals to the other models
-    virtual function bit predict_checks(fxn_tb_cmd cmd);
-      fxn_tb_namespace space;
-      if (!generates_pi(cmd)) return 0;
-      space = env.namespaces[cmd.nsid-1];
-      cmd.ns_index = cmd.nsid - 1;
-      cmd.block_bytes = space.block_bytes();
-      cmd.md_bytes = 0;
-      cmd.media_md = space.md_bytes;
-      cmd.extended = space.extended;
-      cmd.validated = 1;
-      return 1;
-    endfunction
-
-    // Nothing is read from or written to host memory
-    virtual function bit open_ranges(fxn_tb_cmd cmd);
-      return cmd.validated && generates_pi(cmd);
-    endfunction
-
-    virtual function bit snapshot(fxn_tb_cmd cmd);
-      if (!cmd.validated || !generates_pi(cmd)) return 0;
-      cmd.allow(StSuccess);
-      live[cmd.id] = cmd;
-      if (keep_history) history.push_back(cmd);
-      return 1;
-    endfunction
-
-    // Whether a command was alive at some time after another was submitted
-    function bit alive_after(fxn_tb_cmd cmd, longint unsigned cycle);
-      return !cmd.done || cmd.done_cycle >= cycle;
-    endfunction
-
-    // A Write may find its blocks zeroed by a Write Zeroes that ran beside it
-    virtual function bit block_excused(fxn_tb_cmd cmd, longint unsigned lba);
-      foreach (history[i])
-      if (history[i].ns_index == cmd.ns_index && lba >= history[i].slba &&
-          lba <= history[i].slba + history[i].nlb && alive_after(history[i], cmd.submit_cycle))
-        return 1;
-      return 0;
-    endfunction
-
-    // A block of a Write Zeroes may hold the data of a Write that ran beside it
-    function bit written_beside(fxn_tb_cmd cmd, longint unsigned lba, bytes_t now);
-      foreach (env.commands[id]) begin
-        fxn_tb_cmd other = env.commands[id];
-        if (other.opcode != OpWrite || !other.validated || other.ns_index != cmd.ns_index) continue;
-        if (lba < other.slba || lba > other.slba + other.nlb || !alive_after(other, cmd.submit_cycle)) continue;
-        if (env.same_bytes(now, other.write_image[lba-other.slba])) return 1;
-      end
-      return 0;
-    endfunction
-
-    // Media image of block b of a command: zero data, zero metadata ahead of the PI, generated PI
-    function bytes_t zero_image(fxn_tb_cmd cmd, int unsigned block);
-      bytes_t image = new[cmd.block_bytes + cmd.media_md];
-      bit [14:0] unused_status;
-      foreach (image[i]) image[i] = 8'h00;
-      unused_status = env.pi_block(cmd, block, image, 1);
-      return image;
-    endfunction
-
-    // A write request lies in one command's blocks, inside one lock granule and one 64 KiB piece,
-    // unless the whole command is one piece within AWUN
-    virtual function bit media_request(int unsigned op, int unsigned ns, longint unsigned slba,
-                                       int unsigned nlb, bit fua, bit limited_retry, bit deac);
-      fxn_tb_namespace space = env.namespaces[ns];
-      longint unsigned piece_cap = space.lba4k ? 16 : 128;
-      if (op != MediaWrite || nlb + 1 > piece_cap) return 0;
-      foreach (live[id]) begin
-        fxn_tb_cmd cmd = live[id];
-        bit whole = !space.boundary_en && cmd.nlb <= space.awun && slba == cmd.slba && nlb == cmd.nlb;
-        if (cmd.ns_index != ns || slba < cmd.slba || slba + nlb > cmd.slba + cmd.nlb) continue;
-        if (!whole && space.unit_of(slba) != space.unit_of(slba + nlb)) continue;
-        if (fua != cmd.fua || limited_retry != cmd.limited_retry || deac != cmd.detail.deac) continue;
-        requests++;
-        return 1;
-      end
-      return 0;
-    endfunction
-
-    // Every block holds the zero image, which depends only on the LBA and LBAT, so overlapping
-    // commands of the same LBAT can't disturb the check
-    virtual function bit check_effects(fxn_tb_cmd cmd, bit [14:0] status);
-      if (!live.exists(cmd.id)) return 0;
-      live.delete(cmd.id);
-      if (status != StSuccess) return 1;
-      for (int unsigned b = 0; b <= cmd.nlb; b++) begin
-        bytes_t now = env.media_block(cmd.ns_index, cmd.slba + b);
-        bit zeroed = !env.block_deallocated(cmd.ns_index, cmd.slba + b) && env.same_bytes(now, zero_image(cmd, b));
-        if (!zeroed && !(keep_history && written_beside(cmd, cmd.slba + b, now))) begin
-          env.fail($sformatf("%s: media block %0d does not hold zero data with the generated PI",
-                             cmd.describe(), cmd.slba + b));
-          break;
-        end
-        env.bytes_checked += now.size();
-      end
-      blocks_done += cmd.nlb + 1;
-      return 1;
-    endfunction
-  endclass
-
   // Count each tenant's zero pieces between their write request and their last data beat
   bit zero_watch[NamespaceCount];
   int zero_open[int];
@@ -192,7 +67,6 @@
   // 4 KiB + 8 B blocks in 64 KiB granules
   task automatic test_victim_zeroes();
     /*verilator no_inline_task*/
-    fxn_tb_zero_model model = fxn_tb_zero_model::attach();
     longint unsigned solo[$];
     longint unsigned loaded[$];
     longint unsigned solo_p99;
@@ -223,11 +97,11 @@
     join_none
     repeat (FloodWarmup) @(posedge clk);
     flood_start = env.cycle;
-    zeroed_start = model.blocks_done;
+    zeroed_start = cvs.zero_blocks_done;
     victim_writes(samples);
     loaded = latencies;
     loaded_p99 = percentile_99(loaded);
-    rate = 4096.0 * real'(model.blocks_done - zeroed_start) / real'(env.cycle - flood_start);
+    rate = 4096.0 * real'(cvs.zero_blocks_done - zeroed_start) / real'(env.cycle - flood_start);
     $display("[%0d] victim under the flood: mean %0.0f, 99th percentile %0d cycles, flood at %0.1f bytes a cycle",
              env.cycle, mean_of(loaded), loaded_p99, rate);
     flood_on = 0;
@@ -240,21 +114,19 @@
     figure({test_name, "_zero_pieces_open"}, real'(zero_open_most), "pieces", "at most 1",
            zero_open_most <= 1);
     wait_idle(400000);
-    $display("[%0d] %0d zero write requests matched, %0d blocks checked", env.cycle, model.requests,
-             model.blocks_done);
-    if (model.requests == 0) env.fail("no write request of a Write Zeroes with PRACT was seen");
+    $display("[%0d] %0d zero write requests matched, %0d blocks checked", env.cycle, cvs.zero_requests,
+             cvs.zero_blocks_done);
+    if (cvs.zero_requests == 0) env.fail("no write request of a Write Zeroes with PRACT was seen");
   endtask
 
   // Zero pieces of two tenants in turn, and atomic Writes and Write Zeroes with PRACT across a
   // granule edge inside multi-piece commands of the other kind
   task automatic test_zeroes_pract_turns();
     /*verilator no_inline_task*/
-    fxn_tb_zero_model model = fxn_tb_zero_model::attach();
     fxn_tb_cmd zeroes[$];
     int whole_new = 0;
     int whole_old = 0;
     bit both_seen = 0;
-    model.keep_history = 1;
     set_vector(1, 64'hFEE0_1000, 32'h101);
     host_enable();
     set_tenant(0, 32);
@@ -335,7 +207,7 @@
       end
       wait_idle();
       for (int unsigned b = 0; b <= zero.nlb; b++)
-      if (env.same_bytes(env.media_block(0, zero.slba + b), model.zero_image(zero, b))) zeroed++;
+      if (env.same_bytes(env.media_block(0, zero.slba + b), cvs.zero_image(zero, b))) zeroed++;
       if (zeroed == zero.nlb + 1) whole_new++;
       else if (zeroed == 0) whole_old++;
       else env.fail($sformatf("round %0d: %0d of the 8 blocks of %s are zeroed, the rest hold Write data",
@@ -351,7 +223,7 @@
       fxn_tb_cmd waiting;
       longint unsigned deleted_at;
       longint unsigned first_write = 0;
-      int pieces_before = model.requests;
+      int pieces_before = cvs.zero_requests;
       // Empty the Hard byte bucket of namespace 2 (8 bytes a cycle, 8 KiB deep) with one 64 KiB Write,
       // so the next piece there waits about 7,000 cycles for tokens
       set_rate(1, 1, 16, 16, 8192, 0);
@@ -375,7 +247,7 @@
       env.sqs[5].exists = 0;
       while (!waiting.done && env.cycle < deleted_at + 200000) begin
         @(posedge clk);
-        if (first_write == 0 && model.requests > pieces_before) first_write = env.cycle;
+        if (first_write == 0 && cvs.zero_requests > pieces_before) first_write = env.cycle;
       end
       wait_idle();
       $display("[%0d] %s ended with %s; the zero piece of namespace 1 was requested %0d cycles after the delete started",
@@ -390,6 +262,6 @@
         env.fail($sformatf("%0d zero pieces of tenant 0 were open at once after the abort", zero_open_most));
       set_rate(1, 0, 16, 16, 0, 0);
     end
-    $display("[%0d] %0d zero write requests matched, %0d blocks checked", env.cycle, model.requests,
-             model.blocks_done);
+    $display("[%0d] %0d zero write requests matched, %0d blocks checked", env.cycle, cvs.zero_requests,
+             cvs.zero_blocks_done);
   endtask
