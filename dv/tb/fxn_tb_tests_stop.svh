@@ -155,8 +155,8 @@
   endtask
 
   // Namespace 2 of 512-byte blocks and namespace 3 of 512 + 8 bytes with Type 1 PI, both in
-  // granules of 8 blocks and Hard at 256 bytes per 1024 cycles, so each 4 KiB piece waits
-  // 15,360 cycles for its tokens
+  // granules of 8 blocks and Hard at 256 bytes per 1024 cycles, so after each 4 KiB piece the
+  // bucket takes 16,384 cycles to climb from its debt back above zero
   task automatic stop_setup();
     /*verilator no_inline_task*/
     basic_setup();
@@ -285,13 +285,13 @@
     wait_idle(40000);
 
     // With the requests of SQ 2 left uncharged, the Read is admitted once the bucket recovers
-    // from the Verify's first piece, 15,360 cycles after it plus the depth and one refill turn
+    // from the Verify's first piece, 16,384 cycles after it plus the tokens of 1,056 cycles
     if (stop_watch_cycle == 0) env.fail("the Read of SQ 1 sent no media request");
     else begin
       longint unsigned wait_cycles = stop_watch_cycle - first_piece;
       $display("[%0d] Read of SQ 1 reached the media %0d cycles after the Verify's first piece, at most %0d allowed",
-               env.cycle, wait_cycles, 15360 + 1056 + 2000);
-      if (wait_cycles > 15360 + 1056 + 2000)
+               env.cycle, wait_cycles, 16384 + 1056 + 2000);
+      if (wait_cycles > 16384 + 1056 + 2000)
         env.fail("the Read of SQ 1 waited as if pieces of the deleted SQ had been charged");
     end
   endtask
