@@ -42,6 +42,15 @@ another Write must have landed before it on every block of the overlap or after 
 on every block. A Compare-and-Write that wrote must have compared against the
 version it replaced, and one that failed must have written nothing.
 
+A Read or Compare is predicted from the blocks as they stand at its submission.
+When a Write overlaps it and their order is free, its CQE is also accepted with
+any status that the blocks could give at block granularity: each block as it
+stood at submission or as a Write that ran beside it and did not fail left it,
+and the status of the first block that fails, while every block before it can
+pass. Only commands that such a Write overlapped are widened, fused Compares are
+not, and the status and the returned data are each checked against these
+versions but not against the same version of a block.
+
 SGL transfers are built by ``fxn_tb_sgl.svh``, which cuts a host buffer into Data
 Block and Bit Bucket descriptors at scattered addresses and chains them through
 Segment and Last Segment descriptors. The reference model does not use the
@@ -64,6 +73,26 @@ random, its unfinished reads, and checks that the block takes every old beat and
 response and sends nothing new until the drain ends. The ports are connected when
 the testbench is built with ``FXN_MEDIA_DRAIN`` defined.
 
+A second top-level testbench (``fxn_tb_quad.f``, top ``fxn_tb_quad``) places four
+instances on one media backend. Each instance has its own host memory, MSI-X sink,
+AXI-Lite driver and reference model, and the backend (``fxn_tb_media_shared.sv``)
+keeps a media model with its own queues and return path for each instance, takes
+one request a cycle over all of them in round robin, and keeps running through
+their resets. Odd instances use 4 KiB blocks with 8 bytes of separate metadata and
+even ones 512-byte blocks. Each instance runs rounds of eight Reads and Writes on
+separate ranges. An instance is reset once the backend holds its requests, and
+in the cycle its reset rises it is offered an AXI-Lite read of VS or a write of
+IRQ_MASK, which must be answered normally. Until its drain ends, no media request
+or write beat, host transfer or MSI-X message may start, and the media read and
+response ready must be high. ``quad_first_access`` checks the ready from the first
+cycle after the release, which ends at the third clock edge after the rise
+(``+ready_first_cycle``), and the other two tests from the cycle after. The
+Writes that the reset cut must then hold old or new data on every block, and the
+instance must take commands again. The watchdog of this bench is the
+``+max_cycles=N`` plusarg. The backend does not share bandwidth between the
+instances beyond the request port, so contention on the data streams is not
+exercised.
+
 Copy, Verify and the space management commands have their own part of the model
 (``fxn_tb_cvs_model.svh``, included in ``fxn_tb_pkg.sv``), which the environment
 asks before its own rules. It predicts the status and DW0 of each such command from
@@ -79,14 +108,15 @@ may meet each other, up to 16 at a time. It can't tell which command a deallocat
 belongs to, so two Dataset Management commands of one namespace at the media
 together would pass this check.
 
-A Write Zeroes with PRACT set on a PI namespace is predicted by a smaller model
-(``fxn_tb_zero_flood.svh``), which the tests that use it put ahead of the others.
-It takes only commands that pass every check, accepts a write request (op 2)
-that lies inside one such command, one lock granule and 64 KiB, with the
-command's FUA, LR and DEAC, and at completion checks that every block holds zero
-data with the PI that the PI reference model generates for its LBA and LBAT.
-Where a Write ran beside it in ``zeroes_pract_turns``, a block may hold that
-Write's data instead, and the round's own check decides whether the Write is whole.
+A Write Zeroes with PRACT set on a PI namespace is predicted by the same model. It
+accepts a write request (op 2) that is exactly one of the command's pieces, or the
+whole command when it is within AWUN on a namespace without boundaries, with the
+command's FUA, LR and DEAC. At completion it checks that every block holds zero
+data with the PI that the PI reference model generates for its LBA and LBAT. The
+block images are built only when they are checked, so a flood of such commands
+keeps none of them. Where another command that writes the block ran beside it, as
+in ``zeroes_pract_turns``, the block is not checked, and the round's own check
+decides whether the Write is whole.
 
 You run one test with ``make test TEST=smoke``. Each test prints its progress and
 ends with ``TEST PASSED`` or ``TEST FAILED``. Target runs print a line
@@ -115,7 +145,7 @@ Tests
    * - Region locks
      - ``atomic_unit1``, ``atomic_unit8``, ``atomic_unit16`` (atomic write units of 1, 8 and 16 blocks, and a four-piece Read beside an atomic Write across a granule edge), ``atomic_boundary_mam``, ``atomic_boundary_single``, ``locks_namespaces`` (two namespaces with the same bucket layout, one of them on slow media)
    * - Compare and protection
-     - ``compare``, ``caw`` (matching, miscomparing, past ACWU, and beside overlapping Writes), ``random_compare``, ``pi_type1``, ``pi_pract``, ``pi_types``, ``pi_pieces``, ``pi_edges``, ``random_pi``
+     - ``compare``, ``caw`` (matching, miscomparing, past ACWU, and beside overlapping Writes), ``random_compare``, ``pi_type1``, ``pi_pract``, ``pi_pract_type3`` (Type 3 PI inserted with PRACT on four formats, each media block checked against the PI that the specification gives, with the reference tag held for every block, then read back with and without PRACT, with a wrong application tag, with the refused reference tag check, and with the disable values inserted), ``pi_types``, ``pi_pieces``, ``pi_edges``, ``random_pi``
    * - Copy, Verify and space management
      - ``copy_fail_pi``, ``copy_fail_read``, ``copy_fail_nsze``, ``copy_fail_write`` (a Copy of 8 ranges failing at range 3, with the ranges in one destination granule and then spread over four), ``copy_128``, ``copy_128_f1`` (128 ranges in formats 0h and 1h with every read check, read back with every check), ``copy_pi``, ``copy_limits`` (MSRC, MSSRL and MCL each exceeded by one, the destination at NSZE, a bad format and list pointer), ``copy_isolation`` (a Hard-limited 128-range Copy of one tenant beside another tenant's one-range Copy, which must finish within 10,000 cycles, while the Hard-limited one takes the time that its destination bytes are charged), ``copy_sources`` (deallocated, uncorrectable and overlapping sources, range 0 past NSZE, a host error on the list, a list over three pages, and a block failing both its read and its write check), ``copy_small_cap`` (a 128-range Copy of a tenant whose CREDIT_CAP is 12, then 4, then 1 chunk, below its list and one piece together), ``copy_cap_two_ns`` (two 128-range Copies of one tenant at CREDIT_CAP 4 in two namespaces, each keeping its list while the other needs credit, then a Copy beside a 256-range deallocate of the same tenant, all beside Reads of another tenant, and every command must complete), ``copy_atomic_overlap`` (a Copy whose source overlaps a granule-spanning atomic Write, with the destination checked for tearing), ``verify`` (watches the host data ports), ``write_zeroes``, ``write_uncorr``, ``dsm_dealloc``, ``space_errors`` (Dataset Management ranges at and past NSZE, list pointer and list read errors, a write fault on the second of three ranges, after which the third must be deallocated exactly when its request was sent, aborted and internal media responses, and Verify on Type 2 with the 32b Guard), ``space_charges`` (under a Hard byte limit the barrier commands pass freely and a Verify is charged its bytes, and under a command limit each Write Zeroes is charged WRIOPSR), ``dsm_large`` (200,000 blocks in requests of at most 65,536), ``dsm_ring`` (a deallocate of 32 ranges on a namespace whose media answers after 40,000 cycles, beside another tenant's 128 Reads of 4 KiB, which pass the whole buffer twice and must end within 40,000 cycles, before the deallocate), ``barrier_order`` (Write Uncorrectable, Write Zeroes and deallocate of overlapping blocks behind one doorbell, beside Reads of another namespace), ``barrier_write_dealloc`` (a Write of LBA 4 to 11 and a deallocate of LBA 0 to 15 on granules of 8 blocks, started up to 96 cycles apart either way, and one cycle at a time within 16 cycles of each other), ``copy_many`` (150 Reads, Writes and Copies of 8 to 126 ranges on four tenants with four formats, among them Type 1 with format 0h and Type 2 with the 32b Guard and format 1h, up to 30 Copies alive at once, host backpressure and the media ready at 0 to 5% for stretches of 1,500 to 6,000 cycles, with uncorrectable and spoiled source blocks so that some Copies fail at a range), ``copy_read_backlog`` (16 one-range Copies submitted while the media takes no requests for 8,000 cycles, so the Copy engine's event stage stops taking events with Copies still arriving, then every destination read back), ``copy_read_shortage`` (16 Copies of 12 four-block ranges on granules of 64 blocks, each Copy with its own lock buckets and a read latency of 1,200 cycles, then a media shortage of one block of requests per 1,000 cycles for 6,000 cycles once every Copy is walking, so the source reads fill the engine's media command queue, then every destination read back), ``wz_pract`` (Write Zeroes with PRACT on six formats covering Types 1 to 3, both Guards, metadata equal to and larger than the PI, extended and separate, with DEAC, FUA and LR, read back and verified with every check, and a write fault on the second piece. A tenant's zero pieces must reach the media write stream one at a time, each request after the last beat of the one before), ``caw_write_pract`` (24 fused pairs whose Write has PRACT set on 8 B Type 1 metadata, separate and extended, matching and miscomparing, with the Compare's PRCHK at random)
    * - Random
@@ -123,7 +153,7 @@ Tests
    * - SGL
      - ``sgl_segments`` (SGL1 alone, one last segment, chains of segments, data blocks inside 64-byte beats, zero-length blocks, 4 KiB blocks), ``sgl_bit_bucket``, ``sgl_metadata`` (PSDT 01b and 10b, metadata lists over several segments, extended blocks split across descriptors), ``sgl_errors`` (each descriptor check and its status, segment read errors, faults past the end of the transfer, a last segment and a metadata SGL 8 bytes off a 16-byte boundary), ``sgl_small_blocks`` (64 KiB in 8-byte data blocks both ways), ``sgl_pi``
    * - Admin data, resets and deletion
-     - ``admin_data`` (Identify and a PRP-list log page to the host, an image download, move checks, a held ADM_DATA read, host errors, CQE order), ``ctrl_reset_stages`` and ``shutdown_stages`` (CC.EN cleared or CC.SHN set with commands in every stage), ``reset_instance`` (an instance reset with a read beat and a response on offer, a held drain acknowledge with a Read waiting, and a reset during a drain), ``sq_delete_stages`` (including a doorbell to the SQ being deleted), ``sq_fetch_error_recreate``, ``cvs_ctrl_reset`` (CC.EN cleared while a Verify, a Copy of 64 ranges, Write Zeroes, a deallocate of 16 ranges and Writes run on namespaces of their own, and while a Hard command limit holds a Verify, a Write Zeroes and a Write with no piece issued. Each command must have changed all of its blocks or none, the held ones none, and the controller is enabled again with the access that follows the CSTS read that shows RDY clear)
+     - ``admin_data`` (Identify and a PRP-list log page to the host, an image download, move checks, a held ADM_DATA read, host errors, CQE order), ``ctrl_reset_stages`` and ``shutdown_stages`` (CC.EN cleared or CC.SHN set with commands in every stage), ``reset_instance`` (an instance reset with a read beat and a response on offer, a held drain acknowledge with a Read waiting, and a reset during a drain), ``sq_delete_stages`` (including a doorbell to the SQ being deleted), ``sq_fetch_error_recreate``, ``cvs_ctrl_reset`` (CC.EN cleared while a Verify, a Copy of 64 ranges, Write Zeroes, a deallocate of 16 ranges and Writes run on namespaces of their own, and while a Hard command limit holds a Verify, a Write Zeroes and a Write with no piece issued. Each command must have changed all of its blocks or none, the held ones none, and the controller is enabled again with the access that follows the CSTS read that shows RDY clear), ``stop_reset_hard`` and ``stop_shutdown_hard`` (CC.EN cleared, or CC.SHN set, while a Verify of 65,536 blocks and a Write Zeroes with PRACT of 4,096 blocks have each issued a piece on namespaces Hard-limited to 256 bytes per 1024 cycles, with CSTS.RDY or CSTS.SHST polled until it changes or 2^20 cycles have passed), ``stop_delete_hard`` (SQ 2 deleted while its Verify has issued a piece at that Hard rate and its Write waits behind a Read of SQ 1 in the namespace's queue. The delete must end within 2^20 cycles, and the Read must reach the media within 16,384 + 1,056 + 2,000 cycles of the Verify's first piece, which it can only if the Verify's requested pieces were not charged), ``copy_mcl_limit`` (MCL written past 131,071 and a Copy of 131,072 blocks), ``quad_reset_one``, ``quad_reset_two`` and ``quad_first_access`` (the four-instance bench: one instance reset in mid-traffic, two reset in the same cycle, and one reset twice with a read beat or response on offer, each beside the others' traffic)
    * - Targets
      - ``perf_random_read``, ``perf_seq_4k``, ``perf_seq_512``, ``hard_bytes``, ``hard_commands``
    * - Isolation

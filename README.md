@@ -215,14 +215,16 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 2. SGL Writes whose Data Blocks share 64-byte lines keep at most 15 such host
    reads in flight (see Host transfers in `doc/interface.rst`), so a list of many
    small Data Blocks moves far below the host port's rate.
-3. The testbench has one instance, so a reset of one instance beside another
-   instance's traffic on the same backend is not run. A command that has issued a
-   piece when CC.EN clears runs to its end within its namespace's rate limits, so
-   a controller reset can wait for one command's pieces at the Hard rate. A
-   Verify and a Write Zeroes with PRACT set are not bounded by MDTS and can
-   cover 65,536 blocks, so at a low Hard rate either can keep CSTS.RDY set past
-   CAP.TO (20 s). Their pieces that have not been requested yet are not
-   cancelled at a controller reset.
+3. A command that has issued a piece when CC.EN clears runs to its end within
+   its namespace's rate limits, so a controller reset can wait for one command's
+   pieces at the Hard rate. A Verify and a Write Zeroes with PRACT set are not
+   bounded by MDTS and can cover 65,536 blocks, so at a low Hard rate either can
+   keep CSTS.RDY set past CAP.TO (20 s). Their pieces that have not been requested
+   yet are not cancelled at a controller reset. `stop_reset_hard`,
+   `stop_shutdown_hard` and `stop_delete_hard` check the stop bound of 2^20
+   cycles that is planned for controller reset, shutdown and SQ deletion, and
+   `copy_mcl_limit` the planned MCL limit of 131,071 blocks (issue 22). They fail
+   on the design as it stands and are listed in `dv/known_failing.list`.
 4. Read data goes to the host in 4 KiB turns by tenant, but the buffer credit
    stage and host-in still serve pieces in the tracker's order. The tracker
    presents one piece at a time and the data mover's ready on that channel is the
@@ -263,9 +265,9 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 8. Write Zeroes with PRACT set is run at the top level by `wz_pract` on six
    formats (Types 1 to 3, both Guards, metadata equal to and larger than the PI,
    extended and separate) and by `victim_zeroes_flood` and `zeroes_pract_turns`,
-   whose reference model is a second one, in `dv/tb/fxn_tb_zero_flood.svh`. The
-   two models should become one. `caw_write_pract` sends fused pairs whose Write
-   has PRACT set only on 8-byte Type 1 metadata. The write region of such a pair
+   all three predicted by the one model of Copy, Verify and space management.
+   `caw_write_pract` sends fused pairs whose Write has PRACT set only on 8-byte
+   Type 1 metadata. The write region of such a pair
    keeps the size of the compare region, metadata area included, although it lands
    data alone. When more than about 10 pairs are in their compare phase at once,
    lock grants pause until some finish.
@@ -342,10 +344,12 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     the netlist. It is caught only by the RAM wrappers' assertions in simulation.
 15. The reduced build's 16 KiB buffer can't hold a 64 KiB piece, so the reduced
     build lints but can't move data.
-16. The reference model of `random_pi` takes its media snapshot when a command is
-    submitted, not when it runs, so on other seeds it can mispredict a Compare or
-    Read that overlaps an outstanding Write. The listed seed does not hit it. Type 3
-    PI inserted with PRACT is not checked at the top level.
+16. The reference model predicts a Read or Compare from the blocks at its
+    submission, and accepts any other status that the blocks could give when a
+    Write that did not fail ran beside it, each block old or as such a Write left
+    it. The status and the returned data are each checked against these versions,
+    but not against the same version of a block, and a fused Compare is not
+    widened this way.
 17. The lock table's testbench does not see when a two-bucket piece's second
     request reaches its bucket, so it does not check FIFO order for that request
     except in `track_second_bucket_order`.
@@ -398,7 +402,9 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     credit stage still grants in the tracker's order, so a piece over its cap
     holds every tenant behind it until its own tenant's pieces end.
 22. A Copy whose destination run is longer than 131,071 blocks overflows the
-    tracker's block counts, so firmware must keep MCL below that. PRINFOW checks
+    tracker's block counts, so firmware must keep MCL below that. In
+    `copy_mcl_limit` a Copy of 131,072 blocks completes with Success about 300
+    cycles after its doorbell without writing its destination. PRINFOW checks
     are made as the sources land and again on the write stream, and the second
     check can't fail for blocks that passed the first.
 23. The full design meets the 2,222 ps clock with 13 ps to spare by the synthesis
@@ -487,3 +493,14 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     it answers a command pushed from the last stage, and only the assertion "two
     events of one Copy in the pipeline" checks this. A walk start also holds back
     every piece while it waits, whichever Copy the piece belongs to.
+33. The four-instance testbench (`fxn_tb_quad.f`) shares only the media request
+    port between its instances, one request a cycle in round robin. Each instance
+    has its own media model behind it, so contention on the read and write
+    streams is not modelled. It has been run only in the simulator, and whether
+    its Verilator model builds for `make test-verilator-all` and `make coverage`
+    has not been tried.
+34. After a reset, the media read stream's and response port's ready rise in the
+    second cycle after the release, where the table of Clock and reset in
+    `doc/interface.rst` names the first. `quad_first_access` checks the first
+    cycle and fails, and is listed in `dv/known_failing.list`.
+    `quad_reset_one` and `quad_reset_two` check from the second cycle.
