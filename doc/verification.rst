@@ -45,9 +45,9 @@ version it replaced, and one that failed must have written nothing.
 A Read or Compare is predicted from the blocks as they stand at its submission.
 When a Write overlaps it and their order is free, its CQE is also accepted with
 any status that the blocks could give at block granularity: each block as it
-stood at submission or as a Write that ran beside it and did not fail left it,
-and the status of the first block that fails, while every block before it can
-pass. Only commands that such a Write overlapped are widened, fused Compares are
+stood at submission or as a Write that ran beside it left it (one that has
+completed with an error is left out), and the status of the first block that
+fails, while every block before it can pass. Only commands that such a Write overlapped are widened, fused Compares are
 not, and the status and the returned data are each checked against these
 versions but not against the same version of a block.
 

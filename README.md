@@ -346,10 +346,11 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     build lints but can't move data.
 16. The reference model predicts a Read or Compare from the blocks at its
     submission, and accepts any other status that the blocks could give when a
-    Write that did not fail ran beside it, each block old or as such a Write left
-    it. The status and the returned data are each checked against these versions,
-    but not against the same version of a block, and a fused Compare is not
-    widened this way.
+    Write ran beside it, each block old or as such a Write left it. A Write that
+    has completed with an error is left out, but one that is still outstanding
+    counts even if it will fail its protection check. The status and the returned
+    data are each checked against these versions, but not against the same
+    version of a block, and a fused Compare is not widened this way.
 17. The lock table's testbench does not see when a two-bucket piece's second
     request reaches its bucket, so it does not check FIFO order for that request
     except in `track_second_bucket_order`.
