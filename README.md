@@ -229,11 +229,9 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 2. SGL Writes whose Data Blocks share 64-byte lines keep at most 15 such host
    reads in flight (see Host transfers in `doc/interface.rst`), so a list of many
    small Data Blocks moves far below the host port's rate.
-3. The testbench has one instance, so a reset of one instance beside another
-   instance's traffic on the same backend is not run. A controller reset, a
-   shutdown and an SQ delete end within 2^21 cycles only under the conditions of
-   the stop bound (see Controller enable in `doc/interface.rst`), and the bound is
-   checked in simulation by the register block's progress checks, not proved. No
+3. A controller reset, a shutdown and an SQ delete end within 2^21 cycles only
+   under the conditions of the stop bound (see Controller enable in
+   `doc/interface.rst`), and the bound is checked in simulation by the register block's progress checks, not proved. No
    test builds its worst case of issued pieces taking one lock bucket in turn.
    `stop_hard` checks an SQ delete and a controller reset under a Hard limit, and
    `stop_dsm` the cut of a long deallocation, but only with short queues behind
@@ -270,9 +268,9 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 8. Write Zeroes with PRACT set is run at the top level by `wz_pract` on six
    formats (Types 1 to 3, both Guards, metadata equal to and larger than the PI,
    extended and separate) and by `victim_zeroes_flood` and `zeroes_pract_turns`,
-   whose reference model is a second one, in `dv/tb/fxn_tb_zero_flood.svh`. The
-   two models should become one. `caw_write_pract` sends fused pairs whose Write
-   has PRACT set only on 8-byte Type 1 metadata. The write region of such a pair
+   all three predicted by the one model of Copy, Verify and space management.
+   `caw_write_pract` sends fused pairs whose Write has PRACT set only on 8-byte
+   Type 1 metadata. The write region of such a pair
    keeps the size of the compare region, metadata area included, although it lands
    data alone.
 9. Line and branch coverage (`make coverage`) is a CI gate, on the tests of
@@ -355,10 +353,13 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     the netlist. It is caught only by the RAM wrappers' assertions in simulation.
 15. The reduced build's 16 KiB buffer can't hold a 64 KiB piece, so the reduced
     build lints but can't move data.
-16. The reference model of `random_pi` takes its media snapshot when a command is
-    submitted, not when it runs, so on other seeds it can mispredict a Compare or
-    Read that overlaps an outstanding Write. The listed seed does not hit it. Type 3
-    PI inserted with PRACT is not checked at the top level.
+16. The reference model predicts a Read or Compare from the blocks at its
+    submission, and accepts any other status that the blocks could give when a
+    Write ran beside it, each block old or as such a Write left it. A Write that
+    has completed with an error is left out, but one that is still outstanding
+    counts even if it will fail its protection check. The status and the returned
+    data are each checked against these versions, but not against the same
+    version of a block, and a fused Compare is not widened this way.
 17. The lock table's testbench does not see when a two-bucket piece's second
     request reaches its bucket, so it does not check FIFO order for that request
     except in `track_second_bucket_order`.
@@ -556,3 +557,14 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     copy of the testbench whose model serves ready reads oldest first (not
     committed), the same run gave a 99th percentile of 8,011 against 3,495 cycles
     alone (2.29 times), 2,395 cycles before the media request and 4,447 after it.
+43. The four-instance testbench (`fxn_tb_quad.f`) shares only the media request
+    port between its instances, one request a cycle in round robin. Each instance
+    has its own media model behind it, so contention on the read and write
+    streams is not modelled. It has been run only in the simulator, and whether
+    its Verilator model builds for `make test-verilator-all` and `make coverage`
+    has not been tried.
+44. After a reset, the media read stream's and response port's ready rise in the
+    second cycle after the release, where the table of Clock and reset in
+    `doc/interface.rst` names the first. `quad_first_access` checks the first
+    cycle and fails, and is listed in `dv/known_failing.list`.
+    `quad_reset_one` and `quad_reset_two` check from the second cycle.
