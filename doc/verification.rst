@@ -248,6 +248,8 @@ the table says otherwise, so every piece is 4 KiB.
      - The victim's 4 KiB Reads beside tenant 1's 64 KiB Writes, 20 outstanding over the 64 SQs, with tenant 1 at CREDIT_CAP 64 chunks and READ_CAP 8 KiB, so that every flood piece is over the cap and tenant 1 holds one piece of credit at a time (review row R27). Same figures and target, 12 samples beside the flood.
    * - ``victim_write_beside_2k_writes``
      - The victim's 4 KiB Writes beside tenant 1's Writes of four 512-byte blocks (one 2 KiB host read each), four waiting in each of the 64 SQs, with the global READ_CAP lowered to 12 KiB, so that six flood reads fill it (review row R36). Same figures and target, 30 samples beside the flood.
+   * - ``victim_write_beside_512_capped``
+     - The victim's 4 KiB Writes beside tenant 1's aligned one-block 512-byte Writes, four waiting in each of the 64 SQs, with tenant 1 at 400 slots, the reset CREDIT_CAP and READ_CAP 4 KiB, so that it can hold more waiting one-chunk pieces than host-in has landing slots (review row R37). Same figures and target, 15 samples beside the flood.
    * - ``victim_64k_beside_4k_oldest``
      - ``victim_64k_beside_4k_flood`` with the media model serving ready reads oldest first (``+media_order=oldest``), the order that the media issue bound assumes.
    * - ``verify_big_shortage``, ``copy_big_shortage``
@@ -752,8 +754,9 @@ oldest first. The other target and isolation runs keep the random order, and hav
 not been run in the order that the media issue bound assumes.
 ``victim_write_flood_64k_caps`` runs the case of review row R27 on a credit stage
 that still grants in the tracker's order, and ``victim_write_beside_2k_writes`` the
-case of row R36 on a host-in that still issues its reads in grant order. No run yet
-holds the host-in landing ring with one tenant's reads (review row R30).
+case of row R36 on a host-in that still issues its reads in grant order.
+``victim_write_beside_512_capped`` gives one tenant more waiting reads than there
+are landing slots (review rows R30 and R37) on the same host-in.
 
 In the data mover's unit testbench (``dmov_unit``) the media returns the host
 compare data of a Compare or Compare-and-Write piece in media format, with one

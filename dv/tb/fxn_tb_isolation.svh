@@ -10,6 +10,7 @@
       "victim_512_beside_64k_writes": budget = 1400000;
       "victim_write_flood_64k_caps": budget = 1200000;
       "victim_write_beside_2k_writes": budget = 1200000;
+      "victim_write_beside_512_capped": budget = 1200000;
       default: return 0;
     endcase
     return 1;
@@ -36,6 +37,9 @@
       join
       "victim_write_beside_2k_writes": fork
         test_victim_write_beside_2k_writes();
+      join
+      "victim_write_beside_512_capped": fork
+        test_victim_write_beside_512_capped();
       join
       default: found = 0;
     endcase
@@ -420,24 +424,24 @@
   localparam int SmallWriteBlocks = 4;
   localparam int SmallGlobalReadCap = 12288;
 
-  // A Write of four 512-byte blocks on a host page the caller owns
-  function automatic fxn_tb_cmd small_write_on_page(int unsigned sqid, addr_t page);
+  // A Write of a few 512-byte blocks on a host page the caller owns
+  function automatic fxn_tb_cmd small_write_on_page(int unsigned sqid, addr_t page, int unsigned blocks);
     fxn_tb_cmd cmd = new();
     cmd.sqid = sqid;
     cmd.opcode = OpWrite;
     cmd.nsid = 2;
-    cmd.slba = SmallWriteBlocks * $urandom_range(0, 1023);
-    cmd.nlb = SmallWriteBlocks - 1;
+    cmd.slba = blocks * $urandom_range(0, 1023);
+    cmd.nlb = blocks - 1;
     cmd.block_bytes = 512;
     cmd.prp1 = page;
     cmd.pages.push_back(page);
-    for (int unsigned offset = 0; offset < 512 * SmallWriteBlocks; offset += 4)
+    for (int unsigned offset = 0; offset < 512 * blocks; offset += 4)
     env.host_write_dword(page + offset, $urandom);
     return cmd;
   endfunction
 
-  // Keep four 2 KiB Writes waiting in each flood SQ until flood_on clears
-  task automatic small_write_flood();
+  // Keep four small Writes waiting in each flood SQ until flood_on clears
+  task automatic small_write_flood(int unsigned blocks);
     /*verilator no_inline_task*/
     while (flood_on) begin
       for (int q = 0; q < FloodQueues && flood_on; q++) begin
@@ -448,7 +452,7 @@
           fxn_tb_cmd cmd;
           while (flood_owner[flood_next] != null && !flood_owner[flood_next].done)
             flood_next = (flood_next + 1) % FloodPages;
-          cmd = small_write_on_page(2 + q, flood_page[flood_next]);
+          cmd = small_write_on_page(2 + q, flood_page[flood_next], blocks);
           flood_owner[flood_next] = cmd;
           flood_next = (flood_next + 1) % FloodPages;
           submit(cmd, k == 3);
@@ -479,7 +483,7 @@
              SmallGlobalReadCap);
     flood_on = 1;
     fork
-      small_write_flood();
+      small_write_flood(SmallWriteBlocks);
     join_none
     repeat (IsolationWarmup) @(posedge clk);
     flood_start = env.cycle;
@@ -488,6 +492,47 @@
     $display("[%0d] victim under the flood: mean %0.0f cycles before its media write, flood at %0.1f bytes a cycle",
              env.cycle, mean_of(to_media),
              2048.0 * real'(env.completions - flood_done - samples) / real'(env.cycle - flood_start));
+    flood_on = 0;
+    victim_verdict(solo, latencies);
+    wait_idle(400000);
+  endtask
+
+  // Queue-depth-1 4 KiB Writes beside one-block 512-byte Writes of a tenant at a low read cap
+
+  // The flood tenant can have more one-chunk pieces granted than host-in has landing slots,
+  // each waiting for its 4 KiB READ_CAP (review row R37)
+  localparam int SlotFloodQuota = 400;
+  localparam int SlotFloodReadCap = 4096;
+
+  task automatic test_victim_write_beside_512_capped();
+    /*verilator no_inline_task*/
+    longint unsigned solo[$];
+    longint unsigned flood_start;
+    int flood_done;
+    int samples = isolation_samples();
+    int solo_samples = isolation_solo_samples();
+    victim_setup();
+    set_namespace(1, 0, 0, 0, 1, 1 << 16);
+    set_tenant(1, SlotFloodQuota, 512, SlotFloodReadCap);
+
+    $display("[%0d] victim alone: %0d queue-depth-1 4 KiB Writes", env.cycle, solo_samples);
+    victim_writes_timed(solo_samples);
+    solo = latencies;
+    $display("[%0d] victim alone: mean %0.0f cycles before its media write", env.cycle, mean_of(to_media));
+
+    $display("[%0d] flood of one-block 512-byte Writes over %0d SQs, %0d slots and %0d bytes of host reads",
+             env.cycle, FloodQueues, SlotFloodQuota, SlotFloodReadCap);
+    flood_on = 1;
+    fork
+      small_write_flood(1);
+    join_none
+    repeat (IsolationWarmup) @(posedge clk);
+    flood_start = env.cycle;
+    flood_done = env.completions;
+    victim_writes_timed(samples);
+    $display("[%0d] victim under the flood: mean %0.0f cycles before its media write, flood at %0.1f bytes a cycle",
+             env.cycle, mean_of(to_media),
+             512.0 * real'(env.completions - flood_done - samples) / real'(env.cycle - flood_start));
     flood_on = 0;
     victim_verdict(solo, latencies);
     wait_idle(400000);
