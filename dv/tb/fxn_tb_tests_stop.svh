@@ -17,8 +17,8 @@
     found = 1;
     case (name)
       "pi_pract_type3": test_pi_pract_type3();
-      "stop_reset_hard": test_stop_hard(0);
-      "stop_shutdown_hard": test_stop_hard(1);
+      "stop_reset_hard": test_stop_at_hard_rate(0);
+      "stop_shutdown_hard": test_stop_at_hard_rate(1);
       "stop_delete_hard": test_stop_delete_hard();
       "copy_mcl_limit": test_copy_mcl_limit();
       default: found = 0;
@@ -173,7 +173,7 @@
 
   // A 65,536-block Verify and a 4,096-block Write Zeroes with PRACT, each with a piece issued,
   // then CC.EN cleared or CC.SHN set
-  task automatic test_stop_hard(bit shutdown);
+  task automatic test_stop_at_hard_rate(bit shutdown);
     /*verilator no_inline_task*/
     fxn_tb_cmd verify;
     fxn_tb_cmd zeroes;
