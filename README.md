@@ -508,9 +508,11 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     tracker's media command and the media request (7 in all), pick one tenant's
     list at most every fourth cycle, and add three RAMs of 512 entries (the
     command, the successor with its cost, and the tenant and cost of each sent
-    request). `fxn_media` has not been synthesized since, so its timing at the
-    slow corner is not known. Its new long path runs from the registered fit bits
-    through the 32-way round robin to the head tag multiplexer.
+    request). Synthesized alone at the slow corner (`make synth TOP=fxn_media`),
+    `fxn_media` went from 62,412 to 75,703 cells (16,074 registers) and meets
+    2,222 ps with 40 ps to spare by the synthesis estimate, on a path from the
+    write order count through the write room check and the round robin to the
+    successor flag of the read stage. It has not been laid out.
 36. The testbench's media model answers the packets of ready reads in random
     order by default, which Media ports in `doc/interface.rst` now excludes for
     the wait bound of Media issue. In an instrumented run of
