@@ -471,8 +471,8 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults drawn at
 random across the units, half of them in control logic, each with the test that
 must catch it. ``make mutants`` applies each one to a copy of the tree and runs its
-test. The table now holds 61 rows, and every unit's rows run in ``make mutants``.
-In the last full run 52 were caught, 7 were proved equivalent to the design (the
+test. The table now holds 60 rows, and every unit's rows run in ``make mutants``.
+In the last full run, on 61 rows, 52 were caught, 7 were proved equivalent to the design (the
 proofs are in ``formal/mutants/``), 2 are waived with the reason given in the
 table, and none survived. Row m49, which stops the write bytes bucket from being
 charged, had survived the run before, because that bucket only binds when WRBWR

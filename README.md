@@ -354,8 +354,13 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 17. The lock table's testbench does not see when a two-bucket piece's second
     request reaches its bucket, so it does not check FIFO order for that request
     except in `track_second_bucket_order`.
-18. `make mutants` runs all 61 rows of `dv/mutants/mutants.tsv`, and in its last
-    run 52 were caught, 7 proved equivalent, 2 waived and none survived. Row m49
+18. `make mutants` runs all 60 rows of `dv/mutants/mutants.tsv`. Its last full
+    run was on 61 rows, of which 52 were caught, 7 proved equivalent, 2 waived and
+    none survived. Row m44 (the old Verify setting write condition) has since left
+    the table, because the bounded table slot replaced its line. Rows m40 and m43,
+    whose lines moved or stayed in the changed tracker event stage and Verify path,
+    were run alone in a copy of the tree after the change and were caught by
+    `track_unit` (its watchdog) and `verify`. Row m49
     had survived the run before, and `rate_unit` now has a Hard phase of writes at
     WRBWR 0.5 that catches it. Two rows are waived (m12, m22), with their reasons in
     `dv/mutants/mutants.tsv`. Row m34 of the protection engine survives its test.
