@@ -34,7 +34,7 @@ module fxn_media_queue
   localparam int unsigned TENANT_IDX_W = (NUM_TENANT > 1) ? $clog2(NUM_TENANT) : 1;
   localparam int unsigned NS_IDX_W = (CFG.num_ns > 1) ? $clog2(CFG.num_ns) : 1;
   localparam int unsigned LEN_W = $clog2(NUM_TAG + 1);
-  // Costs in 512-byte units; a command with data is one piece of at most 64 KiB
+  // Costs in 512-byte units, at most one 64 KiB piece
   localparam int unsigned COST_W = 8;
   localparam int unsigned MAX_COST = 128;
   localparam int unsigned CAP_W = 12;
