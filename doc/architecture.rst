@@ -586,10 +586,13 @@ cycles it leaves free, in turn when both wait, and the space engine
 (``fxn_cvs_space_verify``) decides each free cycle. When a Verify or Copy setting
 waits and the data mover fills the cycle, the space engine asks for a slot. The
 data mover's settings stage (``fxn_dmov_pictl``) then takes no piece from the
-tracker for one cycle, which leaves a free write cycle three cycles later. The space
-engine asks again only after that cycle has passed. A waiting setting therefore
-gets a free cycle within four cycles, and within eight when the other writer takes
-the first one. Each slot delays the data mover's piece intake by one cycle. The
+tracker for one cycle, which leaves a free write cycle three cycles later. A piece
+that the allocator already sees must stay valid, so the stage holds the next piece
+instead, or finds a cycle without a take while the allocator sizes the piece, and
+the free cycle comes three or four cycles after the request. The space engine asks
+again only after that, so a waiting setting is written within 16 cycles, the other
+writer's turn included. Each slot delays the data mover's piece intake by at most
+one cycle. The
 lock request of a Verify piece is sent after its setting is written, from a queue
 that no longer waits for the table.
 

@@ -247,8 +247,8 @@ Review of the per-tenant shared stages
    * - R32
      - Tenant 1 floods 512-byte Reads, so the data mover writes the media port's protection table in most cycles, while tenant 2 runs Copies and tenant 3 sends a Verify. The Copy engine's source read settings are a third writer of that table. If they took the free cycle that a Verify slot makes, the Verify could lose every time, and a Copy source read kept an unbounded wait while holding its shared lock and staging region.
      - question
-     - The space engine now decides every free table cycle for both Verify and Copy settings, in turn when both wait, and either of them asks the data mover for a slot. A waiting setting is written within eight cycles, and the specification gives that bound for both.
-     - Assertions in ``fxn_cvs_space_verify`` (each Verify and Copy setting written within 8 cycles, the requested cycle free of the data mover), run in the top-level tests ``verify`` and ``copy_128``. No test floods read grants beside a Verify or a Copy.
+     - The space engine now decides every free table cycle for both Verify and Copy settings, in turn when both wait, and either of them asks the data mover for a slot. A waiting setting is written within 16 cycles, and the specification gives that bound for both. The hold never drops a piece that the allocator already sees, because ``copy_many`` tripped the allocator's check of the presented piece when it did.
+     - Assertions in ``fxn_cvs_space_verify`` (each Verify and Copy setting written within 16 cycles, the requested cycle free of the data mover), run in the top-level tests ``verify`` and ``copy_128``. No test floods read grants beside a Verify or a Copy.
    * - R33
      - Tenant 1 has CREDIT_CAP 8 and sends one Write of 512 one-block pieces. The pieces are admitted while the window has room and wait for credit holding their media tags, so tenant 1 holds nearly all 512 tags and every other tenant's admitted piece waits for a tag. The media tag row claimed a bound of one tag per chunk of CREDIT_CAP.
      - medium

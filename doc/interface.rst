@@ -1394,7 +1394,7 @@ No byte is read from or written to host memory for it, and PRP1, PRP2 and MPTR a
 ignored.
 
 The protection settings of a Verify piece, and those of a Copy source read, are
-written into the media port's table at most 8 cycles after they are ready, and a
+written into the media port's table at most 16 cycles after they are ready, and a
 Verify piece's lock is requested after that. Each such setting holds back the data
 mover's intake of pieces from the tracker for at most one cycle.
 

@@ -39,8 +39,8 @@ module fxn_cvs_space_verify
 
   localparam int unsigned WAIT_DEPTH = 4;
   localparam int unsigned WAIT_COUNT_W = $clog2(WAIT_DEPTH + 1);
-  // Cycles from a slot request to the free cycle it makes
-  localparam int unsigned SLOT_DELAY = 3;
+  // Cycles from a slot request to the last cycle that can be the free one it makes
+  localparam int unsigned SLOT_DELAY = 4;
 
   typedef struct packed {
     tag_t tag;
@@ -66,7 +66,7 @@ module fxn_cvs_space_verify
   setting_t setting;
   logic [WAIT_COUNT_W-1:0] setting_count;
   logic write_now;
-  logic [1:0] slot_wait;
+  logic [2:0] slot_wait;
   logic [WAIT_COUNT_W-1:0] written;
   logic acq_take;
   logic table_free;
@@ -161,7 +161,7 @@ module fxn_cvs_space_verify
       slot_wait <= '0;
     end else if (slot_request) begin
       slot_request <= 1'b0;
-      slot_wait <= 2'(SLOT_DELAY);
+      slot_wait <= 3'(SLOT_DELAY);
     end else if (slot_wait != '0) begin
       slot_wait <= slot_wait - 1'b1;
     end else begin
@@ -192,13 +192,16 @@ module fxn_cvs_space_verify
   assert property (@(posedge clk) disable iff (!rst_n)
       write_now && (written == '0) |-> wait_valid && (wait_acq.tag == setting.tag))
   else $error("fxn_cvs_space_verify: setting and lock request out of step");
-  assert property (@(posedge clk) disable iff (!rst_n) slot_wait == 2'd1 |-> !dmov_pi_valid)
-  else $error("fxn_cvs_space_verify: requested table cycle taken by the data mover");
-  assert property (@(posedge clk) disable iff (!rst_n) setting_valid |-> ##[0:8] write_now)
-  else $error("fxn_cvs_space_verify: Verify setting waited more than 8 cycles for the table");
   assert property (@(posedge clk) disable iff (!rst_n)
-      copy_valid |-> ##[0:8] (copy_valid && copy_ready))
-  else $error("fxn_cvs_space_verify: Copy setting waited more than 8 cycles for the table");
+      slot_wait == 3'd1 |-> !dmov_pi_valid || $past(
+      !dmov_pi_valid
+  ))
+  else $error("fxn_cvs_space_verify: requested table cycle taken by the data mover");
+  assert property (@(posedge clk) disable iff (!rst_n) setting_valid |-> ##[0:16] write_now)
+  else $error("fxn_cvs_space_verify: Verify setting waited more than 16 cycles for the table");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_valid |-> ##[0:16] (copy_valid && copy_ready))
+  else $error("fxn_cvs_space_verify: Copy setting waited more than 16 cycles for the table");
   assert property (@(posedge clk) disable iff (!rst_n) write_now |-> !(copy_valid && copy_ready))
   else $error("fxn_cvs_space_verify: Verify and Copy settings in one table cycle");
   assert property (@(posedge clk) disable iff (!rst_n) piece_take |-> piece.op == POP_VERIFY)

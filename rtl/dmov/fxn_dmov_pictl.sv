@@ -75,6 +75,10 @@ module fxn_dmov_pictl
   logic pi_sum_copy;
   logic pi_ctl_copy;
   logic piece_take;
+  logic presented;
+  logic slot_pending;
+  logic slot_want;
+  logic slot_hold;
   slot_t caw_write_slot;
   logic [SLOT_AW-1:0] pi_read_slot;
 
@@ -82,9 +86,23 @@ module fxn_dmov_pictl
   assign piece_take = piece_valid && piece_ready;
 
   // Hold the next piece back for a cycle after a Compare-and-Write, whose write half needs a
-  // second lookup with the Write's slot, and for a cycle a Verify setting asks for
-  assign alloc_piece_valid = piece_valid && !caw_lookup && !slot_request;
-  assign piece_ready = alloc_piece_ready && !caw_lookup && !slot_request;
+  // second lookup with the Write's slot, and for a cycle a Verify or Copy setting asks for. The
+  // slot hold waits for a piece the allocator has not seen yet, because a presented piece must
+  // stay valid, and ends at the first cycle without a take.
+  assign slot_want = slot_request || slot_pending;
+  assign slot_hold = slot_want && !presented;
+  assign alloc_piece_valid = piece_valid && !caw_lookup && !slot_hold;
+  assign piece_ready = alloc_piece_ready && !caw_lookup && !slot_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      presented <= 1'b0;
+      slot_pending <= 1'b0;
+    end else begin
+      presented <= alloc_piece_valid && !alloc_piece_ready;
+      slot_pending <= slot_want && piece_take;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -435,7 +435,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     read has not returned. On the design before the change, that check failed
     `random_pi_s19` at cycle 2,811 with four buffer read results. The buffer still
     keeps four results, and three have not been run again since the change.
-25. Verify and Copy source read settings wait at most 8 cycles for the media
+25. Verify and Copy source read settings wait at most 16 cycles for the media
     port's protection table, each by making the data mover skip one piece intake,
     so a stream of Verify pieces or Copy source reads takes up to one cycle in four
     of the data mover's intake. This bound is checked by assertions only. No test
