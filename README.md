@@ -363,8 +363,13 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 17. The lock table's testbench does not see when a two-bucket piece's second
     request reaches its bucket, so it does not check FIFO order for that request
     except in `track_second_bucket_order`.
-18. `make mutants` runs all 61 rows of `dv/mutants/mutants.tsv`, and in its last
-    run 52 were caught, 7 proved equivalent, 2 waived and none survived. Row m49
+18. `make mutants` runs all 60 rows of `dv/mutants/mutants.tsv`. Its last full
+    run was on 61 rows, of which 52 were caught, 7 proved equivalent, 2 waived and
+    none survived. Row m44 (the old Verify setting write condition) has since left
+    the table, because the bounded table slot replaced its line. Rows m40 and m43,
+    whose lines moved or stayed in the changed tracker event stage and Verify path,
+    were run alone in a copy of the tree after the change and were caught by
+    `track_unit` (its watchdog) and `verify`. Row m49
     had survived the run before, and `rate_unit` now has a Hard phase of writes at
     WRBWR 0.5 that catches it. Two rows are waived (m12, m22), with their reasons in
     `dv/mutants/mutants.tsv`. Row m34 of the protection engine survives its test.
@@ -437,7 +442,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     read has not returned. On the design before the change, that check failed
     `random_pi_s19` at cycle 2,811 with four buffer read results. The buffer still
     keeps four results, and three have not been run again since the change.
-25. Verify and Copy source read settings wait at most 8 cycles for the media
+25. Verify and Copy source read settings wait at most 16 cycles for the media
     port's protection table, each by making the data mover skip one piece intake,
     so a stream of Verify pieces or Copy source reads takes up to one cycle in four
     of the data mover's intake. This bound is checked by assertions only. No test
@@ -543,9 +548,11 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     tracker's media command and the media request (7 in all), pick one tenant's
     list at most every fourth cycle, and add three RAMs of 512 entries (the
     command, the successor with its cost, and the tenant and cost of each sent
-    request). `fxn_media` has not been synthesized since, so its timing at the
-    slow corner is not known. Its new long path runs from the registered fit bits
-    through the 32-way round robin to the head tag multiplexer.
+    request). Synthesized alone at the slow corner (`make synth TOP=fxn_media`),
+    `fxn_media` went from 62,412 to 75,703 cells (16,074 registers) and meets
+    2,222 ps with 40 ps to spare by the synthesis estimate, on a path from the
+    write order count through the write room check and the round robin to the
+    successor flag of the read stage. It has not been laid out.
 42. The testbench's media model answers the packets of ready reads in random
     order by default, which Media ports in `doc/interface.rst` now excludes for
     the wait bound of Media issue. In an instrumented run of
