@@ -238,7 +238,7 @@ module fxn_formal_table
   assert property (@(posedge clk) !rst_n || !cpl_valid || cpl_owed);
 
   // Count the copies of every owed completion in the pipeline and the completion FIFO
-  logic [2:0] copies[NUM_SLOT];
+  logic [3:0] copies[NUM_SLOT];
   logic [1:0] read_kind;
   logic [1:0] work_kind;
   logic [SLOT_IDX_W-1:0] read_slot;
@@ -359,7 +359,7 @@ module fxn_formal_table
         end
       end
 
-      kept_once[s] = (copies[s] == (owed[s] ? 3'd1 : 3'd0));
+      kept_once[s] = (copies[s] == (owed[s] ? 4'd1 : 4'd0));
     end
   end
 
