@@ -382,7 +382,7 @@ number of cycles from reset breaks the property.
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 11 s
+     - 16 s
      - ``table``
    * - A namespace whose next piece holds tokens is admitted before the other namespace is admitted A times (A is 5 here, and the lemmas give at most 3)
      - ``fxn_rate``, reduced build (2 namespaces), every piece at a cost of 2^20
@@ -422,8 +422,8 @@ number of cycles from reset breaks the property.
 
 The times are user and system CPU seconds of each task, measured with ``make formal
 FORMAL_JOBS=task`` one task at a time on a machine shared with other jobs. Together
-they come to 106 s, and one whole ``make formal`` run of the eight tasks used 125 s
-of CPU time, so the target fits in a few minutes on a machine of two cores. The grant bound of the lock table is still proved to a bounded depth only.
+they come to 111 s, and one whole ``make formal`` run of the eight tasks used 121 s
+of CPU time and 147 s of wall time, so the target fits in a few minutes on a machine of two cores. The grant bound of the lock table is still proved to a bounded depth only.
 PDR did not close on it within 10 minutes, and no inductive invariant of it is
 written. The lock pipeline takes 3 cycles after reset to clear its buckets, so the
 search covers about 23 cycles of traffic. A bound of 14 cycles is broken at this
