@@ -259,3 +259,8 @@ Review of the per-tenant shared stages
      - high
      - Host-in no longer checks the global READ_CAP and passes over a tenant only for its own cap, its 24 reads in flight or the two-cycle hold. The host read port applies the global cap to the picked reads in pick order, so a read that does not fit waits in the port's register and every read picked after it waits behind it, and room for it frees as the reads in flight return. The specification states this and adds the wait for global room to the bound.
      - Unit test ``dmov_unit`` (its phases run unchanged with the global check removed from host-in) and the top-level runs ``victim_write_flood`` and ``smoke`` after the change. No test makes a tenant of 2 KiB reads fill the global window beside a tenant of 4 KiB reads.
+   * - R37
+     - Tenant 1 has SLOT_QUOTA 480, CREDIT_CAP 300 and READ_CAP 4 KiB and floods aligned one-block 512-byte Writes, each one chunk and one segment. Its first 256 segments take every landing slot, and its slots retire about one per 57 cycles as its reads go 8 at a time. The take position finds no free slot, and a victim Write granted behind 44 more of its segments waits about 2,500 cycles (about 14,600 with CREDIT_CAP 512) against about 2,070 alone.
+     - medium
+     - Not fixed. Host-in takes the walker's answers in grant order and can't pass a segment of one tenant to take another's. A bound per tenant on the segments waiting in host-in must be kept by the credit stage, which still grants in the tracker's order (known issue 4). The specification now names this case beside the SGL one.
+     - No test.

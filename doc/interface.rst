@@ -2658,8 +2658,9 @@ arrives. Host-in steps over a busy slot at one slot a cycle, so a segment waits 
 a slot at most as many cycles as there are busy slots, and never for a tenant's
 reads to be issued while some slot is free. A segment that finds too few packing
 entries free waits until the reads that hold them land. A tenant can still hold
-every landing slot (an SGL Write with 256 small Data Blocks, for example), and then
-every later segment waits for that tenant's reads.
+every landing slot, and then every later segment waits for that tenant's reads.
+An SGL Write with 256 small Data Blocks does this, and so do 256 one-block Writes
+of a tenant whose READ_CAP is lowered, when its CREDIT_CAP allows 256 pieces.
 
 Ordering where requests meet
 ----------------------------

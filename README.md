@@ -235,8 +235,8 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    each waiting tenant. Host-in still takes the walker's answers in grant order
    into one ring of 256 landing slots and one packing stage of 15 entries that all
    tenants share. A tenant can hold every slot (an SGL Write of 256 small Data
-   Blocks) or every packing entry, and then every tenant's segments wait for that
-   tenant's reads. Busy slots are stepped over at one a cycle, which the unit test
+   Blocks, or 256 one-block Writes at a lowered READ_CAP) or every packing entry,
+   and then every tenant's segments wait for that tenant's reads (review row R37). Busy slots are stepped over at one a cycle, which the unit test
    `dmov_unit` (phase 7b) covers, but no top-level Write-flood victim run with a
    lowered READ_CAP exists (review rows R23 and R30).
    In an instrumented run of the 4 KiB read flood, before the turns were built, a
@@ -500,12 +500,10 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     has no host read port and checks only the tenant caps, and no top-level run
     lowers the global READ_CAP beside a flood.
 34. Synthesized alone at the slow corner (`make synth TOP=fxn_dmov_hin`), host-in
-    with its tenant read queues takes 255,830 cells and 51,884 registers, against
-    154,605 and 42,307 before reads and landing slots went by tenant, and misses
-    2,222 ps by 85 ps by the synthesis estimate (52 ps to spare before). Most of the
-    growth is the registered done, final and list bits of each tenant's retire
-    head, each read from the 256 landing slots. The latest path runs from the
-    retire round robin through the slot multiplexers to the `list_landed_status`
-    output, which carries the constraints' output delay of 650 ps. Inside the data
-    mover that output goes straight to a register of the list engine, but the full
-    design has not been synthesized since the change.
+    with its tenant read queues takes 238,508 cells and 51,834 registers, against
+    154,605 and 42,307 before reads and landing slots went by tenant, and meets
+    2,222 ps with 10 ps to spare by the synthesis estimate (52 ps before), on the
+    same path as before, from the host read data input to the packing stage. Most
+    of the growth is the registered done bit of each tenant's retire head, read
+    from the 256 landing slots, and the successor table of the landing slots. The
+    full design has not been synthesized since the change.
