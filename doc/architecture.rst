@@ -512,9 +512,13 @@ could then take every byte as it is freed and pass that head for good.
 Slots retire by tenant. Each take links the slot into its tenant's retire list (a
 successor register per slot, and a head and tail per tenant). A slot is done when
 all the lines it owns are written and its read is closed. A register per tenant
-holds whether its head slot is done, and a round robin retires one slot a cycle
-among the tenants whose head is done. A retired tenant sits out the next cycle,
-because its done register still describes the old head. The status of a piece is
+holds whether its head slot is done, and a round robin picks one slot a cycle
+among the tenants whose head is done. The picked slot is held in a register for a
+cycle and retires from there, once a final slot has room for its event and free
+range, so the landing outputs start at a register. A tenant sits out while its
+head is held and in the cycle after it retires, because its done register still
+describes the old head, so one tenant retires at most one slot in three cycles.
+The status of a piece is
 gathered per tenant over its slots, and its final slot sends the landing event and,
 for a failed piece, the free range as before. A slot is busy from its take until
 it retires. When the slot at the take position is busy, the position steps over it,
