@@ -137,9 +137,9 @@ cells. The flow, its constraints and its results are described in
 |---|---|---|---|
 | 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.2 | `make test TEST=perf_random_read` |
 | 128 KiB sequential Reads, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 100.0% | `make test TEST=perf_seq_4k` |
-| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.7%, and 96.6% at the lowest of five seeds (502, 1502, 2502, 3502, 4502) | `make test TEST=perf_seq_4k` |
+| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.7%, and 96.7% at the lowest of five seeds (502, 1502, 2502, 3502, 4502) | `make test TEST=perf_seq_4k` |
 | 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 94.2% | `make test TEST=perf_seq_512` |
-| 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 94.4%, also the lowest of five seeds (503, 1503, 2503, 3503, 4503) | `make test TEST=perf_seq_512` |
+| 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 94.7%, and 94.5% at the lowest of five seeds (503, 1503, 2503, 3503, 4503) | `make test TEST=perf_seq_512` |
 | Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, -0.00%, -0.12% | `make test TEST=hard_bytes` |
 | Hard command limit, error of the charged commands over 200,000 cycles (1 GB/s 4 KiB mix, 8 GB/s 4 KiB Writes, 8 GB/s 128 KiB Reads, WRIOPSR 2) | within 3% | 0.43%, 0.00%, 0.03% | `make test TEST=hard_commands` |
 | Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.20%, -1.21%, -1.20% | `make test TEST=soft_share_bytes` |
@@ -181,7 +181,8 @@ and `victim_write_flood`, which are from single runs after the Hard runs' drain
 and the SQ head change. The other rate and isolation runs gave the same figures
 after those changes. The sequential Write figures are from single runs in the
 simulator after host reads went by tenant, with the list's seed and four others
-(the Read figures of `perf_seq_512` ranged from 92.8% to 96.6% over those seeds).
+(the Read figures of `perf_seq_512` ranged from 92.8% to 96.6% over those seeds,
+and those of `perf_seq_4k` were 100.0% on each).
 
 The Hard limit runs use one namespace of 4 KiB blocks without metadata whose lock
 granule is one block, so every piece is 4 KiB, and whose locks spread over 32
