@@ -445,9 +445,12 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     1,363 CPU seconds to build the models (the top-level testbench 322) and 529 s
     of wall time for the tests, which the longest ones set. It ended with 170
     passed, 0 failed and 4 known-failing, the three 64 KiB victim runs and, on
-    Verilator only, `perf_seq_512`, whose Writes reach 89.80% of the host port
+    Verilator only, `perf_seq_512`, whose Writes reached 89.80% of the host port
     against 90% (91.98% in the simulator), because the host and media models draw
-    other response orders from Verilator's random numbers.
+    other response orders from Verilator's random numbers. Since host reads of
+    write pieces go by tenant, `make test-verilator TEST=perf_seq_512` passes, with
+    the Writes at 94.97% and the Reads at 91.61%, so it is no longer listed as
+    failing on Verilator. The whole list has not been run on Verilator since.
 28. After each measured window, `hard_bytes` and `hard_commands` drain their
     queued commands with the limit lifted, so they simulate about 1.0 and 0.75
     million cycles. They took 170 s and 237 s in the simulator at a load average of
