@@ -148,9 +148,9 @@ cells. The flow, its constraints and its results are described in
 |---|---|---|---|
 | 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.25, measured after the credit lists by tenant | `make test TEST=perf_random_read` |
 | 128 KiB sequential Reads, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 100.0% | `make test TEST=perf_seq_4k` |
-| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.7%, and 96.6% at the lowest of five seeds (502, 1502, 2502, 3502, 4502) | `make test TEST=perf_seq_4k` |
+| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.7%, and 96.7% at the lowest of five seeds (502, 1502, 2502, 3502, 4502) | `make test TEST=perf_seq_4k` |
 | 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 94.2% | `make test TEST=perf_seq_512` |
-| 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 94.4%, also the lowest of five seeds (503, 1503, 2503, 3503, 4503) | `make test TEST=perf_seq_512` |
+| 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 94.7%, and 94.5% at the lowest of five seeds (503, 1503, 2503, 3503, 4503) | `make test TEST=perf_seq_512` |
 | Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, -0.00%, -0.12% | `make test TEST=hard_bytes` |
 | Hard command limit, error of the charged commands over 200,000 cycles (1 GB/s 4 KiB mix, 8 GB/s 4 KiB Writes, 8 GB/s 128 KiB Reads, WRIOPSR 2) | within 3% | 0.43%, 0.00%, 0.03% | `make test TEST=hard_commands` |
 | Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.37%, -1.37%, -1.37%, measured after the credit lists by tenant | `make test TEST=soft_share_bytes` |
@@ -192,7 +192,8 @@ and `victim_write_flood`, which are from single runs after the Hard runs' drain
 and the SQ head change. The other rate and isolation runs gave the same figures
 after those changes. The sequential Write figures are from single runs in the
 simulator after host reads went by tenant, with the list's seed and four others
-(the Read figures of `perf_seq_512` ranged from 92.8% to 96.6% over those seeds).
+(the Read figures of `perf_seq_512` ranged from 92.8% to 96.6% over those seeds,
+and those of `perf_seq_4k` were 100.0% on each).
 
 The Hard limit runs use one namespace of 4 KiB blocks without metadata whose lock
 granule is one block, so every piece is 4 KiB, and whose locks spread over 32
@@ -231,8 +232,8 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    small Data Blocks moves far below the host port's rate.
 3. A controller reset, a shutdown and an SQ delete end within 2^21 cycles only
    under the conditions of the stop bound (see Controller enable in
-   `doc/interface.rst`), and the bound is checked in simulation by the register block's progress checks, not proved. No
-   test builds its worst case of issued pieces taking one lock bucket in turn.
+   `doc/interface.rst`), and the bound is checked in simulation by the register
+   block's progress checks, not proved. No test builds its worst case of issued pieces taking one lock bucket in turn.
    `stop_hard` checks an SQ delete and a controller reset under a Hard limit, and
    `stop_dsm` the cut of a long deallocation, but only with short queues behind
    the limited commands. A cut Write or Copy leaves the blocks of its issued
@@ -242,10 +243,11 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    tenant in 4 KiB turns and retires their landing slots by tenant. Host-in still
    takes the walker's answers in grant order into one ring of 256 landing slots
    and one packing stage of 15 entries that all tenants share. A tenant can hold
-   every slot (an SGL Write of 256 small Data Blocks) or every packing entry, and
-   then every tenant's segments wait for that tenant's reads. Busy slots are
-   stepped over at one a cycle, which the unit test `dmov_unit` (phase 7b) covers
-   (review rows R23 and R30).
+   every slot (an SGL Write of 256 small Data Blocks, or 256 one-block Writes at a
+   lowered READ_CAP) or every packing entry, and then every tenant's segments wait
+   for that tenant's reads (review row R37). Busy slots are stepped over at one a
+   cycle, which the unit test `dmov_unit` (phase 7b) covers (review rows R23 and
+   R30).
 5. A victim of 64 KiB Reads beside a flood of 4 KiB Reads misses the target of
    2 times (`victim_64k_beside_4k_flood`), and most of the extra wait comes after
    its media request. The round robin gives such a victim every other turn in its
@@ -457,9 +459,12 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     1,363 CPU seconds to build the models (the top-level testbench 322) and 529 s
     of wall time for the tests, which the longest ones set. It ended with 170
     passed, 0 failed and 4 known-failing, the three 64 KiB victim runs and, on
-    Verilator only, `perf_seq_512`, whose Writes reach 89.80% of the host port
+    Verilator only, `perf_seq_512`, whose Writes reached 89.80% of the host port
     against 90% (91.98% in the simulator), because the host and media models draw
-    other response orders from Verilator's random numbers.
+    other response orders from Verilator's random numbers. Since host reads of
+    write pieces go by tenant, `make test-verilator TEST=perf_seq_512` passes, with
+    the Writes at 94.97% and the Reads at 91.61%, so it is no longer listed as
+    failing on Verilator. The whole list has not been run on Verilator since.
 28. After each measured window, `hard_bytes` and `hard_commands` drain their
     queued commands with the limit lifted, so they simulate about 1.0 and 0.75
     million cycles. They took 170 s and 237 s in the simulator at a load average of
@@ -526,14 +531,16 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     which host-in picks reads, so while the global window is full a picked read
     waits in the port's one request register and the reads of every tenant picked
     after it wait behind it (review row R36). The unit testbench of the data mover
-    has no host read port and checks only the tenant caps.
-38. Synthesized alone at the slow corner, host-in with its tenant read queues
-    takes 255,830 cells and 51,884 registers, against 154,605 and 42,307 before
-    reads and landing slots went by tenant, and misses 2,222 ps by 85 ps by the
-    synthesis estimate (52 ps to spare before). Most of the growth is the
-    registered done, final and list bits of each tenant's retire head, each read
-    from the 256 landing slots. The latest path runs from the retire round robin
-    through the slot multiplexers to the `list_landed_status` output.
+    has no host read port and checks only the tenant caps, and no top-level run
+    lowers the global READ_CAP beside a flood.
+38. Synthesized alone at the slow corner (`make synth TOP=fxn_dmov_hin`), host-in
+    with its tenant read queues takes 238,508 cells and 51,834 registers, against
+    154,605 and 42,307 before reads and landing slots went by tenant, and meets
+    2,222 ps with 10 ps to spare by the synthesis estimate (52 ps before), on the
+    same path as before, from the host read data input to the packing stage. Most
+    of the growth is the registered done bit of each tenant's retire head, read
+    from the 256 landing slots, and the successor table of the landing slots. The
+    full design has not been synthesized since the change.
 39. A tenant's media tags are not limited at admission or at the media side.
     Pieces that wait for buffer credit hold tags and no chunk, so a tenant with a
     small CREDIT_CAP and a long command of one-block pieces can hold nearly all
