@@ -94,6 +94,8 @@ module fxn_dmov_credit
   logic [NUM_TENANT-1:0] ready;
   logic [NUM_TENANT-1:0] fresh;
   logic [NUM_TENANT-1:0] renew;
+  logic [NUM_TENANT-1:0] loading;
+  logic waiting_turn;
   logic [NUM_TENANT-1:0] request;
   logic [NUM_TENANT-1:0] pick_grant;
   logic [TENANT_AW-1:0] pick_index;
@@ -160,12 +162,17 @@ module fxn_dmov_credit
       ready[tenant] = fit[tenant] && (!head_copy[tenant] || copy_ok);
       fresh[tenant] = ready[tenant] && !served[tenant] && (debt[tenant] == '0);
       renew[tenant] = ready[tenant] && (debt[tenant] <= TURN_W'(1));
+      loading[tenant] = (list_count[tenant] != '0) && !head_ok[tenant];
     end
   end
 
-  // Start the next round in the cycle the current one runs dry
-  assign new_round = gate && (fresh == '0) && (ready != '0);
-  assign request   = gate ? ((fresh != '0) ? fresh : renew) : '0;
+  // Start the next round in the cycle the current one runs dry. A tenant whose next head is still
+  // being read keeps the round open, and debt is paid without a grant only while no head is being
+  // read, or a tenant granted every three cycles would see the rounds pass in between.
+  assign waiting_turn = ((loading & ~served) != '0);
+  assign new_round = gate && (fresh == '0) && !waiting_turn &&
+      ((renew != '0) || ((ready != '0) && (loading == '0)));
+  assign request = gate ? ((fresh != '0) ? fresh : (new_round ? renew : '0)) : '0;
 
   fxn_lib_rr_arb #(
       .N(NUM_TENANT)
