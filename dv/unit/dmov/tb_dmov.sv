@@ -1295,6 +1295,7 @@ module tb_dmov;
   // Holder of each virtual chunk, as its tag plus one
   int vchunk_owner[NUM_VCHUNK];
   int grant_cycles[$];
+  int grant_cycle_of[int];
   int grants_seen = 0;
   int clock_count = 0;
 
@@ -1375,6 +1376,7 @@ module tb_dmov;
       end
       if (u_dut.grant_valid) begin
         grant_cycles.push_back(clock_count);
+        grant_cycle_of[int'(u_dut.granted.tag)] = clock_count;
       end
     end
   end
@@ -1728,6 +1730,7 @@ module tb_dmov;
           end
         end
         grant_cycles.delete();
+        grant_cycle_of.delete();
         per_tenant = '{0, 0, 0, 0};
         foreach (tags[index]) begin
           per_tenant[model[tags[index]].fmt%4]++;
@@ -1741,13 +1744,32 @@ module tb_dmov;
           offer_piece(tags[index], index != tags.size() - 1);
         end
         repeat (12) @(posedge clk);
-        if (grant_cycles.size() != tags.size() || grant_cycles[$] - grant_cycles[0] + 1 > bound + 2) begin
-          $error("%0d one-block %s granted in %0d cycles, expected at most %0d", tags.size(),
-                 round ? "reads" : "writes", grant_cycles[$] - grant_cycles[0] + 1, bound + 2);
-          errors++;
+        // Time the grants of this phase's tags alone, from the first to the last
+        begin
+          int first;
+          int last;
+          int seen;
+          first = -1;
+          last = -1;
+          seen = 0;
+          foreach (tags[index]) begin
+            if (grant_cycle_of.exists(tags[index])) begin
+              int at;
+              at = grant_cycle_of[tags[index]];
+              grant_cycle_of.delete(tags[index]);
+              seen++;
+              if (first < 0 || at < first) first = at;
+              if (at > last) last = at;
+            end
+          end
+          if (seen != tags.size() || last - first + 1 > bound + 2) begin
+            $error("%0d of %0d one-block %s granted in %0d cycles, expected all in at most %0d", seen,
+                   tags.size(), round ? "reads" : "writes", last - first + 1, bound + 2);
+            errors++;
+          end
+          $display("  %0d one-block %s granted in %0d cycles", seen, round ? "reads" : "writes",
+                   last - first + 1);
         end
-        $display("  %0d one-block %s granted in %0d cycles", tags.size(), round ? "reads" : "writes",
-                 grant_cycles[$] - grant_cycles[0] + 1);
         wait_idle(200000);
       end
     end
