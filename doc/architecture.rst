@@ -436,8 +436,10 @@ tenant is granted at most once a round, and a grant leaves it with a debt of its
 piece's turns less one, which it pays at one turn a round. A tenant with debt takes
 no part in the round. The round ends when no ready tenant is left that has no debt
 and has not been served, and the next round starts in the same cycle, so a tenant
-alone is granted as soon as its head is loaded. If every ready tenant has debt, the
-cycle only ends the round.
+alone is granted as soon as its head is loaded. A tenant that has not been served
+and whose next head is being read keeps the round open, because a tenant with
+several pieces waiting is ready only every third cycle. If every ready tenant has
+debt and no head is being read, the cycle only ends the round.
 
 A head that meets its tenant rule but finds too few free chunks or ring positions
 takes the reservation, if no other tenant holds it (in round robin among such
