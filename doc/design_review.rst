@@ -248,7 +248,7 @@ Review of the per-tenant shared stages
      - Tenant 1 floods 64 KiB Writes over 64 SQs with SLOT_QUOTA 192, CREDIT_CAP 64 chunks and READ_CAP 8 KiB, so one flood piece is granted at a time and each takes about 5,600 cycles. Admission sees no credit state and admits flood pieces until the 1 MiB window holds 16 of them, 15 of which wait in tenant 1's credit list. A 4 KiB Read of tenant 0 then waits up to about 11,200 cycles for admission, against a solo latency of about 2,490 cycles.
      - high
      - A tenant whose credit list holds two pieces or more is held at admission. The allocator sends the rate limiter a registered bit per tenant (``tenant_hold``), and the rate limiter treats the namespaces of a held tenant as not admissible, as if they had no tokens. The specification bounds a tenant's waiting pieces, and the window bytes and media tags they hold, by 14 pieces. That bound is derived from the pipeline and not checked by an assertion.
-     - Top-level run ``victim_write_flood_64k_small_caps`` (the review's case: 64 KiB Writes, CREDIT_CAP 64, READ_CAP 8 KiB). Its figure is in the README's known issues.
+     - Top-level run ``victim_write_flood_64k_small_caps`` (the review's case: 64 KiB Writes, CREDIT_CAP 64, READ_CAP 8 KiB): the victim's 99th percentile was 2,504 against 2,498 cycles alone (1.00 times), with the flood at 11.5 bytes a cycle. It was not run on the design without the hold.
    * - R28
      - Tenant 1 runs a Copy whose destination is one 64 KiB piece with 128 one-block sources, read one after another for at least 115,200 cycles, while tenant 2 floods 4 KiB Reads. Once the grants after the Copy piece have used the rest of the ring of virtual chunk positions, no piece of any tenant fits, and tenant 0's Read waits until the Copy piece is written, up to about 110,000 cycles. The bound W hid this in R.
      - high
