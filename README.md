@@ -147,8 +147,8 @@ cells. The flow, its constraints and its results are described in
 | The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 3,090 against 2,490 cycles, 1.24 times | `make test TEST=victim_read_flood_caps` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,608 against 2,498 cycles, 1.04 times, with the flood at 59.7 bytes a cycle, measured after the credit lists by tenant | `make test TEST=victim_write_flood` |
 | Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,063 against 2,498 cycles, 1.23 times, with the flood at 61.6 bytes a cycle, measured after the credit lists by tenant (7,389 cycles, 2.97 times, before them) | `make test TEST=victim_read_flood_64k` |
-| The same beside a flood of 64 KiB Writes of a tenant with CREDIT_CAP 64 chunks and READ_CAP 8 KiB, each piece over its cap | under 2 times | 2,504 against 2,498 cycles, 1.00 times, with the flood at 11.5 bytes a cycle | `make test TEST=victim_write_flood_64k_small_caps` |
 | The same beside a flood of 64 KiB Writes | under 2 times | 2,949 against 2,498 cycles, 1.18 times, with the flood at 60.6 bytes a cycle, measured after the credit lists by tenant (7,202 cycles, 2.89 times, before them) | `make test TEST=victim_write_flood_64k` |
+| The same with the Write flood's tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB, each piece over its cap | under 2 times | 2,504 against 2,498 cycles, 1.00 times, with the flood at 11.5 bytes a cycle | `make test TEST=victim_write_flood_64k_small_caps` |
 | Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo | under 2 times | 17,094 against 4,467 cycles, 3.83 times, with the credit lists by tenant (14,042 against 4,427 cycles, 3.17 times, before them), see known issue 5 | `make test TEST=victim_64k_beside_4k_flood` |
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,055 against 2,066 cycles, 1.48 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_zeroes_flood` |
