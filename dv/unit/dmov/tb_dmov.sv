@@ -1743,7 +1743,7 @@ module tb_dmov;
         foreach (tags[index]) begin
           offer_piece(tags[index], index != tags.size() - 1);
         end
-        repeat (12) @(posedge clk);
+        repeat (bound + 12) @(posedge clk);
         // Time the grants of this phase's tags alone, from the first to the last
         begin
           int first;
