@@ -144,7 +144,7 @@ cells. The flow, its constraints and its results are described in
 | Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.37%, -1.37%, -1.37%, measured after the credit lists by tenant | `make test TEST=soft_share_bytes` |
 | Soft sharing under a backend shortage, the same error for RATE_IOPS 2:1 on 4 KiB commands (review case D10 scaled by six) | within 5% | 0.12%, -0.25%, measured after the credit lists by tenant | `make test TEST=soft_share_commands` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 2,791 against 2,498 cycles, 1.12 times, with the flood at 61.6 bytes a cycle, measured after the credit lists by tenant | `make test TEST=victim_read_flood` |
-| The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 3,090 against 2,490 cycles, 1.24 times | `make test TEST=victim_read_flood_caps` |
+| The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 2,792 against 2,498 cycles, 1.12 times, measured after the credit lists by tenant | `make test TEST=victim_read_flood_caps` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,616 against 2,498 cycles, 1.05 times, with the flood at 59.7 bytes a cycle, measured after the credit lists by tenant | `make test TEST=victim_write_flood` |
 | Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,063 against 2,498 cycles, 1.23 times, with the flood at 61.6 bytes a cycle, measured after the credit lists by tenant (7,389 cycles, 2.97 times, before them) | `make test TEST=victim_read_flood_64k` |
 | The same beside a flood of 64 KiB Writes | under 2 times | 2,949 against 2,498 cycles, 1.18 times, with the flood at 60.6 bytes a cycle, measured after the credit lists by tenant (7,202 cycles, 2.89 times, before them) | `make test TEST=victim_write_flood_64k` |
