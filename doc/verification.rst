@@ -479,8 +479,9 @@ ceiling is checked on that bucket. Rows were dropped only where their lines were
 Rows m56 and m60 were placed by hand on new lines rather than drawn. Row m60's
 line, the kept-list rule of the allocator, went when the credit stage moved to
 lists by tenant, and m62 was placed by hand on the same rule in its new place.
-Row m62 has not been run yet, so the last full run's figures cover the 60 rows
-before it.
+Row m62 was run alone by hand on a copy of the tree, and ``dmov_unit`` caught it
+(a capped tenant granted over its cap). The last full run's figures cover the 60
+rows before it.
 
 The seven rows of the Copy and space engine were last run on their own with
 ``dv/mutants/run.sh``. Six were caught and m46 counted as proved. Row m45 removes

@@ -364,7 +364,8 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     m58 by `space_bringup_dsm`) and m46 counted as proved, so the engine's rows now run in
     `make mutants`. Row m60 was removed with its line, the allocator's kept-list
     rule, when the credit stage moved to lists by tenant, and m62 was placed on
-    that rule in its new place and has not been run. Rows m56 and m60 were placed by hand on new lines, in the
+    that rule in its new place. Run alone by hand on a copy, it was caught by
+    `dmov_unit`, but `make mutants` has not been run since. Rows m56 and m60 were placed by hand on new lines, in the
     table's format, rather than drawn by `dv/mutants/draw.sh`, which picks lines
     at random across a whole unit.
 19. `fxn_dmov.sv` holds about 1,100 lines of logic and `fxn_track_split.sv`
