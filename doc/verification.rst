@@ -174,7 +174,7 @@ Tests
    * - Isolation
      - ``soft_share_bytes``, ``soft_share_commands``, ``victim_read_flood``, ``victim_write_flood``, ``victim_zeroes_flood``, ``zeroes_pract_turns``, ``hard_caw``, ``caw_acwu_writer`` (see below)
    * - Units
-     - ``lib_ram``, ``lib_fifo``, ``regs_unit`` (with MCL writes around its ceiling of 131,071), ``qctx_unit``, ``fetch_hif_s1``, ``fetch_hif_s7``, ``decode_unit``, ``rate_unit`` (with a phase in which a Hard namespace deep in debt has its pieces admitted free, checked against no bucket charge and no window bytes), ``track_unit``, ``track_unit_delete`` (SQs deleted in turn under traffic, counting commands cut after a piece, taken out of a queue by the scrub, and grants dropped or admitted free, and checking that every namespace loads its commands in arrival order less those taken out), ``track_unit_reduced``, ``walk_unit``, ``dmov_unit``, ``dmov_unit_seed7``, ``dmov_buf_unit``, ``dmov_cmp_unit``, ``dmov_hsched_unit`` and ``dmov_hsched_unit_backlog``, ``dmov_hsched_unit_gate`` (the host-out round robin against a model, with 3,000 pieces over seven tenants, or two tenants with first blocks landing up to 1,500 cycles after grant. The testbench plays host-out and both builders: it pauses two in three held turns of pieces that did not fail, reports each turn's end 1 to 30 cycles after it took the turn, takes some of the piece's segments, and hands back a random remainder of the last one it took, so the checks cover the resumed start block, the hold flag and every segment of a resumed turn, the rest first), ``media_unit`` (which also checks every
+     - ``lib_ram``, ``lib_fifo``, ``regs_unit`` (with MCL writes around its ceiling of 131,071), ``qctx_unit``, ``fetch_hif_s1``, ``fetch_hif_s7``, ``decode_unit``, ``rate_unit`` (with a phase in which a Hard namespace deep in debt has its pieces admitted free, checked against no bucket charge and no window bytes), ``track_unit``, ``track_unit_delete`` (SQs deleted in turn under traffic, counting commands cut after a piece, taken out of a queue by the scrub, and grants dropped or admitted free, and checking that every namespace loads its commands in arrival order less those taken out), ``track_unit_reduced``, ``walk_unit``, ``dmov_unit``, ``dmov_unit_seed7``, ``dmov_credit_unit`` (the credit stage alone against the testbench's chunk counters: a tenant of 64 KiB pieces beside one of 4 KiB pieces must get one grant for every 14 to 18 of the other's, three tenants of 4 KiB pieces must never see one granted twice in a row while all wait, a tenant at a cap of 4 chunks and a 64 KiB piece in a 140-chunk buffer must keep being granted beside a tenant that fills it, and each tenant's grants must keep their offer order), ``dmov_buf_unit``, ``dmov_cmp_unit``, ``dmov_hsched_unit`` and ``dmov_hsched_unit_backlog``, ``dmov_hsched_unit_gate`` (the host-out round robin against a model, with 3,000 pieces over seven tenants, or two tenants with first blocks landing up to 1,500 cycles after grant. The testbench plays host-out and both builders: it pauses two in three held turns of pieces that did not fail, reports each turn's end 1 to 30 cycles after it took the turn, takes some of the piece's segments, and hands back a random remainder of the last one it took, so the checks cover the resumed start block, the hold flag and every segment of a resumed turn, the rest first), ``media_unit`` (which also checks every
 media request against its tenant's order and MEDIA_CAP as Media issue counts it,
 with caps of 128 KiB, 8 KiB, 1 KiB and 100 bytes on four tenants, and times 150
 single commands of one tenant beside another tenant's backlog at a 4 KiB cap
@@ -643,8 +643,9 @@ ceiling is checked on that bucket. Rows were dropped only where their lines were
 Rows m56 and m60 were placed by hand on new lines rather than drawn. Row m60's
 line, the kept-list rule of the allocator, went when the credit stage moved to
 lists by tenant, and m62 was placed by hand on the same rule in its new place.
-Row m62 has not been run yet, so the last full run's figures cover the 60 rows
-before it.
+Row m62 was run alone by hand on a copy of the tree, and ``dmov_unit`` caught it
+(a capped tenant granted over its cap). The last full run's figures cover the 60
+rows before it.
 
 Each row runs with a limit of twenty times its test's recorded CPU seconds in
 ``dv/test_times.list``, and at least 900 CPU seconds, with ten times as long in

@@ -155,11 +155,12 @@ cells. The flow, its constraints and its results are described in
 | Hard command limit, error of the charged commands over 200,000 cycles (1 GB/s 4 KiB mix, 8 GB/s 4 KiB Writes, 8 GB/s 128 KiB Reads, WRIOPSR 2) | within 3% | 0.43%, 0.00%, 0.03% | `make test TEST=hard_commands` |
 | Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.37%, -1.37%, -1.37%, measured after the credit lists by tenant | `make test TEST=soft_share_bytes` |
 | Soft sharing under a backend shortage, the same error for RATE_IOPS 2:1 on 4 KiB commands (review case D10 scaled by six) | within 5% | 0.12%, -0.25%, measured after the credit lists by tenant | `make test TEST=soft_share_commands` |
-| Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 2,794 against 2,498 cycles, 1.12 times, with the flood at 61.6 bytes a cycle, measured after the credit lists by tenant | `make test TEST=victim_read_flood` |
-| The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 3,090 against 2,490 cycles, 1.24 times | `make test TEST=victim_read_flood_caps` |
-| Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,608 against 2,498 cycles, 1.04 times, with the flood at 59.7 bytes a cycle, measured after the credit lists by tenant | `make test TEST=victim_write_flood` |
+| Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 2,791 against 2,498 cycles, 1.12 times, with the flood at 61.6 bytes a cycle, measured after the credit lists by tenant | `make test TEST=victim_read_flood` |
+| The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 2,792 against 2,498 cycles, 1.12 times, measured after the credit lists by tenant | `make test TEST=victim_read_flood_caps` |
+| Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,616 against 2,498 cycles, 1.05 times, with the flood at 59.7 bytes a cycle, measured after the credit lists by tenant | `make test TEST=victim_write_flood` |
 | Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,063 against 2,498 cycles, 1.23 times, with the flood at 61.6 bytes a cycle, measured after the credit lists by tenant (7,389 cycles, 2.97 times, before them) | `make test TEST=victim_read_flood_64k` |
 | The same beside a flood of 64 KiB Writes | under 2 times | 2,949 against 2,498 cycles, 1.18 times, with the flood at 60.6 bytes a cycle, measured after the credit lists by tenant (7,202 cycles, 2.89 times, before them) | `make test TEST=victim_write_flood_64k` |
+| The same with the Write flood's tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB, each piece over its cap | under 2 times | 2,504 against 2,498 cycles, 1.00 times, with the flood at 11.5 bytes a cycle | `make test TEST=victim_write_flood_64k_small_caps` |
 | Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo | under 2 times | 17,094 against 4,467 cycles, 3.83 times, with the credit lists by tenant (14,042 against 4,427 cycles, 3.17 times, before them), see known issue 5 | `make test TEST=victim_64k_beside_4k_flood` |
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,055 against 2,066 cycles, 1.48 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_zeroes_flood` |
@@ -394,7 +395,8 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     m58 by `space_bringup_dsm`) and m46 counted as proved, so the engine's rows now run in
     `make mutants`. Row m60 was removed with its line, the allocator's kept-list
     rule, when the credit stage moved to lists by tenant, and m62 was placed on
-    that rule in its new place and has not been run. Rows m56 and m60 were placed by hand on new lines, in the
+    that rule in its new place. Run alone by hand on a copy, it was caught by
+    `dmov_unit`, but `make mutants` has not been run since. Rows m56 and m60 were placed by hand on new lines, in the
     table's format, rather than drawn by `dv/mutants/draw.sh`, which picks lines
     at random across a whole unit.
 19. `fxn_dmov.sv` holds about 1,100 lines of logic and `fxn_track_split.sv`
