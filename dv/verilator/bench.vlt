@@ -7,6 +7,10 @@
 // 20 CPU minutes on. They are called only from processes that wait on time, and Verilator
 // schedules the writes that such a process makes through a call, so IMPURE does not apply.
 lint_off -rule IMPURE -file "*dv/tb/fxn_tb_*.svh"
+
+// Keep the instance tasks of the four-instance bench out of line
+// The bench's initial block and its forks call them, so the same reason holds.
+lint_off -rule IMPURE -file "*dv/tb/fxn_tb_quad_port.sv"
 lint_off -rule IMPURE -file "*dv/unit/track/tb_track_lock*"
 lint_off -rule IMPURE -file "*dv/unit/pi/tb_pi.sv"
 
