@@ -105,7 +105,8 @@
   // Stop one instance after some rounds, then wait until the backend holds its requests
   task automatic quad_stop_in_traffic(int index, int rounds, bit on_offer);
     longint unsigned limit = cycle + 400000;
-    wait (rounds_of(index) >= rounds || cycle > limit);
+    // Poll, because a wait on a function call is not woken in every simulator
+    while (rounds_of(index) < rounds && cycle <= limit) @(posedge clk);
     quad_quiet_one(index);
     while (backend_holds(index) == 0 && cycle < limit) @(posedge clk);
     if (backend_holds(index) == 0) quad_fail($sformatf("instance %0d sent no media request to be caught by its reset", index));

@@ -497,9 +497,12 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 33. The four-instance testbench (`fxn_tb_quad.f`) shares only the media request
     port between its instances, one request a cycle in round robin. Each instance
     has its own media model behind it, so contention on the read and write
-    streams is not modelled. It has been run only in the simulator, and whether
-    its Verilator model builds for `make test-verilator-all` and `make coverage`
-    has not been tried.
+    streams is not modelled. Its Verilator model is 107 MB of C++ and took
+    2,368 s of wall time and 864 CPU seconds to build with `JOBS=2` on a loaded
+    machine, which lengthens `make test-verilator-all` and `make coverage`. On
+    that model `quad_reset_one` stopped at its watchdog, because a `wait` on a
+    function call was never woken there. The wait is now a polling loop, which
+    passes in the simulator, and the Verilator run has not been repeated.
 34. After a reset, the media read stream's and response port's ready rise in the
     second cycle after the release, where the table of Clock and reset in
     `doc/interface.rst` names the first. `quad_first_access` checks the first
