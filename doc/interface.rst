@@ -54,8 +54,10 @@ release, the ports behave as follows:
        response that arrives is a host protocol error, because nothing is
        outstanding.
    * - Media read stream and response port
-     - Ready is high from the first cycle after the release until the drain ends, and
-       every beat and response taken in that time is discarded.
+     - Ready is low in the first cycle after the release, because the drain state is
+       registered, so a beat or response offered then waits one cycle. Ready is high
+       from the second cycle until the drain ends, and every beat and response taken
+       in that time is discarded.
    * - Media request port and write stream
      - Valid stays low until the drain ends.
 

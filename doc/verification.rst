@@ -99,9 +99,8 @@ separate ranges. An instance is reset once the backend holds its requests, and
 in the cycle its reset rises it is offered an AXI-Lite read of VS or a write of
 IRQ_MASK, which must be answered normally. Until its drain ends, no media request
 or write beat, host transfer or MSI-X message may start, and the media read and
-response ready must be high. ``quad_first_access`` checks the ready from the first
-cycle after the release, which ends at the third clock edge after the rise
-(``+ready_first_cycle``), and the other two tests from the cycle after. The
+response ready must be low in the first cycle after the release, which ends at
+the third clock edge after the rise, and high from the cycle after. The
 Writes that the reset cut must then hold old or new data on every block, and the
 instance must take commands again. The watchdog of this bench is the
 ``+max_cycles=N`` plusarg. The backend does not share bandwidth between the

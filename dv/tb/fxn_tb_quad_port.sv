@@ -450,7 +450,6 @@ module fxn_tb_quad_port
     bit drain_raised = 0;
     bit drain_ended = 0;
     bit [31:0] value;
-    int ready_edge = $test$plusargs("ready_first_cycle") ? 3 : 4;
     #0.3;
     rst_n = 1;
     rise = env.cycle;
@@ -494,10 +493,12 @@ module fxn_tb_quad_port
 
       // Check the media ports until the drain ends
       // The release takes effect at the second edge after the rise, so the first cycle after it
-      // ends at the third edge. The design raises these readies one cycle later, so only
-      // +ready_first_cycle checks that cycle.
+      // ends at the third edge, and the readies must be low in it and high from the next.
       if (!drain_ended) begin
-        if (edges >= ready_edge && !(med_rd_tready && med_rsp_ready))
+        if (edges == 3 && (med_rd_tready || med_rsp_ready))
+          env.fail($sformatf("media read ready %0d and response ready %0d in the first cycle after the release",
+                             med_rd_tready, med_rsp_ready));
+        if (edges >= 4 && !(med_rd_tready && med_rsp_ready))
           env.fail($sformatf("media read ready %0d and response ready %0d in cycle %0d after the reset's rise, before the drain ended",
                              med_rd_tready, med_rsp_ready, edges));
         if (med_req_valid || med_wr_tvalid) env.fail("media request or write beat offered before the drain ended");

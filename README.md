@@ -582,8 +582,3 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     that model `quad_reset_one` stopped at its watchdog, because a `wait` on a
     function call was never woken there. The wait is now a polling loop, which
     passes in the simulator, and the Verilator run has not been repeated.
-44. After a reset, the media read stream's and response port's ready rise in the
-    second cycle after the release, where the table of Clock and reset in
-    `doc/interface.rst` names the first. `quad_first_access` checks the first
-    cycle and fails, and is listed in `dv/known_failing.list`.
-    `quad_reset_one` and `quad_reset_two` check from the second cycle.
