@@ -766,6 +766,77 @@ than an exclusion. The rest
 have not been sorted into unreachable and untested ones, and no directed test was
 added for them.
 
+Continuous integration
+----------------------
+
+``make ci`` runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and
+``mutants``, in that order. ``.ci/run`` installs the packages that they use, checks
+every command, and runs each target to its end even when one before it failed. It
+prints the wall time and CPU time of each target and of the whole run, and ends with
+one line ``N passed, N failed`` that counts the tests of ``make test`` and each
+other target as one check. CPU time is the user and system time of every finished
+child, from the shell's ``times``, because on a shared machine the wall time says
+more about the other jobs than about the run. CI must end within two hours on a
+machine that may have only two cores, so a run should stay below about three hours
+of CPU time in all, and it aims at two. The test runner prints each test's CPU
+seconds beside its wall seconds, and ``dv/test_times.list`` keeps them, so that
+the longest tests start first.
+
+.. list-table:: CPU time of the CI targets
+   :header-rows: 1
+
+   * - Target
+     - CPU time
+     - Wall time
+     - Measured by
+   * - ``lint``
+     - 49 s
+     - 349 s
+     - ``.ci/run``
+   * - ``test``
+     - not measured in full
+     - not measured in full
+     - ``.ci/run``
+   * - ``elab``
+     - 2 s
+     - 17 s
+     - ``.ci/run``
+   * - ``coverage``
+     - about 2,190 s (807 s for 6 models, 1,387 s for 101 tests)
+     - not measured alone
+     - ``make coverage`` on a longer list, whose per-model and per-test figures are summed
+   * - ``formal``
+     - 135 s
+     - 627 s
+     - ``make formal``
+   * - ``mutants``
+     - not measured in full
+     - not measured in full
+     - ``make mutants``
+
+The figures were taken on the 8-core machine while other jobs held its load
+average between 50 and 100, and they are from separate runs, because an end-to-end
+``.ci/run`` (with ``JOBS=6``) could not finish at that load. ``lint`` is from that
+run, ``elab`` from a run of ``.ci/run`` with ``lint`` and ``elab`` alone, and
+``formal`` from one ``make formal``. The coverage figure adds up the model builds
+and the tests of the coverage list in a ``make coverage`` of 152 tests with
+``JOBS=4``, which built 23 models in 1,938 CPU seconds and ran its tests in 1,693.
+The whole coverage list has not been run alone. Note that CPU time also grows with
+the load: ``wz_pract`` took 45.5 CPU seconds at a load average of about 75 and
+139.1 at about 100, and ``dsm_ring`` 55.3 and 80.9.
+
+``make test`` and ``make mutants`` were not run to their end. Before the coverage
+and proof targets joined CI, ``make ci`` (``lint``, ``test``, ``elab`` and
+``mutants``) took 239 CPU minutes, so ``make test`` alone is well above the aim of
+two hours for the whole run, and with coverage (about 37 CPU minutes) and the
+proofs (2) CI is likely above the limit of three hours. The tests themselves have
+not been shortened yet. The longest tests of ``make test``
+are the Hard limit, isolation and random runs, at 100 to 400 CPU seconds each. Of
+the mutant rows, the 9 with the longest tests took 461 CPU seconds together (184
+for m50 with ``hard_caw``, 92 for m43 with ``verify``, 8 to 39 for the seven rows
+of ``dmov_unit``), and row m50 still survives ``rate_unit``, so it keeps
+``hard_caw``.
+
 What is not run yet
 -------------------
 
