@@ -156,7 +156,8 @@ cells. The flow, its constraints and its results are described in
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,055 against 2,066 cycles, 1.48 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_zeroes_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.18% | `make test TEST=hard_caw` |
-| Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.8% of branches, every unit at 95.9% or more, every cover point of the corner cases hit, in one run of the whole list (170 passed, 4 known-failing) | `make coverage` |
+| Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.8% of branches, every unit at 95.9% or more, every cover point of the corner cases hit, in one run of the whole list (170 passed, 4 known-failing), when the target still took every test | `make coverage` |
+| Line and branch coverage of the tests of the coverage list, merged | 90% | 98.8% of lines and 98.2% of branches, summed from the coverage files of a run of 152 tests on the final RTL (99.0% and 98.7% for all 152), every cover point hit | `make coverage` with a longer list |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 88,557 cells, 18,536 registers, 2,222 ps met with 12 ps to spare by the synthesis estimate | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
 | Full design synthesis at the slow corner | 450 MHz | 1,254,737 cells, 276,833 registers, 2,222 ps met with 13 ps to spare by the synthesis estimate, measured before the Copy engine's event stage fix | `make synth` |
@@ -495,3 +496,13 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     it answers a command pushed from the last stage, and only the assertion "two
     events of one Copy in the pipeline" checks this. A walk start also holds back
     every piece while it waits, whichever Copy the piece belongs to.
+33. CI's CPU time has not been measured from end to end, because a whole
+    `.ci/run` could not finish on the shared 8-core machine at a load average of 50
+    to 100. Before coverage and the proofs joined it, `make ci` took 239 CPU
+    minutes, most of them in `make test`, whose tests have not been shortened, so
+    with coverage (about 37 CPU minutes) and the proofs (about 2) CI is likely past
+    the three hours of CPU time within which a two-core machine ends it in two
+    hours. `hard_bytes` and `hard_commands` still drain their queues after each
+    window (issue 28). The measured parts are in `doc/verification.rst`.
+34. `regs_unit` and `lite_responses` fail since MEDIA_CAP was added to the tenant
+    table, because both still expect a decode error on a read of offset 1180Ch.
