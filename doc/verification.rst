@@ -494,7 +494,7 @@ is below one, so ``rate_unit`` gained a Hard phase of writes at WRBWR 0.5 whose
 ceiling is checked on that bucket. Rows were dropped only where their lines were rewritten.
 Rows m56 and m60 were placed by hand on new lines rather than drawn.
 
-Each row runs with a limit of twenty times its test's recorded CPU seconds in
+Each row runs with a limit of twenty times its test's recorded seconds in
 ``dv/test_times.list``, and at least 900 CPU seconds, with ten times as long in
 wall time as a last stop, so a mutant that hangs its test is ended by the test's
 cycle watchdog, which counts as a kill. A row that reaches either limit instead is
