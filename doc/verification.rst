@@ -779,8 +779,9 @@ child, from the shell's ``times``, because on a shared machine the wall time say
 more about the other jobs than about the run. CI must end within two hours on a
 machine that may have only two cores, so a run should stay below about three hours
 of CPU time in all, and it aims at two. The test runner prints each test's CPU
-seconds beside its wall seconds, and ``dv/test_times.list`` keeps them, so that
-the longest tests start first.
+seconds beside its wall seconds. ``dv/test_times.list`` keeps the recorded
+seconds of each test, so that the longest tests start first, and its header says
+which runs they come from.
 
 .. list-table:: CPU time of the CI targets
    :header-rows: 1
