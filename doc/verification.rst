@@ -811,8 +811,8 @@ which runs they come from.
      - 627 s
      - ``make formal``
    * - ``mutants``
-     - not measured in full
-     - not measured in full
+     - 1,380 s
+     - 3,389 s with ``JOBS=2``
      - ``make mutants``
 
 The figures were taken on the 8-core machine while other jobs held its load
@@ -826,17 +826,25 @@ The whole coverage list has not been run alone. Note that CPU time also grows wi
 the load: ``wz_pract`` took 45.5 CPU seconds at a load average of about 75 and
 139.1 at about 100, and ``dsm_ring`` 55.3 and 80.9.
 
-``make test`` and ``make mutants`` were not run to their end. Before the coverage
+The mutant figure is from one ``make mutants`` with ``JOBS=2`` at a load average
+of 75 to 107. It ended with 50 rows caught, 5 proved equivalent, 2 waived, and 2
+(m25 and m26) whose lines are gone since MEDIA_CAP was added. Rows m44 and m58
+were stopped there by the old wall-clock limit, after 900 and 1,120 s, and run
+again with the limit in CPU seconds both were caught, by assertions of
+``fxn_cvs_space_verify`` after 128 CPU seconds (742 s of wall time) and of
+``fxn_cvs_space_spare`` after 212 (1,033 s). The rows of ``fxn_regs`` count as
+caught by ``regs_unit``, which fails on the design itself since MEDIA_CAP was
+added, so those kills show nothing until it passes again.
+
+``make test`` was not run to its end. Before the coverage
 and proof targets joined CI, ``make ci`` (``lint``, ``test``, ``elab`` and
 ``mutants``) took 239 CPU minutes, so ``make test`` alone is well above the aim of
 two hours for the whole run, and with coverage (about 37 CPU minutes) and the
 proofs (2) CI is likely above the limit of three hours. The tests themselves have
 not been shortened yet. The longest tests of ``make test``
 are the Hard limit, isolation and random runs, at 100 to 400 CPU seconds each. Of
-the mutant rows, the 9 with the longest tests took 461 CPU seconds together (184
-for m50 with ``hard_caw``, 92 for m43 with ``verify``, 8 to 39 for the seven rows
-of ``dmov_unit``), and row m50 still survives ``rate_unit``, so it keeps
-``hard_caw``.
+the mutant rows, m50 with ``hard_caw`` took the most (184 CPU seconds), and it
+survives ``rate_unit``, so it keeps ``hard_caw``.
 
 What is not run yet
 -------------------

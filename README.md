@@ -503,6 +503,9 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     with coverage (about 37 CPU minutes) and the proofs (about 2) CI is likely past
     the three hours of CPU time within which a two-core machine ends it in two
     hours. `hard_bytes` and `hard_commands` still drain their queues after each
-    window (issue 28). The measured parts are in `doc/verification.rst`.
+    window (issue 28). The measured parts are in `doc/verification.rst`, among
+    them `make mutants` at 1,380 CPU seconds.
 34. `regs_unit` and `lite_responses` fail since MEDIA_CAP was added to the tenant
     table, because both still expect a decode error on a read of offset 1180Ch.
+    The mutant rows of `fxn_regs` therefore count as caught by a test that fails
+    anyway, and rows m25 and m26 report their lines gone.
