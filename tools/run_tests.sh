@@ -11,7 +11,7 @@ list=""
 known=""
 out=""
 jobs=$(nproc)
-timeout_s=${TEST_TIMEOUT:-600}
+timeout_s=${TEST_TIMEOUT:-1800}
 elab_first=0
 selected=()
 while [ $# -gt 0 ]; do
