@@ -144,7 +144,7 @@ times the cycles that the test ran in the simulator, and at least 10,000. Only
 ``pi_ref_model`` has no watchdog, because it runs the PI reference model alone,
 without a clock or any RTL. A test that hangs therefore fails after the same
 simulated time on any machine, whatever its load. The wall-clock limits of the
-test runner (600 s, or the test's ``+timeout``) and of the mutant runs only stop a
+test runner (1,800 CPU seconds, or the test's ``+timeout``) and of the mutant runs only stop a
 simulator that no longer advances simulated time, and such a stop is a failure of
 the run. A new test line must carry its ``+max_cycles``, or, for a top-level test,
 the testbench's budget table must give it a budget.
@@ -795,8 +795,8 @@ which runs they come from.
      - 349 s
      - ``.ci/run``
    * - ``test``
-     - not measured in full
-     - not measured in full
+     - 6,909 s
+     - 3,610 s
      - ``.ci/run``
    * - ``elab``
      - 2 s
@@ -817,8 +817,8 @@ which runs they come from.
 
 The figures were taken on the 8-core machine while other jobs held its load
 average between 50 and 100, and they are from separate runs, because an end-to-end
-``.ci/run`` (with ``JOBS=6``) could not finish at that load. ``lint`` is from that
-run, ``elab`` from a run of ``.ci/run`` with ``lint`` and ``elab`` alone, and
+``.ci/run`` (with ``JOBS=6``) could not finish at that load. ``lint`` and ``test`` are
+from that run, ``elab`` from a run of ``.ci/run`` with ``lint`` and ``elab`` alone, and
 ``formal`` from one ``make formal``. The coverage figure adds up the model builds
 and the tests of the coverage list in a ``make coverage`` of 152 tests with
 ``JOBS=4``, which built 23 models in 1,938 CPU seconds and ran its tests in 1,693.
@@ -836,12 +836,15 @@ again with the limit in CPU seconds both were caught, by assertions of
 caught by ``regs_unit``, which fails on the design itself since MEDIA_CAP was
 added, so those kills show nothing until it passes again.
 
-``make test`` was not run to its end. Before the coverage
-and proof targets joined CI, ``make ci`` (``lint``, ``test``, ``elab`` and
-``mutants``) took 239 CPU minutes, so ``make test`` alone is well above the aim of
-two hours for the whole run, and with coverage (about 37 CPU minutes) and the
-proofs (2) CI is likely above the limit of three hours. The tests themselves have
-not been shortened yet. The longest tests of ``make test``
+In the end-to-end run ``make test`` took 6,909 CPU seconds (115 minutes) and
+ended with 168 passed, 3 failed and 3 known-failing, while the load average fell
+from about 100 to 7. ``regs_unit`` and ``lite_responses`` fail since MEDIA_CAP was
+added, and ``verify_big_shortage``, started at the highest load, used up the
+600 CPU seconds that were then the limit, where it had taken 107 at a load average
+of about 60. The limit is now 1,800. Added up, the measured targets come to about
+10,570 CPU seconds (176 minutes), above the aim of two hours and close to the
+limit of three, and most of it is ``make test``, whose tests have not been
+shortened yet. The longest tests of ``make test``
 are the Hard limit, isolation and random runs, at 100 to 400 CPU seconds each. Of
 the mutant rows, m50 with ``hard_caw`` took the most (184 CPU seconds), and it
 survives ``rate_unit``, so it keeps ``hard_caw``.
