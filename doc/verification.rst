@@ -842,7 +842,7 @@ from about 100 to 7. ``regs_unit`` and ``lite_responses`` fail since MEDIA_CAP w
 added, and ``verify_big_shortage``, started at the highest load, used up the
 600 CPU seconds that were then the limit, where it had taken 107 at a load average
 of about 60. The limit is now 1,800. Added up, the measured targets come to about
-10,570 CPU seconds (176 minutes), above the aim of two hours and close to the
+10,665 CPU seconds (178 minutes), above the aim of two hours and close to the
 limit of three, and most of it is ``make test``, whose tests have not been
 shortened yet. The longest tests of ``make test``
 are the Hard limit, isolation and random runs, at 100 to 400 CPU seconds each. Of

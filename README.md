@@ -496,15 +496,16 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     it answers a command pushed from the last stage, and only the assertion "two
     events of one Copy in the pipeline" checks this. A walk start also holds back
     every piece while it waits, whichever Copy the piece belongs to.
-33. CI's CPU time has not been measured from end to end, because a whole
-    `.ci/run` could not finish on the shared 8-core machine at a load average of 50
-    to 100. Before coverage and the proofs joined it, `make ci` took 239 CPU
-    minutes, most of them in `make test`, whose tests have not been shortened, so
-    with coverage (about 37 CPU minutes) and the proofs (about 2) CI is likely past
-    the three hours of CPU time within which a two-core machine ends it in two
-    hours. `hard_bytes` and `hard_commands` still drain their queues after each
-    window (issue 28). The measured parts are in `doc/verification.rst`, among
-    them `make mutants` at 1,380 CPU seconds.
+33. CI's CPU time is close to the limit. Measured in parts on the shared 8-core
+    machine at load averages of 7 to 107, the targets add up to about 10,665 CPU
+    seconds (178 minutes), against an aim of two hours and a limit of about three,
+    within which a two-core machine ends CI in two hours. `make test` took 6,909
+    of them in a `.ci/run` that could not reach its later targets in the time
+    left, `make coverage` about 2,190, `make mutants` 1,380 and `make formal` 135.
+    The tests have not been shortened, and `hard_bytes` and `hard_commands` still
+    drain their queues after each window (issue 28). CPU time also grows with the
+    load, by up to about twice in these runs. The parts are in
+    `doc/verification.rst`.
 34. `regs_unit` and `lite_responses` fail since MEDIA_CAP was added to the tenant
     table, because both still expect a decode error on a read of offset 1180Ch.
     The mutant rows of `fxn_regs` therefore count as caught by a test that fails
