@@ -504,7 +504,8 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     left, `make coverage` about 2,190, `make mutants` 1,380 and `make formal` 135.
     The tests have not been shortened, and `hard_bytes` and `hard_commands` still
     drain their queues after each window (issue 28). CPU time also grows with the
-    load, by up to about twice in these runs. The parts are in
+    load, about 2.5 times for `copy_cap_two_ns` and over 5 times for
+    `verify_big_shortage` at a load average of about 100. The parts are in
     `doc/verification.rst`.
 34. `regs_unit` and `lite_responses` fail since MEDIA_CAP was added to the tenant
     table, because both still expect a decode error on a read of offset 1180Ch.
