@@ -803,9 +803,9 @@ which runs they come from.
      - 17 s
      - ``.ci/run``
    * - ``coverage``
-     - about 2,190 s (807 s for 6 models, 1,387 s for 101 tests)
-     - not measured alone
-     - ``make coverage`` on a longer list, whose per-model and per-test figures are summed
+     - 1,856 s
+     - 379 s
+     - ``.ci/run``
    * - ``formal``
      - 135 s
      - 627 s
@@ -817,12 +817,13 @@ which runs they come from.
 
 The figures were taken on the 8-core machine while other jobs held its load
 average between 50 and 100, and they are from separate runs, because an end-to-end
-``.ci/run`` (with ``JOBS=6``) could not finish at that load. ``lint`` and ``test`` are
+``.ci/run`` (with ``JOBS=6``) could not finish at that load. ``lint``, ``test`` and ``coverage`` are
 from that run, ``elab`` from a run of ``.ci/run`` with ``lint`` and ``elab`` alone, and
-``formal`` from one ``make formal``. The coverage figure adds up the model builds
-and the tests of the coverage list in a ``make coverage`` of 152 tests with
-``JOBS=4``, which built 23 models in 1,938 CPU seconds and ran its tests in 1,693.
-The whole coverage list has not been run alone. Note that CPU time also grows with
+``formal`` from one ``make formal``. In that run ``make coverage`` built its 6 models in 163 s and ran the 100 tests
+of its list in 1,070 CPU seconds, at a load average below 10, and reached 98.8%
+of the lines and 98.2% of the branches with every cover point hit. It failed only
+because ``lite_responses`` fails. A ``make coverage`` of 152 tests with ``JOBS=4``
+had built 23 models in 1,938 CPU seconds and run its tests in 1,693. Note that CPU time also grows with
 the load: ``wz_pract`` took 45.5 CPU seconds at a load average of about 75 and
 139.1 at about 100, and ``dsm_ring`` 55.3 and 80.9.
 
@@ -842,7 +843,7 @@ from about 100 to 7. ``regs_unit`` and ``lite_responses`` fail since MEDIA_CAP w
 added, and ``verify_big_shortage``, started at the highest load, used up the
 600 CPU seconds that were then the limit, where it had taken 107 at a load average
 of about 60. The limit is now 1,800. Added up, the measured targets come to about
-10,665 CPU seconds (178 minutes), above the aim of two hours and close to the
+10,331 CPU seconds (172 minutes), above the aim of two hours and close to the
 limit of three, and most of it is ``make test``, whose tests have not been
 shortened yet. The longest tests of ``make test``
 are the Hard limit, isolation and random runs, at 100 to 400 CPU seconds each. Of

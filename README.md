@@ -497,11 +497,11 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     events of one Copy in the pipeline" checks this. A walk start also holds back
     every piece while it waits, whichever Copy the piece belongs to.
 33. CI's CPU time is close to the limit. Measured in parts on the shared 8-core
-    machine at load averages of 7 to 107, the targets add up to about 10,665 CPU
-    seconds (178 minutes), against an aim of two hours and a limit of about three,
+    machine at load averages of 7 to 107, the targets add up to about 10,331 CPU
+    seconds (172 minutes), against an aim of two hours and a limit of about three,
     within which a two-core machine ends CI in two hours. `make test` took 6,909
     of them in a `.ci/run` that could not reach its later targets in the time
-    left, `make coverage` about 2,190, `make mutants` 1,380 and `make formal` 135.
+    left, `make coverage` 1,856 (98.8% of lines and 98.2% of branches), `make mutants` 1,380 and `make formal` 135.
     The tests have not been shortened, and `hard_bytes` and `hard_commands` still
     drain their queues after each window (issue 28). CPU time also grows with the
     load, about 2.5 times for `copy_cap_two_ns` and over 5 times for
