@@ -499,9 +499,10 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 33. CI's CPU time is close to the limit. Measured in parts on the shared 8-core
     machine at load averages of 7 to 107, the targets add up to about 10,331 CPU
     seconds (172 minutes), against an aim of two hours and a limit of about three,
-    within which a two-core machine ends CI in two hours. `make test` took 6,909
-    of them in a `.ci/run` that could not reach its later targets in the time
-    left, `make coverage` 1,856 (98.8% of lines and 98.2% of branches), `make mutants` 1,380 and `make formal` 135.
+    within which a two-core machine ends CI in two hours. In one `.ci/run`, `make test`
+    took 6,909 of them and `make coverage` 1,856 (98.8% of lines and 98.2% of
+    branches), and in runs of their own `make mutants` took 1,380 and
+    `make formal` 135.
     The tests have not been shortened, and `hard_bytes` and `hard_commands` still
     drain their queues after each window (issue 28). CPU time also grows with the
     load, about 2.5 times for `copy_cap_two_ns` and over 5 times for
