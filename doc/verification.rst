@@ -189,7 +189,7 @@ times the cycles that the test ran in the simulator, and at least 10,000. Only
 ``pi_ref_model`` has no watchdog, because it runs the PI reference model alone,
 without a clock or any RTL. A test that hangs therefore fails after the same
 simulated time on any machine, whatever its load. The wall-clock limits of the
-test runner (600 s, or the test's ``+timeout``) and of the mutant runs only stop a
+test runner (1,800 CPU seconds, or the test's ``+timeout``) and of the mutant runs only stop a
 simulator that no longer advances simulated time, and such a stop is a failure of
 the run. A new test line must carry its ``+max_cycles``, or, for a top-level test,
 the testbench's budget table must give it a budget.
@@ -646,7 +646,7 @@ Row m62 was run alone by hand on a copy of the tree, and ``dmov_unit`` caught it
 (a capped tenant granted over its cap). The last full run's figures cover the 60
 rows before it.
 
-Each row runs with a limit of twenty times its test's recorded CPU seconds in
+Each row runs with a limit of twenty times its test's recorded seconds in
 ``dv/test_times.list``, and at least 900 CPU seconds, with ten times as long in
 wall time as a last stop, so a mutant that hangs its test is ended by the test's
 cycle watchdog, which counts as a kill. A row that reaches either limit instead is
@@ -917,6 +917,90 @@ reachable from the ports, so they are taken as untested and need stimulus rather
 than an exclusion. The rest
 have not been sorted into unreachable and untested ones, and no directed test was
 added for them.
+
+Continuous integration
+----------------------
+
+``make ci`` runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and
+``mutants``, in that order. ``.ci/run`` installs the packages that they use, checks
+every command, and runs each target to its end even when one before it failed. It
+prints the wall time and CPU time of each target and of the whole run, and ends with
+one line ``N passed, N failed`` that counts the tests of ``make test`` and each
+other target as one check. CPU time is the user and system time of every finished
+child, from the shell's ``times``, because on a shared machine the wall time says
+more about the other jobs than about the run. CI must end within two hours on a
+machine that may have only two cores, so a run should stay below about three hours
+of CPU time in all, and it aims at two. The test runner prints each test's CPU
+seconds beside its wall seconds. ``dv/test_times.list`` keeps the recorded
+seconds of each test, so that the longest tests start first, and its header says
+which runs they come from.
+
+.. list-table:: CPU time of the CI targets
+   :header-rows: 1
+
+   * - Target
+     - CPU time
+     - Wall time
+     - Measured by
+   * - ``lint``
+     - 49 s
+     - 349 s
+     - ``.ci/run``
+   * - ``test``
+     - 6,909 s
+     - 3,610 s
+     - ``.ci/run``
+   * - ``elab``
+     - 2 s
+     - 17 s
+     - ``.ci/run``
+   * - ``coverage``
+     - 1,856 s
+     - 379 s
+     - ``.ci/run``
+   * - ``formal``
+     - 135 s
+     - 627 s
+     - ``make formal``
+   * - ``mutants``
+     - 1,380 s
+     - 3,389 s with ``JOBS=2``
+     - ``make mutants``
+
+The figures were taken on the 8-core machine while other jobs held its load
+average between 50 and 100, and they are from separate runs, because an end-to-end
+``.ci/run`` (with ``JOBS=6``) could not finish at that load. ``lint``, ``test`` and ``coverage`` are
+from that run, ``elab`` from a run of ``.ci/run`` with ``lint`` and ``elab`` alone, and
+``formal`` from one ``make formal``. In that run ``make coverage`` built its 6 models in 163 s and ran the 100 tests
+of its list in 1,070 CPU seconds, at a load average below 10, and reached 98.8%
+of the lines and 98.2% of the branches with every cover point hit. It failed only
+because ``lite_responses`` fails. A ``make coverage`` of 152 tests with ``JOBS=4``
+had built 23 models in 1,938 CPU seconds and run its tests in 1,693. Note that CPU time also grows with
+the load: ``wz_pract`` took 45.5 CPU seconds at a load average of about 75 and
+139.1 at about 100, and ``dsm_ring`` 55.3 and 80.9.
+
+The mutant figure is from one ``make mutants`` with ``JOBS=2`` at a load average
+of 75 to 107. It ended with 50 rows caught, 5 proved equivalent, 2 waived, and 2
+(m25 and m26) whose lines are gone since MEDIA_CAP was added. Rows m44 and m58
+were stopped there by the old wall-clock limit, after 900 and 1,120 s, and run
+again with the limit in CPU seconds both were caught, by assertions of
+``fxn_cvs_space_verify`` after 128 CPU seconds (742 s of wall time) and of
+``fxn_cvs_space_spare`` after 212 (1,033 s). The rows of ``fxn_regs`` count as
+caught by ``regs_unit``, which fails on the design itself since MEDIA_CAP was
+added, so those kills show nothing until it passes again.
+
+In the end-to-end run ``make test`` took 6,909 CPU seconds (115 minutes) and
+ended with 168 passed, 3 failed and 3 known-failing, while the load average fell
+from about 100 to 7. ``regs_unit`` and ``lite_responses`` fail since MEDIA_CAP was
+added, and ``verify_big_shortage``, started at the highest load, used up the
+600 CPU seconds that were then the limit, where it had taken 107 at a load average
+of about 60. The limit is now 1,800. Added up, the measured targets come to about
+10,331 CPU seconds (172 minutes), above the aim of two hours and close to the
+limit of three, and most of it is ``make test``, whose tests have not been
+shortened yet. The longest tests of ``make test``
+are the Hard limit, isolation and random runs, at 100 to 400 CPU seconds each. Of
+the mutant rows, m50 with ``hard_caw`` took the most (184 CPU seconds), and it
+survives ``rate_unit``, so it keeps ``hard_caw``.
 
 What is not run yet
 -------------------

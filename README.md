@@ -124,7 +124,7 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build, waivers in `rtl/lint.vlt` and `rtl/lint_reduced.vlt` with their reasons |
-| `make test` | every test of `dv/tests.list` (top-level and unit), the longest first by the CPU times in `dv/test_times.list`, each with its wall and CPU seconds, ending with `N passed, N failed`. Tests in `dv/known_failing.list` are reported apart |
+| `make test` | every test of `dv/tests.list` (top-level and unit), the longest first by the times in `dv/test_times.list`, each with its wall and CPU seconds, ending with `N passed, N failed`. Tests in `dv/known_failing.list` are reported apart |
 | `make test-verilator TEST=smoke` | one test of `dv/tests.list` on its Verilator model, built first if needed (outside CI) |
 | `make test-verilator-all` | every test of `dv/tests.list` on Verilator models, with the pass rule of `make test`, a limit in CPU seconds, and the known failures of `dv/known_failing.list` and `dv/verilator/known_failing.list` (outside CI) |
 | `make coverage` | the tests of `dv/verilator/coverage.list` on Verilator models with line and branch coverage, merged and summed up per unit in `build/coverage/summary.txt` with the hits of the requirement's cover points. It fails below 90%, on a cover point never hit, or on a line of its inputs that it can't read. The list and its reasons are in `doc/verification.rst` |
@@ -165,7 +165,8 @@ cells. The flow, its constraints and its results are described in
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,055 against 2,066 cycles, 1.48 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_zeroes_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.18% | `make test TEST=hard_caw` |
-| Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.8% of branches, every unit at 95.9% or more, every cover point of the corner cases hit, in one run of the whole list (170 passed, 4 known-failing) | `make coverage` |
+| Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.8% of branches, every unit at 95.9% or more, every cover point of the corner cases hit, in one run of the whole list (170 passed, 4 known-failing), when the target still took every test | `make coverage` |
+| Line and branch coverage of the tests of the coverage list, merged | 90% | 98.8% of lines and 98.2% of branches, summed from the coverage files of a run of 152 tests on the final RTL (99.0% and 98.7% for all 152), every cover point hit | `make coverage` with a longer list |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 90,025 cells, 18,564 registers, 2,222 ps met with 20 ps to spare by the synthesis estimate, with the free admission of stopped commands | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
 | Full design synthesis at the slow corner | 450 MHz | 1,254,737 cells, 276,833 registers, 2,222 ps met with 13 ps to spare by the synthesis estimate, measured before the Copy engine's event stage fix | `make synth` |
@@ -582,3 +583,15 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     that model `quad_reset_one` stopped at its watchdog, because a `wait` on a
     function call was never woken there. The wait is now a polling loop, which
     passes in the simulator, and the Verilator run has not been repeated.
+44. CI's CPU time is close to the limit. Measured in parts on the shared 8-core
+    machine at load averages of 7 to 107, the targets add up to about 10,331 CPU
+    seconds (172 minutes), against an aim of two hours and a limit of about three,
+    within which a two-core machine ends CI in two hours. In one `.ci/run`, `make test`
+    took 6,909 of them and `make coverage` 1,856 (98.8% of lines and 98.2% of
+    branches), and in runs of their own `make mutants` took 1,380 and
+    `make formal` 135.
+    The tests have not been shortened, and `hard_bytes` and `hard_commands` still
+    drain their queues after each window (issue 28). CPU time also grows with the
+    load, about 2.5 times for `copy_cap_two_ns` and over 5 times for
+    `verify_big_shortage` at a load average of about 100. The parts are in
+    `doc/verification.rst`.
