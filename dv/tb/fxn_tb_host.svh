@@ -35,7 +35,7 @@
     if (offset >= 'h280 && offset <= 'h294) return 1;
     if (offset >= 'h4000 && offset < 'h6000) return 1;
     if (offset >= 'h1000 && offset < 'h1800) return (offset % 64) <= 'h2C;
-    if (offset >= 'h1800 && offset < 'h1800 + 16 * TenantCount) return (offset % 16) <= 8;
+    if (offset >= 'h1800 && offset < 'h1800 + 16 * TenantCount) return 1;
     if (offset >= 'h2000 && offset < 'h2000 + 4 * VectorCount) return 1;
     return 0;
   endfunction

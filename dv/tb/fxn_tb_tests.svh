@@ -1238,6 +1238,7 @@
     lite_expect(FwTenant + 16 * 5, 16, 32'h3FF);
     lite_expect(FwTenant + 16 * 5 + 4, 512, 32'h3FF);
     lite_expect(FwTenant + 16 * 5 + 8, 40960, 32'hF_FFFF);
+    lite_expect(FwTenant + 16 * 5 + 12, 131072, 32'h1F_FFFF);
     lite_expect(FwNamespace + 64 * 3, 0);
     lite_expect(RegMsixTable + 16 * 7, 0);
     lite_expect(RegMsixTable + 16 * 7 + 8, 0);
@@ -1272,7 +1273,6 @@
     env.note("unmapped firmware words");
     lite_read(FwBase + 'h0028, data);
     lite_read(FwBase + 'h0300, data);
-    lite_read(FwBase + 'h180C, data);
     lite_read(FwBase + 'h1028, data);
     lite_read(FwBase + 'hFFFC, data);
     lite_write(FwBase + 'h0028, 1);
