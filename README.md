@@ -62,6 +62,11 @@ through `sw/fxn_regs.h`.
   WRIOPSR, Hard and Soft limits, an exact refill, command charges shared over a
   command's pieces by their blocks, an admission window of pieces in progress, and
   deficit round robin on normalized cost.
+- Buffer credit by tenant: every admitted piece waits for credit in its tenant's
+  list, and the credit stage grants among the tenants whose head piece fits in a
+  round robin weighted by bytes (a 64 KiB piece counts as sixteen 4 KiB turns). A
+  tenant with two pieces waiting for credit is held at admission, so its waiting
+  pieces never fill the shared admission window.
 - Read, Write and Flush end to end: pieces at lock granules, PRP1, PRP2 and
   chained PRP lists, SGLs with chained segments, bit buckets and a metadata SGL
   (Data Blocks of any size and alignment), 512-byte and 4 KiB blocks with 0 to 64 bytes of metadata,
@@ -76,7 +81,8 @@ through `sw/fxn_regs.h`.
   commands, and the namespace barrier that Write Zeroes, Write Uncorrectable and
   Dataset Management raise.
 - Copy with source range formats 0h and 1h and up to 128 ranges: the list is
-  fetched into the buffer and checked against MSRC, MSSRL, MCL and NSZE, each
+  fetched into the buffer and checked against MSRC, MSSRL, MCL (which the
+  register block holds at 131,071 blocks or less) and NSZE, each
   destination piece is admitted and charged for its source reads and its write, its sources are read
   one at a time under shared locks with the PRINFOR and PRINFOW checks made as they
   land, and the piece is cut before a failing range and written under the
@@ -251,12 +257,12 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    cycle, which the unit test `dmov_unit` (phase 7b) covers (review rows R23 and
    R30).
 5. A victim of 64 KiB Reads beside a flood of 4 KiB Reads misses the target of
-   2 times (`victim_64k_beside_4k_flood`), and most of the extra wait comes after
-   its media request. The round robin gives such a victim every other turn in its
-   unit test. With the credit lists by tenant alone its 99th percentile was 17,094
-   against 4,467 cycles (3.83 times, 14,042 and 3.17 times before them).
-   The wait after the media request comes from the testbench's media model, which
-   served ready reads in random packet order (issue 42).
+   2 times (`victim_64k_beside_4k_flood`, 13,938 against 4,473 cycles, 3.12 times,
+   with the credit lists, host-in and media issue by tenant), and most of the
+   extra wait comes after its media request. That run's media model serves ready
+   reads in random packet order, which the wait bound of Media issue does not
+   cover (issue 42). The same run with the model serving ready reads oldest first,
+   as the bound assumes, gives 1.69 times (`victim_64k_beside_4k_oldest`).
 6. The tracker requests two pieces of a namespace ahead of their admission, and
    those pieces still run when their command fails. A piece that the rate limiter
    admitted just before a delete or a stop reached it stays charged (at most two
@@ -564,16 +570,16 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     write order count through the write room check and the round robin to the
     successor flag of the read stage. It has not been laid out.
 42. The testbench's media model answers the packets of ready reads in random
-    order by default, which Media ports in `doc/interface.rst` now excludes for
-    the wait bound of Media issue. In an instrumented run of
-    `victim_64k_beside_4k_flood`, the flood tenant had nothing outstanding at the
-    backend when each victim read was sent, the victim's first packet came 900
-    cycles later as it does alone, and its other 15 packets then took up to 8,600
-    cycles while 1,300 to 6,200 beats of flood reads sent after it went first.
-    This is the wait after the media request that issue 5 could not place. With a
-    copy of the testbench whose model serves ready reads oldest first (not
-    committed), the same run gave a 99th percentile of 8,011 against 3,495 cycles
-    alone (2.29 times), 2,395 cycles before the media request and 4,447 after it.
+    order by default, which Media ports in `doc/interface.rst` excludes from the
+    wait bound of Media issue. `+media_order=oldest` makes it serve the earliest
+    accepted ready read first, and only `victim_64k_beside_4k_oldest` uses it. The
+    other target runs keep the random order, so their figures are not taken under
+    the order that the bound assumes. In an instrumented run of
+    `victim_64k_beside_4k_flood` in the random order, the flood tenant had nothing
+    outstanding at the backend when each victim read was sent, the victim's first
+    packet came 900 cycles later as it does alone, and its other 15 packets then
+    took up to 8,600 cycles while 1,300 to 6,200 beats of flood reads sent after it
+    went first.
 43. The four-instance testbench (`fxn_tb_quad.f`) shares only the media request
     port between its instances, one request a cycle in round robin. Each instance
     has its own media model behind it, so contention on the read and write
