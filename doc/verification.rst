@@ -624,7 +624,13 @@ The mutant proofs of ``formal/mutants/`` are run one row at a time by
 and m46 are proved by a property of the original unit rather than by a miter.
 The property states that the register the mutant changes is never read while its
 value could differ from the original's, and the row's README lists the readers
-that this rests on.
+that this rests on. Row m71 of the media port's failure record changes ``<`` to
+``<=`` in the test for a lower failing block, so the two differ only when a block
+index of a request is recorded twice. Its proof runs the original and the mutant
+side by side at 8 tags, with a symbolic tag and block index that the media
+contract lets arrive only once between two requests of the tag, and proves by
+k-induction that the two never disagree first on that block. Because this holds
+for every tag and block, no run that keeps the contract makes them disagree.
 
 Mutants
 -------
@@ -632,7 +638,10 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults drawn at
 random across the units, half of them in control logic, each with the test that
 must catch it. ``make mutants`` applies each one to a copy of the tree and runs its
-test. The table now holds 60 rows, and every unit's rows run in ``make mutants``.
+test. The table now holds 70 rows, and every unit's rows run in ``make mutants``.
+Rows m66 to m75 were drawn by ``dv/mutants/draw.sh`` in the units that the
+per-tenant stages and the controller stop changed, and committed before their
+first run.
 In the last full run, on 61 rows, 52 were caught, 7 were proved equivalent to the design (the
 proofs are in ``formal/mutants/``), 2 are waived with the reason given in the
 table, and none survived. Row m49, which stops the write bytes bucket from being
