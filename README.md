@@ -550,11 +550,12 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     of the growth is the registered done bit of each tenant's retire head, read
     from the 256 landing slots, and the successor table of the landing slots. The
     full design has not been synthesized since the change.
-39. A tenant's media tags are not limited at admission or at the media side.
-    Pieces that wait for buffer credit hold tags and no chunk, so a tenant with a
-    small CREDIT_CAP and a long command of one-block pieces can hold nearly all
-    512 tags, and another tenant's admitted piece then waits for a tag until one of
-    those pieces ends (review row R33).
+39. A tenant's media tags are limited only through the admission hold of the
+    credit stage: a tenant with two pieces waiting for credit is not admitted, so
+    its pieces that wait for credit, each holding a tag and no chunk, stay within
+    the bound of 14 that the interface specification derives (issue 34). Neither
+    admission nor the media side counts a tenant's tags, and that bound is not
+    checked by an assertion (review row R33).
 40. Media issue gives each waiting tenant one request a turn, whatever its size,
     so when requests wait at the request port (a backend that holds
     `med_req_ready` low), a tenant of 64 KiB requests gets up to 16 times the
