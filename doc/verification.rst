@@ -192,7 +192,9 @@ simulated time on any machine, whatever its load. The wall-clock limits of the
 test runner (1,800 CPU seconds, or the test's ``+timeout``) and of the mutant runs only stop a
 simulator that no longer advances simulated time, and such a stop is a failure of
 the run. A new test line must carry its ``+max_cycles``, or, for a top-level test,
-the testbench's budget table must give it a budget.
+the testbench's budget table must give it a budget. A simulation also ends at its first
+error, so a fault that fails an assertion in every cycle can't slow its run past
+these limits with messages.
 
 Random tests
 ~~~~~~~~~~~~
