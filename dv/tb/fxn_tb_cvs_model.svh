@@ -781,9 +781,35 @@
     function void check_copy(fxn_tb_cmd cmd, bit [14:0] status);
       fxn_tb_cmd_detail detail = cmd.detail;
       int reported = 0;
-      if (detail.whole_copy_refused || status == StAbortSqDeletion) begin
+      if (detail.whole_copy_refused) begin
         if (media_touched(cmd))
           env.fail($sformatf("%s ended with %s but changed its destination", cmd.describe(), status_name(status)));
+        return;
+      end
+
+      // A cut Copy may have written a run of blocks from its first one, and nothing after it
+      if (status == StAbortSqDeletion) begin
+        bit run_ended = 0;
+        for (longint unsigned d = 0; d < detail.total_blocks; d++) begin
+          bytes_t now = env.media_block(cmd.ns_index, cmd.slba + d);
+          bit dealloc = env.block_deallocated(cmd.ns_index, cmd.slba + d);
+          bit is_new = d < detail.dest_new.size() && !dealloc && env.same_bytes(now, detail.dest_new[d]);
+          bit is_old = d < detail.dest_old.size() && dealloc == detail.dest_old_dealloc[d] &&
+              env.same_bytes(now, detail.dest_old[d]);
+          if (changed_by_other(cmd, cmd.slba + d)) continue;
+          if (d < detail.dest_source.size() && changed_by_other(cmd, detail.dest_source[d])) continue;
+          env.bytes_checked += now.size();
+          if (is_old && !is_new) begin
+            run_ended = 1;
+          end else if (!is_old && !is_new || run_ended && !is_old) begin
+            if (reported < 4) begin
+              env.fail($sformatf("%s ended with %s, and destination block %0d holds %s", cmd.describe(),
+                                 status_name(status), cmd.slba + d,
+                                 run_ended ? "new data after an unwritten block" : "neither its old nor its source data"));
+            end
+            reported++;
+          end
+        end
         return;
       end
       for (longint unsigned d = 0; d < detail.total_blocks; d++) begin
