@@ -28,6 +28,7 @@ module fxn_formal_table
     blkcnt_t done_count;
     blkcnt_t total;
     logic ended;
+    logic cut;
     logic failed;
     blkcnt_t best_offset;
     status_t best_status;
@@ -221,8 +222,7 @@ module fxn_formal_table
       && !busy[adm_second]));
   assign end_allowed = (32'(split_end.slot) < NUM_SLOT) && open[end_slot] && !ended[end_slot]
       && !owed[end_slot] && (split_end.count <= blkcnt_t'(MAX_PIECE))
-      && (PIECE_W'(split_end.count) >= done_count[end_slot])
-      && (!split_end.deleted || (split_end.count == '0));
+      && (PIECE_W'(split_end.count) >= done_count[end_slot]);
   assign done_allowed = (32'(done.slot) < NUM_SLOT) && open[done_slot] && !owed[done_slot]
       && (done_count[done_slot] != PIECE_W'(MAX_PIECE))
       && (!ended[done_slot] || (done_count[done_slot] < total[done_slot]));
