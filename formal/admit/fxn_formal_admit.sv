@@ -53,6 +53,8 @@ module fxn_formal_admit
       .ns_cfg(ns_cfg),
       .io_cfg(io_cfg),
       .sq_deleting(sq_deleting),
+      .tenant_hold('0),
+      .free_ns('0),
       .adm_req_valid(adm_req_valid),
       .adm_req_ready(adm_req_ready),
       .adm_req(adm_req),
@@ -191,7 +193,7 @@ module fxn_formal_admit
           + 4'(u_rate.charge_pending && (u_rate.charge_ns == NS_IDX_W'(n)));
       for (int i = 0; i < OUT_DEPTH; i++) begin
         if ((32'(i) < 32'(u_rate.out_count)) && (u_rate.u_out_fifo.g_flops.storage[OUT_PTR_W'(
-            u_rate.u_out_fifo.g_flops.read_ptr + OUT_PTR_W'(i))] == ns_t'(n))) begin
+            u_rate.u_out_fifo.g_flops.read_ptr + OUT_PTR_W'(i))].ns == ns_t'(n))) begin
           held[n] = held[n] + 1'b1;
         end
       end
@@ -210,6 +212,9 @@ module fxn_formal_admit
       && (32'(u_rate.out_count) + 32'(u_rate.charge_pending) + 32'(u_rate.credits) == OUT_DEPTH)
       && (u_rate.u_out_fifo.accepting || ((u_rate.out_count == '0) && !u_rate.charge_pending));
 
+  assert property (@(posedge clk) !rst_n || (u_rate.held == '0));
+  assert property (@(posedge clk) !rst_n || (u_rate.free_seen == '0));
+  assert property (@(posedge clk) !rst_n || !u_rate.charge_pending || !u_rate.charge_free);
   assert property (@(posedge clk) !rst_n || (asked_agree == '1));
   assert property (@(posedge clk) !rst_n || pipe_sane);
   assert property (@(posedge clk) !rst_n || (u_rate.refill_level <= 4'd14));
