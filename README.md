@@ -152,27 +152,35 @@ cells. The flow, its constraints and its results are described in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.25, measured after the credit lists by tenant | `make test TEST=perf_random_read` |
+| 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.42 | `make test TEST=perf_random_read` |
 | 128 KiB sequential Reads, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 100.0% | `make test TEST=perf_seq_4k` |
-| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.7%, and 96.7% at the lowest of five seeds (502, 1502, 2502, 3502, 4502) | `make test TEST=perf_seq_4k` |
-| 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 94.2% | `make test TEST=perf_seq_512` |
-| 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 94.7%, and 94.5% at the lowest of five seeds (503, 1503, 2503, 3503, 4503) | `make test TEST=perf_seq_512` |
-| Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, -0.00%, -0.12% | `make test TEST=hard_bytes` |
-| Hard command limit, error of the charged commands over 200,000 cycles (1 GB/s 4 KiB mix, 8 GB/s 4 KiB Writes, 8 GB/s 128 KiB Reads, WRIOPSR 2) | within 3% | 0.43%, 0.00%, 0.03% | `make test TEST=hard_commands` |
-| Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.37%, -1.37%, -1.37%, measured after the credit lists by tenant | `make test TEST=soft_share_bytes` |
-| Soft sharing under a backend shortage, the same error for RATE_IOPS 2:1 on 4 KiB commands (review case D10 scaled by six) | within 5% | 0.12%, -0.25%, measured after the credit lists by tenant | `make test TEST=soft_share_commands` |
-| Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 2,791 against 2,498 cycles, 1.12 times, with the flood at 61.6 bytes a cycle, measured after the credit lists by tenant | `make test TEST=victim_read_flood` |
-| The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 2,792 against 2,498 cycles, 1.12 times, measured after the credit lists by tenant | `make test TEST=victim_read_flood_caps` |
-| Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,616 against 2,498 cycles, 1.05 times, with the flood at 59.7 bytes a cycle, measured after the credit lists by tenant | `make test TEST=victim_write_flood` |
-| Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,063 against 2,498 cycles, 1.23 times, with the flood at 61.6 bytes a cycle, measured after the credit lists by tenant (7,389 cycles, 2.97 times, before them) | `make test TEST=victim_read_flood_64k` |
-| The same beside a flood of 64 KiB Writes | under 2 times | 2,949 against 2,498 cycles, 1.18 times, with the flood at 60.6 bytes a cycle, measured after the credit lists by tenant (7,202 cycles, 2.89 times, before them) | `make test TEST=victim_write_flood_64k` |
-| The same with the Write flood's tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB, each piece over its cap | under 2 times | 2,504 against 2,498 cycles, 1.00 times, with the flood at 11.5 bytes a cycle | `make test TEST=victim_write_flood_64k_small_caps` |
-| Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo | under 2 times | 17,094 against 4,467 cycles, 3.83 times, with the credit lists by tenant (14,042 against 4,427 cycles, 3.17 times, before them), see known issue 5 | `make test TEST=victim_64k_beside_4k_flood` |
+| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.9% (96.7% at the lowest of five seeds, 502, 1502, 2502, 3502 and 4502, before the media lists were merged) | `make test TEST=perf_seq_4k` |
+| 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 95.1% | `make test TEST=perf_seq_512` |
+| 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.8% (94.5% at the lowest of five seeds, 503, 1503, 2503, 3503 and 4503, before the media lists were merged) | `make test TEST=perf_seq_512` |
+| Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, 0.17%, -0.12% | `make test TEST=hard_bytes` |
+| Hard command limit, error of the charged commands over 200,000 cycles (1 GB/s 4 KiB mix, 8 GB/s 4 KiB Writes, 8 GB/s 128 KiB Reads, WRIOPSR 2) | within 3% | 0.43%, -0.00%, 0.03% | `make test TEST=hard_commands` |
+| Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.08%, -1.08%, -1.07% | `make test TEST=soft_share_bytes` |
+| Soft sharing under a backend shortage, the same error for RATE_IOPS 2:1 on 4 KiB commands (review case D10 scaled by six) | within 5% | 0.12%, -0.25% | `make test TEST=soft_share_commands` |
+| Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 2,793 against 2,504 cycles, 1.12 times, with the flood at 61.6 bytes a cycle | `make test TEST=victim_read_flood` |
+| The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 2,790 against 2,504 cycles, 1.11 times | `make test TEST=victim_read_flood_caps` |
+| Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,612 against 2,504 cycles, 1.04 times, with the flood at 59.8 bytes a cycle | `make test TEST=victim_write_flood` |
+| Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,431 against 2,504 cycles, 1.37 times, with the flood at 56.8 bytes a cycle | `make test TEST=victim_read_flood_64k` |
+| The same beside a flood of 64 KiB Writes | under 2 times | 2,892 against 2,504 cycles, 1.15 times, with the flood at 59.1 bytes a cycle | `make test TEST=victim_write_flood_64k` |
+| The same with the Write flood's tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB, each piece over its cap | under 2 times | 2,504 against 2,504 cycles, 1.00 times, with the flood at 11.5 bytes a cycle | `make test TEST=victim_write_flood_64k_small_caps` |
+| The same with 20 such 64 KiB Writes outstanding, 4 KiB Read victim | under 2 times | 2,507 against 2,504 cycles, 1.00 times, with the flood at 12.4 bytes a cycle | `make test TEST=victim_write_flood_64k_caps` |
+| Queue-depth-1 4 KiB Write victim beside a flood of 4 KiB Writes over 64 queues, flood tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB (review row R23) | under 2 times | 2,215 against 2,080 cycles, 1.06 times, with the flood at 15.5 bytes a cycle | `make test TEST=victim_write_flood_caps` |
+| Queue-depth-1 512-byte Read victim beside a flood of 64 KiB Writes | under 2 times | 2,667 against 2,390 cycles, 1.12 times, with the flood at 57.9 bytes a cycle | `make test TEST=victim_512_beside_64k_writes` |
+| Queue-depth-1 4 KiB Read victim beside a flood of one-block fused Compare-and-Write pairs over 64 queues | under 2 times | 2,793 against 2,504 cycles, 1.12 times, 1,220 pairs in 161,948 cycles | `make test TEST=victim_caw_flood` |
+| Queue-depth-1 4 KiB Read victim beside Copies of 128 one-block ranges, one outstanding in each of four namespaces | under 2 times | 2,557 against 2,504 cycles, 1.02 times (each Copy takes about 115,000 cycles, so none of the four completed within the 52,134 cycles of the window) | `make test TEST=victim_copy_flood` |
+| Queue-depth-1 4 KiB Write victim beside 400 waiting one-chunk Writes of a tenant at READ_CAP 4 KiB (review row R37) | under 2 times | 3,545 against 2,080 cycles, 1.70 times | `make test TEST=victim_write_beside_512_capped` |
+| Queue-depth-1 4 KiB Write victim beside Writes of 2 KiB under a global READ_CAP of 12 KiB (review row R36) | under 2 times | 7,557 against 2,080 cycles, 3.63 times, missed (known issue 37) | `make test TEST=victim_write_beside_2k_writes` |
+| Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo, media model serving ready reads in random order | under 2 times | 13,938 against 4,473 cycles, 3.12 times, missed (known issue 5) | `make test TEST=victim_64k_beside_4k_flood` |
+| The same with the media model serving ready reads oldest first, as the wait bound of Media issue assumes | under 2 times | 7,526 against 4,456 cycles, 1.69 times | `make test TEST=victim_64k_beside_4k_oldest` |
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
-| Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,055 against 2,066 cycles, 1.48 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_zeroes_flood` |
-| Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.18% | `make test TEST=hard_caw` |
+| Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,092 against 2,080 cycles, 1.49 times, with the flood at 58.4 bytes a cycle | `make test TEST=victim_zeroes_flood` |
+| Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.00%, -0.18% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.8% of branches, every unit at 95.9% or more, every cover point of the corner cases hit, in one run of the whole list (170 passed, 4 known-failing), when the target still took every test | `make coverage` |
-| Line and branch coverage of the tests of the coverage list, merged | 90% | 98.8% of lines and 98.2% of branches, summed from the coverage files of a run of 152 tests on the final RTL (99.0% and 98.7% for all 152), every cover point hit | `make coverage` with a longer list |
+| Line and branch coverage of the tests of the coverage list, merged | 90% | 98.8% of lines and 98.1% of branches, every unit at 95.6% or more, every cover point hit | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 90,025 cells, 18,564 registers, 2,222 ps met with 20 ps to spare by the synthesis estimate, with the free admission of stopped commands | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
 | Full design synthesis at the slow corner | 450 MHz | 1,254,737 cells, 276,833 registers, 2,222 ps met with 13 ps to spare by the synthesis estimate, measured before the Copy engine's event stage fix | `make synth` |
@@ -194,14 +202,11 @@ on a namespace with one-block lock granules that holds all 1024 lock buckets
 (BUCKET_SHIFT 10), as firmware would set it for a tenant alone on the block. Each
 sequential figure counts host beats between the completions of the second and the
 eleventh of twelve commands, so it moves by a few points with how much landed
-data the buffer holds when that window opens. The figures above are from the
-full `make test` run of the final tree, except those of `hard_bytes`, `hard_caw`
-and `victim_write_flood`, which are from single runs after the Hard runs' drain
-and the SQ head change. The other rate and isolation runs gave the same figures
-after those changes. The sequential Write figures are from single runs in the
-simulator after host reads went by tenant, with the list's seed and four others
-(the Read figures of `perf_seq_512` ranged from 92.8% to 96.6% over those seeds,
-and those of `perf_seq_4k` were 100.0% on each).
+data the buffer holds when that window opens. The figures of the simulation runs
+above are from the `.ci/run` of the final RTL. The five-seed figures were taken
+with host reads by tenant and the credit lists, before the media lists were
+merged (the Read figures of `perf_seq_512` ranged from 92.8% to 96.6% over those
+seeds, and those of `perf_seq_4k` were 100.0% on each).
 
 The Hard limit runs use one namespace of 4 KiB blocks without metadata whose lock
 granule is one block, so every piece is 4 KiB, and whose locks spread over 32
@@ -373,39 +378,28 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 17. The lock table's testbench does not see when a two-bucket piece's second
     request reaches its bucket, so it does not check FIFO order for that request
     except in `track_second_bucket_order`.
-18. `make mutants` runs all 60 rows of `dv/mutants/mutants.tsv`. Its last full
-    run was on 61 rows, of which 52 were caught, 7 proved equivalent, 2 waived and
-    none survived. Row m44 (the old Verify setting write condition) has since left
-    the table, because the bounded table slot replaced its line. Rows m40 and m43,
-    whose lines moved or stayed in the changed tracker event stage and Verify path,
-    were run alone in a copy of the tree after the change and were caught by
-    `track_unit` (its watchdog) and `verify`. Row m49
-    had survived the run before, and `rate_unit` now has a Hard phase of writes at
-    WRBWR 0.5 that catches it. Two rows are waived (m12, m22), with their reasons in
-    `dv/mutants/mutants.tsv`. Row m34 of the protection engine survives its test.
-    It changes only when the first PI lane of a 32b Guard block is captured, and
-    it is proved equivalent for every input that the engine's own assertions allow
-    (`formal/mutants/prove.sh m34`, by a property of the original engine: the lane
-    as the mutant would capture it equals the kept lane wherever the check reads
-    it). Of the Copy and space engine's seven rows, m45 (one of the output room
-    checks of the Copy engine's event stage, `&&` to `||`) is killed by
-    `copy_read_backlog`, which trips the walk's output queue overflow assertion
-    once the stopped media has filled the media command queue. It had passed
-    `copy_128`, `copy_128_f1`, `copy_isolation` and `copy_many`, and
-    `copy_read_backlog` could serve as its test only once the design passed it.
-    m46 (the reset value of a register that
-    the list lookup sets again before any read) passes its test and is proved
-    equivalent (`formal/mutants/prove.sh m46`, by a property of the original
-    engine: no reader of the register acts before the first lookup clears it).
-    Run alone with `dv/mutants/run.sh`, the seven rows gave six killed (m43 and
-    m44 by `verify`, m45 by `copy_read_backlog`, m57 and m59 by `space_errors`,
-    m58 by `space_bringup_dsm`) and m46 counted as proved, so the engine's rows now run in
-    `make mutants`. Row m60 was removed with its line, the allocator's kept-list
-    rule, when the credit stage moved to lists by tenant, and m62 was placed on
-    that rule in its new place. Run alone by hand on a copy, it was caught by
-    `dmov_unit`, but `make mutants` has not been run since. Rows m56 and m60 were placed by hand on new lines, in the
-    table's format, rather than drawn by `dv/mutants/draw.sh`, which picks lines
-    at random across a whole unit.
+18. `make mutants` runs all 70 rows of `dv/mutants/mutants.tsv`, m66 to m75 drawn
+    by `dv/mutants/draw.sh` in the units that the per-tenant stages and the
+    controller stop changed. In the `.ci/run` of the final RTL before the last
+    three table changes, 59 rows were caught, 8 proved equivalent, 2 waived and 1
+    (m45) survived. Row m45 weakens one of the output room checks of the Copy
+    engine's event stage (`&&` to `||`). `copy_read_backlog` caught it by stopping
+    the media command queue until the walk's output queue overflowed, but the media
+    port now takes every command into its tenant lists at once, so that queue
+    always drains, and neither that test nor eight other Copy tests catch it. The
+    walk has no unit testbench that could stall its outputs, so the row is waived
+    with that reason. Row m22 (the reset value of a register of the rate
+    limiter's reciprocal stage, waived until now) is proved equivalent instead
+    (`formal/mutants/prove.sh m22`, a miter that closes by k-induction), so two rows
+    stay waived (m12, m45). Row m71 (a tie of two failing block indices of the
+    media port's failure record) is proved equivalent under the media contract,
+    by which each block of a request arrives once (`formal/mutants/prove.sh m71`).
+    Row m72 is caught by `barrier_order` rather than by `smoke`, which the drawing
+    script named because the Copy and space engine has no unit testbench. The
+    proofs of the equivalent rows run by hand, not in `make mutants`, which only
+    checks that each proof's script is there. Rows m56 and m62 were placed by
+    hand on new lines, in the table's format, rather than drawn, and m44 and m60
+    left the table with their lines.
 19. `fxn_dmov.sv` holds about 1,100 lines of logic and `fxn_track_split.sv`
     about 715, most of them port connections and per-namespace state, past the 600
     lines of logic after which a module is split. Lines of logic here leave out
@@ -590,15 +584,14 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     that model `quad_reset_one` stopped at its watchdog, because a `wait` on a
     function call was never woken there. The wait is now a polling loop, which
     passes in the simulator, and the Verilator run has not been repeated.
-44. CI's CPU time is close to the limit. Measured in parts on the shared 8-core
-    machine at load averages of 7 to 107, the targets add up to about 10,331 CPU
-    seconds (172 minutes), against an aim of two hours and a limit of about three,
-    within which a two-core machine ends CI in two hours. In one `.ci/run`, `make test`
-    took 6,909 of them and `make coverage` 1,856 (98.8% of lines and 98.2% of
-    branches), and in runs of their own `make mutants` took 1,380 and
-    `make formal` 135.
-    The tests have not been shortened, and `hard_bytes` and `hard_commands` still
-    drain their queues after each window (issue 28). CPU time also grows with the
-    load, about 2.5 times for `copy_cap_two_ns` and over 5 times for
-    `verify_big_shortage` at a load average of about 100. The parts are in
-    `doc/verification.rst`.
+44. CI's CPU time is over its aim. One `.ci/run` of the final RTL in a fresh
+    clone on the 8-core machine, beside a few single tests for part of it, took 1,645 s of wall
+    time and 11,576 s of CPU time (193 minutes), against an aim of half an hour of
+    wall time and a limit of about three hours of CPU time, within which a two-core
+    machine ends CI inside its two hours. `make test` took 1,070 s and 8,448 CPU
+    seconds, `make coverage` 340 s and 2,282, `make mutants` 101 s and 708,
+    `make formal` 88 s and 93, and `make lint` 39 s. CPU time grows with the load
+    of the machine, so these figures, taken with eight tests at a time, are higher
+    than a two-core machine would give, but how much was not measured. The tests
+    have not been shortened, and `hard_bytes` and `hard_commands` still drain their
+    queues after each window (issue 28).
