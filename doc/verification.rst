@@ -952,65 +952,44 @@ which runs they come from.
    * - Target
      - CPU time
      - Wall time
-     - Measured by
+     - Result
    * - ``lint``
-     - 49 s
-     - 349 s
-     - ``.ci/run``
+     - 58 s
+     - 58 s
+     - passed
    * - ``test``
-     - 6,909 s
-     - 3,610 s
-     - ``.ci/run``
+     - 9,697 s
+     - 1,230 s
+     - 192 passed, 2 known-failing
    * - ``elab``
-     - 2 s
-     - 17 s
-     - ``.ci/run``
+     - 3 s
+     - 3 s
+     - passed
    * - ``coverage``
-     - 1,856 s
-     - 379 s
-     - ``.ci/run``
+     - 2,349 s
+     - 326 s
+     - 98.8% of lines, 98.1% of branches, every cover point hit
    * - ``formal``
-     - 135 s
-     - 627 s
-     - ``make formal``
+     - 108 s
+     - 101 s
+     - 8 tasks passed
    * - ``mutants``
-     - 1,380 s
-     - 3,389 s with ``JOBS=2``
-     - ``make mutants``
+     - 762 s
+     - 105 s
+     - 59 caught, 9 proved equivalent, 2 waived
 
-The figures were taken on the 8-core machine while other jobs held its load
-average between 50 and 100, and they are from separate runs, because an end-to-end
-``.ci/run`` (with ``JOBS=6``) could not finish at that load. ``lint``, ``test`` and ``coverage`` are
-from that run, ``elab`` from a run of ``.ci/run`` with ``lint`` and ``elab`` alone, and
-``formal`` from one ``make formal``. In that run ``make coverage`` built its 6 models in 163 s and ran the 100 tests
-of its list in 1,070 CPU seconds, at a load average below 10, and reached 98.8%
-of the lines and 98.2% of the branches with every cover point hit. It failed only
-because ``lite_responses`` fails. A ``make coverage`` of 152 tests with ``JOBS=4``
-had built 23 models in 1,938 CPU seconds and run its tests in 1,693. Note that CPU time also grows with
-the load: ``wz_pract`` took 45.5 CPU seconds at a load average of about 75 and
-139.1 at about 100, and ``dsm_ring`` 55.3 and 80.9.
-
-The mutant figure is from one ``make mutants`` with ``JOBS=2`` at a load average
-of 75 to 107. It ended with 50 rows caught, 5 proved equivalent, 2 waived, and 2
-(m25 and m26) whose lines are gone since MEDIA_CAP was added. Rows m44 and m58
-were stopped there by the old wall-clock limit, after 900 and 1,120 s, and run
-again with the limit in CPU seconds both were caught, by assertions of
-``fxn_cvs_space_verify`` after 128 CPU seconds (742 s of wall time) and of
-``fxn_cvs_space_spare`` after 212 (1,033 s). The rows of ``fxn_regs`` count as
-caught by ``regs_unit``, which fails on the design itself since MEDIA_CAP was
-added, so those kills show nothing until it passes again.
-
-In the end-to-end run ``make test`` took 6,909 CPU seconds (115 minutes) and
-ended with 168 passed, 3 failed and 3 known-failing, while the load average fell
-from about 100 to 7. ``regs_unit`` and ``lite_responses`` fail since MEDIA_CAP was
-added, and ``verify_big_shortage``, started at the highest load, used up the
-600 CPU seconds that were then the limit, where it had taken 107 at a load average
-of about 60. The limit is now 1,800. Added up, the measured targets come to about
-10,331 CPU seconds (172 minutes), above the aim of two hours and close to the
-limit of three, and most of it is ``make test``, whose tests have not been
-shortened yet. The longest tests of ``make test``
-are the Hard limit, isolation and random runs, at 100 to 400 CPU seconds each. Of
-the mutant rows, m50 with ``hard_caw`` took the most (184 CPU seconds), and it
+The figures are from one ``.ci/run`` of the final RTL in a fresh clone with an
+empty HOME, on the 8-core machine with nothing else running, which passed in
+1,827 s of wall time and 12,981 s of CPU time (216 minutes). That is above the aim
+of about three hours of CPU time, and most of it is ``make test``, whose tests have
+not been shortened. The longest tests are the Hard limit, isolation and random
+runs, at 100 to 250 CPU seconds each. CPU time also grows with the load of the
+machine: in runs at load averages of 75 to 100, ``wz_pract`` took 45.5 and 139.1
+CPU seconds and ``verify_big_shortage`` about five times its figure at a load of
+60, so the figures above, taken with eight tests at a time, may be higher than a
+two-core machine would give. A simulation ends at its first error, so a mutant
+that fails an assertion in every cycle ends at once instead of running to its
+limit. Of the mutant rows, m50 with ``hard_caw`` takes the most CPU time, and it
 survives ``rate_unit``, so it keeps ``hard_caw``.
 
 What is not run yet

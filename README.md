@@ -380,15 +380,14 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     except in `track_second_bucket_order`.
 18. `make mutants` runs all 70 rows of `dv/mutants/mutants.tsv`, m66 to m75 drawn
     by `dv/mutants/draw.sh` in the units that the per-tenant stages and the
-    controller stop changed. In the `.ci/run` of the final RTL before the last
-    three table changes, 59 rows were caught, 8 proved equivalent, 2 waived and 1
-    (m45) survived. Row m45 weakens one of the output room checks of the Copy
+    controller stop changed. In the `.ci/run` of the final RTL, 59 rows were
+    caught, 9 proved equivalent and 2 waived, and none survived. Row m45 weakens one of the output room checks of the Copy
     engine's event stage (`&&` to `||`). `copy_read_backlog` caught it by stopping
     the media command queue until the walk's output queue overflowed, but the media
     port now takes every command into its tenant lists at once, so that queue
     always drains, and neither that test nor eight other Copy tests catch it. The
     walk has no unit testbench that could stall its outputs, so the row is waived
-    with that reason. Row m22 (the reset value of a register of the rate
+    with that reason, after it survived the run before. Row m22 (the reset value of a register of the rate
     limiter's reciprocal stage, waived until now) is proved equivalent instead
     (`formal/mutants/prove.sh m22`, a miter that closes by k-induction), so two rows
     stay waived (m12, m45). Row m71 (a tie of two failing block indices of the
@@ -584,14 +583,14 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     that model `quad_reset_one` stopped at its watchdog, because a `wait` on a
     function call was never woken there. The wait is now a polling loop, which
     passes in the simulator, and the Verilator run has not been repeated.
-44. CI's CPU time is over its aim. One `.ci/run` of the final RTL in a fresh
-    clone on the 8-core machine, beside a few single tests for part of it, took 1,645 s of wall
-    time and 11,576 s of CPU time (193 minutes), against an aim of half an hour of
-    wall time and a limit of about three hours of CPU time, within which a two-core
-    machine ends CI inside its two hours. `make test` took 1,070 s and 8,448 CPU
-    seconds, `make coverage` 340 s and 2,282, `make mutants` 101 s and 708,
-    `make formal` 88 s and 93, and `make lint` 39 s. CPU time grows with the load
-    of the machine, so these figures, taken with eight tests at a time, are higher
-    than a two-core machine would give, but how much was not measured. The tests
-    have not been shortened, and `hard_bytes` and `hard_commands` still drain their
-    queues after each window (issue 28).
+44. CI's CPU time is over its aim. The `.ci/run` of the final RTL in a fresh
+    clone on the 8-core machine, with nothing else running, passed in 1,827 s of
+    wall time and 12,981 s of CPU time (216 minutes), against an aim of half an
+    hour of wall time and about three hours of CPU time, within which a two-core
+    machine ends CI inside its two hours. `make test` took 1,230 s and 9,697 CPU
+    seconds, `make coverage` 326 s and 2,349, `make mutants` 105 s and 762,
+    `make formal` 101 s and 108, and `make lint` 58 s. CPU time grows with the load
+    of the machine, so these figures, taken with eight tests at a time, may be
+    higher than a two-core machine would give, but how much was not measured. The
+    tests have not been shortened, and `hard_bytes` and `hard_commands` still drain
+    their queues after each window (issue 28).
