@@ -10,34 +10,34 @@ module fxn_rate
     // Admissions of other namespaces that a namespace with tokens and a waiting piece may see
     parameter int unsigned ADMIT_BOUND = 1024
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  ns_cfg_t                     ns_cfg           [CFG.num_ns],
-    input  io_cfg_t                     io_cfg,
-    input  logic       [CFG.num_qp-1:0] sq_deleting,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  ns_cfg_t                         ns_cfg           [CFG.num_ns],
+    input  io_cfg_t                         io_cfg,
+    input  logic       [    CFG.num_qp-1:0] sq_deleting,
     // Tenants whose credit lists are full enough to hold their admissions
-    input  logic   [CFG.num_tenant-1:0] tenant_hold,
+    input  logic       [CFG.num_tenant-1:0] tenant_hold,
     // Namespaces whose waiting pieces are admitted at once without charge
-    input  logic       [CFG.num_ns-1:0] free_ns,
+    input  logic       [    CFG.num_ns-1:0] free_ns,
     // Commands from decode
-    input  logic                        adm_req_valid,
-    output logic                        adm_req_ready,
-    input  ADM_REQ_T                    adm_req,
+    input  logic                            adm_req_valid,
+    output logic                            adm_req_ready,
+    input  ADM_REQ_T                        adm_req,
     // Commands toward the tracker's namespace queues
-    output logic                        adm_cmd_valid,
-    input  logic                        adm_cmd_ready,
-    output ADM_CMD_T                    adm_cmd,
+    output logic                            adm_cmd_valid,
+    input  logic                            adm_cmd_ready,
+    output ADM_CMD_T                        adm_cmd,
     // Piece requests, at most two a namespace not yet granted
-    input  logic                        piece_req_valid,
-    input  PIECE_REQ_T                  piece_req,
+    input  logic                            piece_req_valid,
+    input  PIECE_REQ_T                      piece_req,
     // Admitted pieces, by namespace
-    output logic                        piece_gnt_valid,
-    input  logic                        piece_gnt_ready,
-    output ns_t                         piece_gnt_ns,
-    output logic                        piece_gnt_free,
+    output logic                            piece_gnt_valid,
+    input  logic                            piece_gnt_ready,
+    output ns_t                             piece_gnt_ns,
+    output logic                            piece_gnt_free,
     // Window release as each piece finishes
-    input  logic                        win_release_valid,
-    input  bytes_t                      win_release_bytes
+    input  logic                            win_release_valid,
+    input  bytes_t                          win_release_bytes
 );
 
   localparam int unsigned NUM_NS = CFG.num_ns;
@@ -167,6 +167,7 @@ module fxn_rate
   // Charge, one cycle after selection
   logic charge_pending;
   logic charge_free;
+  logic charge_live;
   grant_t out_grant;
   logic [NS_IDX_W-1:0] charge_ns;
   entry_t charge_entry;
@@ -296,7 +297,7 @@ module fxn_rate
       .clk(clk),
       .rst_n(rst_n),
       .ns_cfg(ns_cfg),
-      .charge_valid(charge_pending && charge_tokens && !charge_free),
+      .charge_valid(charge_live && charge_tokens),
       .charge_ns(ns_t'(charge_ns)),
       .charge_total_bytes(charge_entry.total_bytes),
       .charge_bytes(charge_entry.bytes),
@@ -451,7 +452,7 @@ module fxn_rate
 
   always_comb begin
     for (int n = 0; n < NUM_NS; n++) begin
-      if (charge_pending && !charge_free && (charge_ns == NS_IDX_W'(n))) begin
+      if (charge_live && (charge_ns == NS_IDX_W'(n))) begin
         eligible_next[n] = admissible_next[n] && !charged[DEFICIT_W-1] && (charged != '0);
       end else begin
         eligible_next[n] = admissible_next[n] && credit[n];
@@ -474,7 +475,7 @@ module fxn_rate
               : deficit[n] + refill_amount;
         end
       end
-      if (charge_pending && !charge_free) begin
+      if (charge_live) begin
         deficit[charge_ns] <= charged;
       end
       eligible <= eligible_next;
@@ -513,6 +514,9 @@ module fxn_rate
     end
   end
 
+  // A free admission charges nothing and takes no deficit or window bytes
+  assign charge_live = charge_pending && !charge_free;
+
   // Queue grants toward the tracker
   fxn_lib_fifo #(
       .T(grant_t),
@@ -544,7 +548,7 @@ module fxn_rate
       tight <= 1'b1;
       recent <= '0;
     end else begin
-      window_sum <= (charge_pending && !charge_free) ? sum_after_release + SUM_W'(charge_entry.bytes)
+      window_sum <= charge_live ? sum_after_release + SUM_W'(charge_entry.bytes)
           : sum_after_release;
       room <= room_next;
       sum_zero <= (window_sum == '0);
@@ -650,14 +654,14 @@ module fxn_rate
   assert property (@(posedge clk) disable iff (!rst_n) charge_pending |-> out_in_ready)
   else $error("fxn_rate: grant pushed into a full FIFO");
   assert property (@(posedge clk) disable iff (!rst_n)
-      charge_pending && !charge_free && (window_sum != '0) |->
+      charge_live && (window_sum != '0) |->
       SUM_W'(window_sum) + SUM_W'(charge_entry.bytes) <= SUM_W'(io_cfg.admit_window))
   else $error("fxn_rate: window exceeded");
   assert property (@(posedge clk) disable iff (!rst_n)
       win_release_valid |-> window_sum >= SUM_W'(win_release_bytes))
   else $error("fxn_rate: window release underflow");
   assert property (@(posedge clk) disable iff (!rst_n)
-      charge_pending && !charge_free |=> !charge_pending || charge_free || (charge_ns != $past(
+      charge_live |=> !charge_live || (charge_ns != $past(
       charge_ns
   )))
   else $error("fxn_rate: namespace admitted in consecutive cycles");
