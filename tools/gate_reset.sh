@@ -20,7 +20,7 @@ python3 dv/gate/reset_bench.py --netlist "$netlist" --top "$top" --out "$dir/gat
 } > "$dir/files.f"
 echo "gate_reset: simulating $top from unknown state"
 status=0
-poppy sim --threads 1 -nospecify -f "$dir/files.f" --top gate_reset_tb --seed 1 > "$dir/sim.log" 2>&1 || status=$?
+poppy sim --threads 1 --build-threads 1 -nospecify -f "$dir/files.f" --top gate_reset_tb --seed 1 > "$dir/sim.log" 2>&1 || status=$?
 grep -E '^gate_reset:|TEST PASSED|Error|error' "$dir/sim.log" | head -60
 if [ $status -eq 0 ] && grep -q 'TEST PASSED' "$dir/sim.log"; then
   echo "gate_reset: $top passed"

@@ -25,5 +25,5 @@ echo "${words[0]} $dir/files.f ${words[*]:2}" > "$dir/tests.list"
 } > "$dir/files.f"
 
 echo "gate_test: $test_name on $netlist"
-TEST_COMMAND='poppy sim --threads 1 -nospecify' tools/run_tests.sh --list "$dir/tests.list" \
+TEST_COMMAND='poppy sim --threads 1 --build-threads 1 -nospecify' tools/run_tests.sh --list "$dir/tests.list" \
   --known dv/known_failing.list --out "$dir/run" --jobs 1 --timeout 3600 "$test_name"

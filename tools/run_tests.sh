@@ -28,7 +28,7 @@ while [ $# -gt 0 ]; do
 done
 [ -n "$list" ] && [ -n "$out" ] || usage
 
-sim_command=${TEST_COMMAND:-poppy sim --threads 1}
+sim_command=${TEST_COMMAND:-poppy sim --threads 1 --build-threads 1}
 elab_command=${ELAB_COMMAND:-poppy elab}
 
 # Read the known-failing names

@@ -13,12 +13,15 @@ ASAP7_MACRO_LIBS := $(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
                     $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
 ASAP7_DONT_USE := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
 
-# Simulator, one thread a test because tests run side by side. The tests share one cache of
-# compiled code, which is keyed by the sources, so only the first test to reach a part of the
-# design pays for compiling it. A run ends at its first error, because a fault that fails an
-# assertion every cycle would otherwise fill the log and slow the run far past its cycle budget.
+# Simulator, one thread a test because tests run side by side, and one thread for the
+# simulator's own code builds, which otherwise run beside the simulation and about doubled a
+# test's CPU time (random_pi on seed 19 took 125 CPU seconds with them and 64 without). The
+# tests share one cache of compiled code, which is keyed by the sources, so only the first test
+# to reach a part of the design pays for compiling it. A run ends at its first error, because a
+# fault that fails an assertion every cycle would otherwise fill the log and slow the run far
+# past its cycle budget.
 SIM_CACHE := $(abspath $(BUILD))/sim_cache
-SIM_TEST := poppy sim --threads 1 --stop-after-errors 1 --cache $(SIM_CACHE)
+SIM_TEST := poppy sim --threads 1 --build-threads 1 --stop-after-errors 1 --cache $(SIM_CACHE)
 SIM_ELAB := poppy elab
 TEST_RUNNER := tools/run_tests.sh
 
