@@ -1,6 +1,8 @@
 rtl/track/fxn_track_pkg.sv
 rtl/track/fxn_track_tagpool.sv
 rtl/track/fxn_track_queue.sv
+rtl/track/fxn_track_split_request.sv
+rtl/track/fxn_track_split_step.sv
 rtl/track/fxn_track_split.sv
 rtl/track/fxn_track_issue.sv
 rtl/track/fxn_track_event_take.sv

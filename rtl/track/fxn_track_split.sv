@@ -70,853 +70,151 @@ module fxn_track_split
 );
 
   localparam int unsigned NS_IDX_W = (NUM_NS > 1) ? $clog2(NUM_NS) : 1;
-  localparam int unsigned END_DEPTH = 4;
-  localparam int unsigned CLASS_COUNT_W = $clog2(NUM_TAG + 1);
-  localparam int unsigned AHEAD_W = 2;
-  // Pieces of a namespace requested and not yet issued
-  localparam logic [AHEAD_W-1:0] PIECE_AHEAD = AHEAD_W'(2);
-  localparam int unsigned QP_SPAN = 2 ** QID_W;
-  localparam int unsigned PIECE_BYTES_W = 17;
-  localparam int unsigned TENANT_IDX_W = (NUM_TENANT > 1) ? $clog2(NUM_TENANT) : 1;
 
-  typedef logic [CLASS_COUNT_W-1:0] class_count_t;
-
-  // Per-namespace command being split
+  // Command state of each namespace
   logic [NUM_NS-1:0] cancel;
-  slot_t state_slot[NUM_NS];
-  cmd_kind_e state_kind[NUM_NS];
-  lba_t state_slba[NUM_NS];
-  blkcnt_t state_left[NUM_NS];
-  blkcnt_t state_blocks[NUM_NS];
-  logic [EDGE_W-1:0] state_edge[NUM_NS];
-  blkcnt_t state_offset[NUM_NS];
-  blkcnt_t state_count[NUM_NS];
-  logic [4:0] state_shift[NUM_NS];
-  logic [NUM_NS-1:0] state_4k;
-  tenant_t state_tenant[NUM_NS];
-  logic [NUM_NS-1:0] state_fua;
-  logic [NUM_NS-1:0] state_deac;
-  logic [NUM_NS-1:0] state_lr;
-  logic [NUM_NS-1:0] flush_mask;
-  slot_t state_second[NUM_NS];
-  granule_t state_granule[NUM_NS];
-  logic [NUM_NS-1:0] state_spans;
-  logic [NUM_NS-1:0] state_atomic;
-  logic [NUM_NS-1:0] state_multi;
-  qid_t state_sqid[NUM_NS];
-
-  // Commands ended for SQ deletion before their first piece, and their grants still owed
-  logic [QP_SPAN-1:0] deleting_span;
-  logic load_deleting;
   logic [NUM_NS-1:0] deleted;
   logic [NUM_NS-1:0] delete_seen;
-  logic [NUM_NS-1:0] delete_now;
-  logic [NUM_NS-1:0] cut_ok;
-  logic select_free;
-  logic [AHEAD_W-1:0] stale[NUM_NS];
-  logic [NS_IDX_W-1:0] gnt_index;
-  logic gnt_from_stale;
-  logic gnt_stale;
-  logic gnt_select;
-  logic gnt_drop;
-
-  // Bytes of the requested pieces, in request order per namespace
-  logic [PIECE_BYTES_W-1:0] req_bytes[NUM_NS][2];
-  logic [NUM_NS-1:0] req_head;
-  logic [NUM_NS-1:0] req_tail;
-  logic [PIECE_BYTES_W-1:0] request_bytes;
-
-  // Copy phases after the list piece: the wait for the engine, then destination pieces one walk at
-  // a time
-  logic [NUM_NS-1:0] copy_wait;
-  logic [NUM_NS-1:0] copy_run;
-  logic [NUM_NS-1:0] copy_empty;
-  logic [NUM_NS-1:0] copy_hold;
-  logic [NS_IDX_W-1:0] go_index;
-  logic go_match;
-  logic copy_hold_step;
-
-  // Pieces in flight per namespace and class
-  class_count_t atomic_count[NUM_NS];
-  class_count_t multi_count[NUM_NS];
-  logic [NS_IDX_W-1:0] retire_index;
-
-  // One zero piece per tenant from its request to the end of its data
-  logic [NUM_TENANT-1:0] zero_busy;
-  tenant_t zero_tenant[NUM_NS];
-  logic [NUM_NS-1:0] zero_wait;
-  logic [NUM_NS-1:0] req_zero[2];
-  logic request_zero;
-  logic gnt_zero;
-  logic [NS_IDX_W-1:0] zero_sent_index;
-  logic end_drop;
-  logic zero_orphan;
-
-  // Request cursor, ahead of the issue state by the pieces in the rate limiter
-  blkcnt_t request_left[NUM_NS];
-  logic [EDGE_W-1:0] request_edge[NUM_NS];
-  logic [NUM_NS-1:0] request_first;
-  logic [AHEAD_W-1:0] ahead[NUM_NS];
   logic [NUM_NS-1:0] data_kind;
   logic [NUM_NS-1:0] space_kind;
-  logic [NUM_NS-1:0] space_open;
-  logic [NUM_NS-1:0] space_owner;
-  logic [NUM_NS-1:0] space_blocked;
   logic [NUM_NS-1:0] list_due;
-  logic [NUM_NS-1:0] list_blocked;
-  logic step_list;
-  logic [NS_IDX_W-1:0] release_index;
-  logic [NUM_NS-1:0] request_ok;
-  logic [NUM_NS-1:0] request_grant;
-  logic [NS_IDX_W-1:0] request_ns;
-  logic request_valid;
-  blkcnt_t request_cap;
-  blkcnt_t request_nearest;
-  blkcnt_t request_blocks;
-  logic [EDGE_W-1:0] request_reload;
-  logic [NUM_NS-1:0] local_ok;
-  logic select_granted;
-  logic granted_fire;
+  logic [NUM_NS-1:0] class_wait;
+  cmd_kind_e state_kind[NUM_NS];
+  tenant_t state_tenant[NUM_NS];
+  blkcnt_t state_blocks[NUM_NS];
+  blkcnt_t state_left[NUM_NS];
+  logic [4:0] state_shift[NUM_NS];
+  logic [NUM_NS-1:0] state_4k;
+  logic go_match;
 
-  logic [NS_IDX_W-1:0] load_index;
-  logic [NS_IDX_W-1:0] cancel_index;
-  logic [NUM_NS-1:0] unused_pick_grant;
-  logic [NS_IDX_W-1:0] pick_ns;
-  logic pick_valid;
-  logic pick_load;
-  logic select_valid;
+  // Selected command and its step
   logic [NS_IDX_W-1:0] select_ns;
-
-  logic step_live;
-  logic step_cancel;
-  cmd_kind_e step_kind;
-  blkcnt_t step_left;
-  logic [EDGE_W-1:0] step_edge;
-  blkcnt_t step_cap;
-  blkcnt_t step_nearest;
+  logic pick_load;
+  logic granted_fire;
+  logic end_fire;
   blkcnt_t step_blocks;
-  logic [EDGE_W-1:0] step_reload;
-  logic [NUM_NS-1:0] step_lowest;
-  logic [NUM_NS-1:0] step_mask_left;
-  logic [NS_IDX_W-1:0] step_flush_ns;
-  logic step_piece;
-  logic step_end;
-  logic step_last;
-  blkcnt_t step_end_count;
-  piece_op_e step_op;
-  ns_t step_target;
-  logic piece_free;
-  logic end_space;
-  logic step_fire;
-  trk_split_end_t end_entry;
-  trk_split_end_t scrub_entry;
-  logic end_take;
-  trk_piece_t step_out;
-  logic [$clog2(END_DEPTH + 1)-1:0] unused_end_count;
 
-  assign load_index = NS_IDX_W'(load_ns);
-  assign retire_index = NS_IDX_W'(retire_class.ns);
-  assign cancel_index = NS_IDX_W'(cancel_ns);
-  assign release_index = NS_IDX_W'(space_release_ns);
-  assign go_index = NS_IDX_W'(copy_go.ns);
-  assign go_match = copy_go_valid && active[go_index] && (state_kind[go_index] == KIND_COPY) &&
-      (state_slot[go_index] == copy_go.slot);
+  // Grants and requests
+  logic gnt_select;
+  logic [NS_IDX_W-1:0] gnt_index;
+  logic [NUM_NS-1:0] ahead_none;
+  logic [NUM_NS-1:0] space_blocked;
+  blkcnt_t request_left[NUM_NS];
 
-  // Find the commands each namespace can step without a grant
-  always_comb begin
-    for (int n = 0; n < NUM_NS; n++) begin
-      space_kind[n] = kind_is_space(state_kind[n]);
-      data_kind[n] = (state_kind[n] == KIND_READ) || (state_kind[n] == KIND_WRITE)
-          || (state_kind[n] == KIND_ZEROES_PI)
-          || (state_kind[n] == KIND_COMPARE) || (state_kind[n] == KIND_CAW)
-          || (state_kind[n] == KIND_VERIFY) || space_kind[n]
-          || ((state_kind[n] == KIND_COPY) && copy_run[n]);
-      space_blocked[n] = space_open[n] && !space_owner[n];
-      // A Dataset Management list lands in the space engine's context of its namespace, so it waits
-      // until the barrier command before it has left that context
-      list_blocked[n] = space_kind[n] && space_blocked[n];
-      // A list stepped in this cycle must not be picked again, or its command would end there
-      local_ok[n] = active[n] && (!data_kind[n] || (cancel[n] && ((ahead[n] == '0) || deleted[n]))
-          || (list_due[n] && !list_blocked[n] && !cancel[n]
-          && !(step_fire && step_list && (select_ns == NS_IDX_W'(n)))))
-          && !(copy_wait[n] && !copy_empty[n]);
-    end
-  end
-
-  // Choose the next step, a granted piece first, else a Flush or an end in turn
-  fxn_lib_rr_arb #(
-      .N(NUM_NS)
-  ) u_pick (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(local_ok),
-      .advance(pick_load && !gnt_select),
-      .grant(unused_pick_grant),
-      .grant_index(pick_ns),
-      .grant_valid(pick_valid)
-  );
-
-  // Drop a grant owed to a command ended for SQ deletion, else take it into the step
-  // Grants of a namespace come in request order, so those of an ended command come first.
-  assign gnt_index = NS_IDX_W'(piece_gnt_ns);
-  assign gnt_from_stale = (stale[gnt_index] != '0);
-  assign gnt_stale = gnt_from_stale || (active[gnt_index] && deleted[gnt_index]);
-  assign gnt_select = piece_gnt_valid && !gnt_stale;
-  assign gnt_drop = piece_gnt_valid && gnt_stale && drop_ready;
-  assign drop_valid = piece_gnt_valid && gnt_stale;
-  // A free grant added nothing to the window, so its drop returns nothing
-  assign drop_bytes = piece_gnt_free ? '0 : bytes_t'(req_bytes[gnt_index][req_head[gnt_index]]);
-
-  assign pick_load = !select_valid || step_fire;
-  assign piece_gnt_ready = gnt_stale ? drop_ready : pick_load;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      select_valid <= 1'b0;
-      select_ns <= '0;
-      select_granted <= 1'b0;
-      select_free <= 1'b0;
-    end else if (pick_load) begin
-      select_valid <= gnt_select || pick_valid;
-      select_ns <= gnt_select ? gnt_index : pick_ns;
-      select_granted <= gnt_select;
-      select_free <= gnt_select && piece_gnt_free;
-    end
-  end
-
-  // Find loaded commands whose SQ is being deleted and that have issued nothing
-  assign deleting_span = QP_SPAN'(sq_deleting);
-  assign load_deleting = deleting_span[load.sqid];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      delete_seen <= '0;
-    end else begin
-      for (int n = 0; n < NUM_NS; n++) begin
-        delete_seen[n] <= deleting_span[state_sqid[n]];
-      end
-      if (load_valid) begin
-        delete_seen[load_index] <= load_deleting;
-      end
-    end
-  end
-
-  // Cut a command that has issued pieces, except a Copy still in its list check and a Dataset
-  // Management command past its list, whose engines hold the list until the next step comes
-  always_comb begin
-    for (int n = 0; n < NUM_NS; n++) begin
-      cut_ok[n] = (state_count[n] == '0) || (state_kind[n] == KIND_READ)
-          || (state_kind[n] == KIND_WRITE) || (state_kind[n] == KIND_COMPARE)
-          || (state_kind[n] == KIND_VERIFY) || (state_kind[n] == KIND_ZEROES_PI)
-          || ((state_kind[n] == KIND_COPY) && copy_run[n]);
-      delete_now[n] = delete_seen[n] && active[n] && !deleted[n] && cut_ok[n]
-          && !(select_valid && (select_ns == NS_IDX_W'(n)))
-          && !(gnt_select && pick_load && (gnt_index == NS_IDX_W'(n)));
-      free_ns[n] = (stale[n] != '0) || (active[n] && delete_seen[n]);
-    end
-  end
-
-  // Request the pieces of each data command ahead of their grants
-  always_comb begin
-    for (int n = 0; n < NUM_NS; n++) begin
-      request_ok[n] = active[n] && data_kind[n] && !cancel[n] && (request_left[n] != '0)
-          && (ahead[n] < PIECE_AHEAD) && (stale[n] == '0) && !(space_kind[n] && space_blocked[n])
-          && !copy_hold[n] && !list_due[n]
-          && !((state_atomic[n] && (multi_count[n] != '0))
-          || (state_multi[n] && (atomic_count[n] != '0))) && !zero_wait[n];
-    end
-  end
-
-  fxn_lib_rr_arb #(
-      .N(NUM_NS)
+  fxn_track_split_request #(
+      .NUM_NS(NUM_NS),
+      .NUM_TENANT(NUM_TENANT)
   ) u_request (
       .clk(clk),
       .rst_n(rst_n),
-      .request(request_ok),
-      .advance(1'b1),
-      .grant(request_grant),
-      .grant_index(request_ns),
-      .grant_valid(request_valid)
+      .load_valid(load_valid),
+      .load_ns(load_ns),
+      .load(load),
+      .active(active),
+      .cancel(cancel),
+      .deleted(deleted),
+      .delete_seen(delete_seen),
+      .data_kind(data_kind),
+      .space_kind(space_kind),
+      .list_due(list_due),
+      .class_wait(class_wait),
+      .state_kind(state_kind),
+      .state_tenant(state_tenant),
+      .state_blocks(state_blocks),
+      .state_shift(state_shift),
+      .state_4k(state_4k),
+      .select_ns(select_ns),
+      .pick_load(pick_load),
+      .granted_fire(granted_fire),
+      .end_fire(end_fire),
+      .zero_sent_valid(zero_sent_valid),
+      .zero_sent_ns(zero_sent_ns),
+      .space_release_valid(space_release_valid),
+      .space_release_ns(space_release_ns),
+      .go_match(go_match),
+      .copy_go(copy_go),
+      .piece_req_valid(piece_req_valid),
+      .piece_req(piece_req),
+      .piece_gnt_valid(piece_gnt_valid),
+      .piece_gnt_ready(piece_gnt_ready),
+      .piece_gnt_ns(piece_gnt_ns),
+      .piece_gnt_free(piece_gnt_free),
+      .gnt_select(gnt_select),
+      .gnt_index(gnt_index),
+      .ahead_none(ahead_none),
+      .space_blocked(space_blocked),
+      .request_left(request_left),
+      .free_ns(free_ns),
+      .drop_valid(drop_valid),
+      .drop_ready(drop_ready),
+      .drop_bytes(drop_bytes)
   );
 
-  assign request_cap = state_4k[request_ns] ? CAP_4K : CAP_512;
-  assign request_nearest = (request_edge[request_ns] < request_left[request_ns])
-      ? request_edge[request_ns] : request_left[request_ns];
-  assign request_blocks = space_kind[request_ns] ? request_left[request_ns]
-      : (request_cap < request_nearest) ? request_cap : request_nearest;
-  assign request_reload = (state_shift[request_ns] >= 5'(EDGE_W)) ? EDGE_FAR
-      : EDGE_W'(1) << state_shift[request_ns];
-
-  assign request_bytes = space_kind[request_ns] ? '0
-      : PIECE_BYTES_W'(bytes_t'(request_blocks) << (state_4k[request_ns] ? 12 : 9));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      piece_req_valid <= 1'b0;
-      piece_req <= '0;
-    end else begin
-      piece_req_valid <= request_valid;
-      piece_req.ns <= ns_t'(request_ns);
-      piece_req.bytes <= bytes_t'(request_bytes);
-      piece_req.is_write <= (state_kind[request_ns] == KIND_WRITE) || space_kind[request_ns] ||
-          (state_kind[request_ns] == KIND_ZEROES_PI) ||
-          (state_kind[request_ns] == KIND_COPY) || (state_kind[request_ns] == KIND_CAW);
-      piece_req.first <= request_first[request_ns];
-      piece_req.fused <= (state_kind[request_ns] == KIND_CAW);
-      piece_req.command_blocks <= cmd_blocks_t'(state_blocks[request_ns]);
-      piece_req.left_before <= cmd_blocks_t'(request_left[request_ns]);
-      piece_req.left_after <= cmd_blocks_t'(request_left[request_ns])
-          - cmd_blocks_t'(request_blocks);
-      piece_req.copy <= (state_kind[request_ns] == KIND_COPY);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (request_valid) begin
-      req_bytes[request_ns][req_tail[request_ns]] <= request_bytes;
-    end
-  end
-
-  // Hold a Write Zeroes with PRACT while its tenant has a zero piece on the way to the write stream
-  always_comb begin
-    for (int n = 0; n < NUM_NS; n++) begin
-      zero_wait[n] = (state_kind[n] == KIND_ZEROES_PI) && zero_busy[TENANT_IDX_W'(state_tenant[n])];
-    end
-  end
-
-  assign request_zero = (state_kind[request_ns] == KIND_ZEROES_PI);
-  assign gnt_zero = req_zero[req_head[gnt_index]][gnt_index];
-  assign zero_sent_index = NS_IDX_W'(zero_sent_ns);
-
-  // Free the tenant of a zero request that its command leaves behind when it ends for SQ deletion,
-  // because that piece will be dropped at its grant and never reach the write stream. Its flag is
-  // cleared so the drop frees nothing. A grant dropped in the end cycle itself frees the tenant
-  // as usual.
-  assign end_drop = gnt_drop && !gnt_from_stale && (gnt_index == select_ns);
-  assign zero_orphan = step_fire && step_end && deleted[select_ns]
-      && (state_kind[select_ns] == KIND_ZEROES_PI) && (ahead[select_ns] != '0) && !end_drop;
-
-  // Mark each request of a zero piece, and free its tenant when its data has gone or its grant
-  // is dropped
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zero_busy   <= '0;
-      req_zero[0] <= '0;
-      req_zero[1] <= '0;
-      for (int n = 0; n < NUM_NS; n++) begin
-        zero_tenant[n] <= '0;
-      end
-    end else begin
-      if (request_valid) begin
-        req_zero[req_tail[request_ns]][request_ns] <= request_zero;
-      end
-      if (request_valid && request_zero) begin
-        zero_busy[TENANT_IDX_W'(state_tenant[request_ns])] <= 1'b1;
-        zero_tenant[request_ns] <= state_tenant[request_ns];
-      end
-      if (zero_sent_valid) begin
-        zero_busy[TENANT_IDX_W'(zero_tenant[zero_sent_index])] <= 1'b0;
-      end
-      if (gnt_drop && gnt_zero) begin
-        zero_busy[TENANT_IDX_W'(zero_tenant[gnt_index])] <= 1'b0;
-      end
-      if (zero_orphan) begin
-        req_zero[~req_tail[select_ns]][select_ns] <= 1'b0;
-        zero_busy[TENANT_IDX_W'(zero_tenant[select_ns])] <= 1'b0;
-      end
-    end
-  end
-
-  // Keep one barrier command of a namespace at a time in the space engine, from its request to
-  // the engine's release
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      space_open  <= '0;
-      space_owner <= '0;
-    end else begin
-      for (int n = 0; n < NUM_NS; n++) begin
-        if (request_grant[n] && space_kind[n]) begin
-          space_open[n]  <= 1'b1;
-          space_owner[n] <= 1'b1;
-        end else if (space_release_valid && (release_index == NS_IDX_W'(n))) begin
-          space_open[n] <= 1'b0;
-        end
-        if (load_valid && (load_index == NS_IDX_W'(n))) begin
-          space_owner[n] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Advance the request cursors and count pieces ahead
-  assign granted_fire = step_fire && select_granted;
-
-  // Hand the requests of a command ended for deletion over to stale
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_first <= '0;
-      req_head <= '0;
-      req_tail <= '0;
-      for (int n = 0; n < NUM_NS; n++) begin
-        request_left[n] <= '0;
-        request_edge[n] <= '0;
-        ahead[n] <= '0;
-        stale[n] <= '0;
-      end
-    end else begin
-      for (int n = 0; n < NUM_NS; n++) begin
-        logic granted_n;
-        logic drop_n;
-        logic ended_n;
-        logic [AHEAD_W-1:0] ahead_next;
-        granted_n = granted_fire && (select_ns == NS_IDX_W'(n));
-        drop_n = gnt_drop && (gnt_index == NS_IDX_W'(n));
-        ended_n = step_fire && step_end && (select_ns == NS_IDX_W'(n)) && deleted[n];
-        ahead_next = ahead[n] + AHEAD_W'(request_grant[n]) - AHEAD_W'(granted_n) -
-            AHEAD_W'(drop_n && !gnt_from_stale);
-        if (request_grant[n]) begin
-          request_first[n] <= 1'b0;
-          request_left[n] <= request_left[n] - request_blocks;
-          request_edge[n] <= (request_edge[n] == request_blocks) ? request_reload
-              : request_edge[n] - request_blocks;
-          req_tail[n] <= !req_tail[n];
-        end
-        if (piece_gnt_valid && piece_gnt_ready && (gnt_index == NS_IDX_W'(n))) begin
-          req_head[n] <= !req_head[n];
-        end
-        if (ended_n) begin
-          ahead[n] <= '0;
-          stale[n] <= stale[n] - AHEAD_W'(drop_n && gnt_from_stale) + ahead_next;
-        end else begin
-          ahead[n] <= ahead_next;
-          stale[n] <= stale[n] - AHEAD_W'(drop_n && gnt_from_stale);
-        end
-      end
-      if (load_valid) begin
-        request_first[load_index] <= 1'b1;
-        request_left[load_index]  <= (load.kind == KIND_COPY) ? '0 : load.blocks;
-        request_edge[load_index]  <= load.to_edge;
-      end
-      if (go_match && !copy_go.resume) begin
-        request_first[go_index] <= 1'b1;
-        request_left[go_index]  <= copy_go.blocks;
-      end
-    end
-  end
-
-  // Let the next destination piece of a Copy be requested once the engine has walked the last
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      copy_wait  <= '0;
-      copy_run   <= '0;
-      copy_empty <= '0;
-      copy_hold  <= '0;
-    end else begin
-      for (int n = 0; n < NUM_NS; n++) begin
-        if (request_grant[n] && (state_kind[n] == KIND_COPY) && (request_blocks != request_left[n])) begin
-          copy_hold[n] <= 1'b1;
-        end else if (go_match && copy_go.resume && (go_index == NS_IDX_W'(n))) begin
-          copy_hold[n] <= 1'b0;
-        end
-      end
-      if (step_fire && step_list && (step_kind == KIND_COPY)) begin
-        copy_wait[select_ns] <= 1'b1;
-      end
-      if (go_match && !copy_go.resume) begin
-        copy_wait[go_index]  <= 1'b0;
-        copy_run[go_index]   <= (copy_go.blocks != '0);
-        copy_empty[go_index] <= (copy_go.blocks == '0);
-      end
-      if (load_valid) begin
-        copy_wait[load_index]  <= 1'b0;
-        copy_run[load_index]   <= 1'b0;
-        copy_empty[load_index] <= 1'b0;
-        copy_hold[load_index]  <= 1'b0;
-      end
-    end
-  end
-
-  // Size the next piece of the selected command
-  assign step_live = active[select_ns];
-  assign step_cancel = cancel[select_ns];
-  assign step_kind = state_kind[select_ns];
-  assign step_left = state_left[select_ns];
-  assign step_edge = state_edge[select_ns];
-  assign step_cap = state_4k[select_ns] ? CAP_4K : CAP_512;
-  assign step_nearest = (step_edge < step_left) ? step_edge : step_left;
-  assign step_blocks = space_kind[select_ns] ? step_left
-      : (step_cap < step_nearest) ? step_cap : step_nearest;
-  assign step_reload = (state_shift[select_ns] >= 5'(EDGE_W)) ? EDGE_FAR
-      : EDGE_W'(1) << state_shift[select_ns];
-
-  // Find the next namespace of a flush of all namespaces
-  assign step_lowest = flush_mask & (~flush_mask + 1'b1);
-  assign step_mask_left = flush_mask & ~step_lowest;
-
-  always_comb begin
-    step_flush_ns = '0;
-    for (int n = 0; n < NUM_NS; n++) begin
-      if (step_lowest[n]) begin
-        step_flush_ns = NS_IDX_W'(n);
-      end
-    end
-  end
-
-  always_comb begin
-    step_piece = 1'b0;
-    step_last = 1'b0;
-    step_op = POP_READ;
-    step_list = 1'b0;
-    step_target = ns_t'(select_ns);
-    if (step_live && !select_granted && !step_cancel && list_due[select_ns]) begin
-      // Fetch a host list ahead of every other piece of its command
-      step_piece = 1'b1;
-      step_list = 1'b1;
-      step_op = POP_LIST;
-    end else if (step_live && (select_granted || !step_cancel)) begin
-      case (step_kind)
-        KIND_READ, KIND_WRITE, KIND_COMPARE, KIND_CAW, KIND_VERIFY, KIND_ZEROES, KIND_UNCORR,
-            KIND_DSM, KIND_ZEROES_PI: begin
-          step_piece = select_granted;
-          step_last  = (step_blocks == step_left);
-          case (step_kind)
-            KIND_WRITE: step_op = POP_WRITE;
-            KIND_COMPARE: step_op = POP_COMPARE;
-            KIND_CAW: step_op = POP_CAW;
-            KIND_VERIFY: step_op = POP_VERIFY;
-            KIND_ZEROES: step_op = POP_WRITE_ZEROES;
-            KIND_ZEROES_PI: step_op = POP_ZEROES_PI;
-            KIND_UNCORR: step_op = POP_WRITE_UNCORR;
-            KIND_DSM: step_op = POP_DEALLOCATE;
-            default: step_op = POP_READ;
-          endcase
-        end
-        KIND_FLUSH: begin
-          step_piece = 1'b1;
-          step_last = 1'b1;
-          step_op = POP_FLUSH;
-        end
-        KIND_COPY: begin
-          if (copy_run[select_ns]) begin
-            step_piece = select_granted;
-            step_last = (step_blocks == step_left);
-            step_op = POP_COPY_WRITE;
-          end else begin
-            step_piece = 1'b0;
-          end
-        end
-        KIND_FLUSH_ALL: begin
-          step_piece = (flush_mask != '0);
-          step_last = (step_mask_left == '0);
-          step_op = POP_FLUSH;
-          step_target = ns_t'(step_flush_ns);
-        end
-        default: begin
-          step_piece = 1'b0;
-        end
-      endcase
-    end
-  end
-
-  // An atomic write waits while multi-piece commands of its namespace run, and the reverse.
-  // The wait is applied before the request, because only older pieces of the namespace
-  // are counted and their count can only fall before the grant.
-  // A Copy picked again while it waits for its run neither steps nor ends
-  assign copy_hold_step = step_live && (step_kind == KIND_COPY) && !copy_run[select_ns] &&
-      copy_wait[select_ns] && !copy_empty[select_ns];
-  assign step_end = step_live && !copy_hold_step && (!step_piece || step_last);
-  assign step_end_count = state_count[select_ns] + BLKCNT_W'(step_piece);
-  assign step_fire = select_valid
-      && (!step_piece || (piece_free && tag_valid))
-      && (!step_end || end_space);
-  assign tag_take = step_fire && step_piece;
-
-  // Update the command state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active <= '0;
-      cancel <= '0;
-      deleted <= '0;
-      list_due <= '0;
-      state_4k <= '0;
-      state_fua <= '0;
-      state_deac <= '0;
-      state_lr <= '0;
-      flush_mask <= '0;
-      state_spans <= '0;
-      state_atomic <= '0;
-      state_multi <= '0;
-      for (int n = 0; n < NUM_NS; n++) begin
-        state_second[n] <= '0;
-        state_granule[n] <= '0;
-        state_slot[n] <= '0;
-        state_kind[n] <= KIND_NONE;
-        state_slba[n] <= '0;
-        state_left[n] <= '0;
-        state_blocks[n] <= '0;
-        state_edge[n] <= '0;
-        state_offset[n] <= '0;
-        state_count[n] <= '0;
-        state_shift[n] <= '0;
-        state_tenant[n] <= '0;
-        state_sqid[n] <= '0;
-      end
-    end else begin
-      if (cancel_valid && active[cancel_index] && (state_slot[cancel_index] == cancel_slot)) begin
-        cancel[cancel_index] <= 1'b1;
-      end
-      for (int n = 0; n < NUM_NS; n++) begin
-        if (delete_now[n]) begin
-          cancel[n]  <= 1'b1;
-          deleted[n] <= 1'b1;
-        end
-      end
-      if (step_fire && step_live) begin
-        state_count[select_ns] <= step_end_count;
-        if (step_kind == KIND_FLUSH_ALL) begin
-          flush_mask <= step_mask_left;
-        end
-        if (step_list) begin
-          list_due[select_ns] <= 1'b0;
-        end
-        if (step_piece && !step_list) begin
-          if (step_edge == step_blocks) begin
-            state_granule[select_ns] <= state_granule[select_ns] + 1'b1;
-          end
-          state_left[select_ns] <= step_left - step_blocks;
-          state_offset[select_ns] <= state_offset[select_ns] + step_blocks;
-          state_edge[select_ns] <= (step_edge == step_blocks) ? step_reload
-              : step_edge - step_blocks;
-        end
-        if (step_end) begin
-          active[select_ns] <= 1'b0;
-        end
-      end
-      if (go_match && !copy_go.resume) begin
-        state_left[go_index]   <= copy_go.blocks;
-        state_blocks[go_index] <= copy_go.blocks;
-      end
-      if (load_valid) begin
-        active[load_index] <= 1'b1;
-        cancel[load_index] <= load_deleting;
-        deleted[load_index] <= load_deleting;
-        state_sqid[load_index] <= load.sqid;
-        // A Dataset Management list is at least 16 bytes, and without one the command is a block
-        list_due[load_index] <= (load.kind == KIND_COPY) ||
-            ((load.kind == KIND_DSM) && (load.blocks != BLKCNT_W'(1)));
-        state_slot[load_index] <= load.slot;
-        state_kind[load_index] <= load.kind;
-        state_slba[load_index] <= load.slba;
-        state_left[load_index] <= load.blocks;
-        state_blocks[load_index] <= load.blocks;
-        state_edge[load_index] <= load.to_edge;
-        state_offset[load_index] <= '0;
-        state_count[load_index] <= '0;
-        state_shift[load_index] <= load.granule_shift;
-        state_4k[load_index] <= load.lba_4k;
-        state_tenant[load_index] <= load.tenant;
-        state_fua[load_index] <= load.fua;
-        state_deac[load_index] <= load.deac;
-        state_lr[load_index] <= load.lr;
-        state_second[load_index] <= load.second_slot;
-        state_granule[load_index] <= load.granule;
-        state_spans[load_index] <= load.spans;
-        state_atomic[load_index] <= load.atomic;
-        state_multi[load_index] <= load.multi;
-        if (load.kind == KIND_FLUSH_ALL) begin
-          flush_mask <= load_flush_mask;
-        end
-      end
-    end
-  end
-
-  // Count pieces of each class from split to finish
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int n = 0; n < NUM_NS; n++) begin
-        atomic_count[n] <= '0;
-        multi_count[n]  <= '0;
-      end
-    end else begin
-      for (int n = 0; n < NUM_NS; n++) begin
-        if (step_fire && step_piece && (select_ns == NS_IDX_W'(n)) && state_atomic[n]
-            && !(retire_valid && retire_class.atomic && (retire_index == NS_IDX_W'(n)))) begin
-          atomic_count[n] <= atomic_count[n] + 1'b1;
-        end else if (retire_valid && retire_class.atomic && (retire_index == NS_IDX_W'(n))
-            && !(step_fire && step_piece && (select_ns == NS_IDX_W'(n)) && state_atomic[n])) begin
-          atomic_count[n] <= atomic_count[n] - 1'b1;
-        end
-        if (step_fire && step_piece && (select_ns == NS_IDX_W'(n)) && state_multi[n]
-            && !(retire_valid && retire_class.multi && (retire_index == NS_IDX_W'(n)))) begin
-          multi_count[n] <= multi_count[n] + 1'b1;
-        end else if (retire_valid && retire_class.multi && (retire_index == NS_IDX_W'(n))
-            && !(step_fire && step_piece && (select_ns == NS_IDX_W'(n)) && state_multi[n])) begin
-          multi_count[n] <= multi_count[n] - 1'b1;
-        end
-      end
-    end
-  end
-
-  // Hold the piece for the issue stage in a skid, so the credit handshake stops there
-  always_comb begin
-    step_out.tag = tag;
-    step_out.slot = state_slot[select_ns];
-    step_out.second_slot = state_second[select_ns];
-    step_out.granule = state_granule[select_ns];
-    step_out.spans = state_spans[select_ns];
-    step_out.atomic = state_atomic[select_ns];
-    step_out.multi = state_multi[select_ns];
-    step_out.op = step_op;
-    step_out.ns = step_target;
-    step_out.home_ns = ns_t'(select_ns);
-    step_out.tenant = state_tenant[select_ns];
-    step_out.slba_base = state_slba[select_ns];
-    step_out.blk_offset = state_offset[select_ns];
-    // A list piece carries its length in bytes
-    if (step_op == POP_FLUSH) begin
-      step_out.nblk = '0;
-    end else if (step_op == POP_LIST) begin
-      step_out.nblk = step_left;
-    end else begin
-      step_out.nblk = step_blocks;
-    end
-    step_out.last = step_last;
-    step_out.fua  = state_fua[select_ns];
-    step_out.deac = state_deac[select_ns];
-    step_out.lr   = state_lr[select_ns];
-  end
-
-  fxn_lib_skid #(
-      .T(trk_piece_t)
-  ) u_piece_skid (
+  fxn_track_split_step #(
+      .NUM_NS (NUM_NS),
+      .NUM_TAG(NUM_TAG),
+      .NUM_QP (NUM_QP)
+  ) u_step (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(step_fire && step_piece),
-      .in_ready(piece_free),
-      .in_data(step_out),
-      .out_valid(piece_valid),
-      .out_ready(piece_ready),
-      .out_data(piece)
-  );
-
-  // Report the bytes that the rate limiter charged to the window
-  assign issue_valid = step_fire && step_piece;
-  assign issue_tag = tag;
-  assign issue_bytes = (select_granted && !select_free && !space_kind[select_ns])
-      ? bytes_t'(step_blocks) << (state_4k[select_ns] ? 12 : 9) : '0;
-
-  // Queue the end of each command, a scrubbed one in a cycle without a step end
-  assign end_entry.slot = state_slot[select_ns];
-  assign end_entry.count = step_end_count;
-  assign end_entry.deleted = deleted[select_ns];
-  assign scrub_entry.slot = scrub_end_slot;
-  assign scrub_entry.count = '0;
-  assign scrub_entry.deleted = 1'b1;
-  assign end_take = step_fire && step_end;
-  assign scrub_end_ready = end_space && !end_take;
-
-  fxn_lib_fifo #(
-      .T(trk_split_end_t),
-      .DEPTH(END_DEPTH)
-  ) u_end (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(end_take || scrub_end_valid),
-      .in_ready(end_space),
-      .in_data(end_take ? end_entry : scrub_entry),
-      .out_valid(split_end_valid),
-      .out_ready(split_end_ready),
-      .out_data(split_end),
-      .count(unused_end_count)
+      .load_valid(load_valid),
+      .load_ns(load_ns),
+      .load(load),
+      .load_flush_mask(load_flush_mask),
+      .active(active),
+      .retire_valid(retire_valid),
+      .retire_class(retire_class),
+      .cancel_valid(cancel_valid),
+      .cancel_ns(cancel_ns),
+      .cancel_slot(cancel_slot),
+      .sq_deleting(sq_deleting),
+      .scrub_end_valid(scrub_end_valid),
+      .scrub_end_ready(scrub_end_ready),
+      .scrub_end_slot(scrub_end_slot),
+      .copy_go_valid(copy_go_valid),
+      .copy_go(copy_go),
+      .go_match(go_match),
+      .gnt_select(gnt_select),
+      .gnt_index(gnt_index),
+      .piece_gnt_free(piece_gnt_free),
+      .ahead_none(ahead_none),
+      .space_blocked(space_blocked),
+      .cancel(cancel),
+      .deleted(deleted),
+      .delete_seen(delete_seen),
+      .data_kind(data_kind),
+      .space_kind(space_kind),
+      .list_due(list_due),
+      .class_wait(class_wait),
+      .state_kind(state_kind),
+      .state_tenant(state_tenant),
+      .state_blocks(state_blocks),
+      .state_left(state_left),
+      .state_shift(state_shift),
+      .state_4k(state_4k),
+      .select_ns(select_ns),
+      .pick_load(pick_load),
+      .granted_fire(granted_fire),
+      .end_fire(end_fire),
+      .step_blocks(step_blocks),
+      .issue_valid(issue_valid),
+      .issue_tag(issue_tag),
+      .issue_bytes(issue_bytes),
+      .tag_valid(tag_valid),
+      .tag_take(tag_take),
+      .tag(tag),
+      .piece_valid(piece_valid),
+      .piece_ready(piece_ready),
+      .piece(piece),
+      .split_end_valid(split_end_valid),
+      .split_end_ready(split_end_ready),
+      .split_end(split_end)
   );
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
-      piece_gnt_valid |-> (ahead[gnt_index] != '0) || (stale[gnt_index] != '0))
-  else $error("fxn_track_split: grant for a namespace with no piece requested");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      select_valid && select_granted |-> !deleted[select_ns])
-  else $error("fxn_track_split: piece granted to a command ended for SQ deletion");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      step_fire && step_end && deleted[select_ns] |-> !step_piece && ((step_end_count == '0)
-      || cut_ok[select_ns]))
-  else $error("fxn_track_split: command cut for SQ deletion in a state that can't be cut");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      request_valid |-> !free_ns[request_ns] || delete_seen[request_ns])
-  else $error("fxn_track_split: live request made while the namespace is admitted free");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      request_valid |-> (3'(ahead[request_ns]) + 3'(stale[request_ns])) < 3'(PIECE_AHEAD))
-  else $error("fxn_track_split: more than two pieces of a namespace requested");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      drop_valid && !drop_ready |=> drop_valid && $stable(
-      drop_bytes
-  ))
-  else $error("fxn_track_split: dropped grant changed while waiting");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      select_valid && select_granted |-> active[select_ns] && data_kind[select_ns])
-  else $error("fxn_track_split: grant for a namespace with no data command");
-  assert property (@(posedge clk) disable iff (!rst_n)
       granted_fire |-> request_left[select_ns] <= state_left[select_ns] - step_blocks)
   else $error("fxn_track_split: piece issued ahead of its request");
-  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> ahead[load_index] == '0)
-  else $error("fxn_track_split: command loaded with pieces of the last still requested");
-  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> !active[load_index])
-  else $error("fxn_track_split: load over a live command");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      step_fire && step_piece && (step_kind != KIND_FLUSH) && (step_kind != KIND_FLUSH_ALL)
-      && !step_list |-> step_blocks != '0 && step_blocks <= step_left)
-  else $error("fxn_track_split: empty or oversized piece");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      piece_valid && !piece_ready |=> piece_valid && $stable(
-      piece
-  ))
-  else $error("fxn_track_split: piece changed while waiting");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      retire_valid && retire_class.atomic |-> atomic_count[retire_index] != '0)
-  else $error("fxn_track_split: atomic piece retired with none counted");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      retire_valid && retire_class.multi |-> multi_count[retire_index] != '0)
-  else $error("fxn_track_split: multi-piece command piece retired with none counted");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(state_atomic[select_ns] && state_multi[select_ns]))
-  else $error("fxn_track_split: command in both classes");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      load_valid && (load.kind == KIND_CAW) |-> !load.multi
-      && (load.blocks <= (load.lba_4k ? CAP_4K : CAP_512))
-      && ((load.granule_shift >= 5'(NLB_W)) || (32'(load.blocks) <= (32'd1 << load.granule_shift))))
-  else $error("fxn_track_split: fused pair larger than one piece or two granules");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      space_release_valid |-> space_open[release_index])
-  else $error("fxn_track_split: barrier command finished that was never requested");
-  assert property (@(posedge clk) disable iff (!rst_n) load_valid && kind_is_space(
-      load.kind
-  ) |-> load.to_edge == EDGE_FAR && !load.multi)
-  else $error("fxn_track_split: barrier command split at a granule edge");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      copy_go_valid && !copy_go.resume |-> go_match && copy_wait[go_index])
-  else $error("fxn_track_split: Copy run for a namespace not waiting for one");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      zero_sent_valid |-> zero_busy[TENANT_IDX_W'(zero_tenant[zero_sent_index])])
-  else $error("fxn_track_split: zero piece sent for a tenant with none requested");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gnt_drop && gnt_zero |-> zero_busy[TENANT_IDX_W'(zero_tenant[gnt_index])])
-  else $error("fxn_track_split: zero piece dropped for a tenant with none requested");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      zero_sent_valid && gnt_drop && gnt_zero |-> zero_tenant[zero_sent_index] != zero_tenant[gnt_index])
-  else $error("fxn_track_split: zero pieces of one tenant sent and dropped in one cycle");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      zero_orphan |-> (ahead[select_ns] == AHEAD_W'(1)) && req_zero[~req_tail[select_ns]][select_ns]
-      && zero_busy[TENANT_IDX_W'(zero_tenant[select_ns])])
-  else $error("fxn_track_split: zero request left by an ended command not found");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      request_valid && request_zero |-> !zero_busy[TENANT_IDX_W'(state_tenant[request_ns])])
-  else
-    $error("fxn_track_split: second zero piece requested for tenant %0d", state_tenant[request_ns]);
-  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> load.kind != KIND_NONE)
-  else $error("fxn_track_split: command with an unsupported opcode");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      load_valid && (load.kind == KIND_FLUSH_ALL) |-> load_index == '0)
-  else $error("fxn_track_split: flush of all namespaces outside queue 0");
 `endif
 
 endmodule

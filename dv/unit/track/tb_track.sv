@@ -1115,7 +1115,7 @@ module tb_track;
 
   // Note the commands of an SQ as it starts being deleted, and count the grants dropped for them
   always @(posedge clk) begin
-    if (rst_n && dut.u_split.gnt_drop) dropped_grants++;
+    if (rst_n && dut.u_split.u_request.gnt_drop) dropped_grants++;
     if (rst_n && dut.u_queue.scrub_abort_valid && dut.u_queue.scrub_abort_ready) scrubbed++;
     for (int s = 0; s < NUM_SLOT; s++) begin
       if (cmds[s].busy && !cmds[s].is_second && sq_deleting[cmds[s].sqid]) cmds[s].may_delete = 1'b1;
