@@ -23,4 +23,8 @@ rtl/dmov/fxn_dmov_hout.sv
 rtl/dmov/fxn_dmov_rshare.sv
 rtl/dmov/fxn_dmov_cmp.sv
 rtl/dmov/fxn_dmov_list.sv
+rtl/dmov/fxn_dmov_grant.sv
+rtl/dmov/fxn_dmov_land.sv
+rtl/dmov/fxn_dmov_drain.sv
+rtl/dmov/fxn_dmov_evt.sv
 rtl/dmov/fxn_dmov.sv

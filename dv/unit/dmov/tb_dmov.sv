@@ -539,8 +539,8 @@ module tb_dmov;
     if (rst_n && u_dut.grant_valid) begin
       int tenant;
       int tag;
-      tenant = int'(u_dut.granted.tenant);
-      tag = int'(u_dut.granted.tag);
+      tenant = int'(u_dut.u_grant.granted.tenant);
+      tag = int'(u_dut.u_grant.granted.tag);
       if (!offered_by_tenant.exists(tenant) || offered_by_tenant[tenant].size() == 0) begin
         $error("grant of tag %0d of tenant %0d, which offered nothing", tag, tenant);
         errors++;
@@ -572,7 +572,7 @@ module tb_dmov;
   always @(posedge clk) begin
     if (rst_n && credit_valid) begin
       credits_seen++;
-      if (!u_dut.grant_valid || credit.tag != u_dut.granted.tag) begin
+      if (!u_dut.grant_valid || credit.tag != u_dut.u_grant.granted.tag) begin
         $error("credit report of tag %0d outside its grant", credit.tag);
         errors++;
       end
@@ -1359,20 +1359,20 @@ module tb_dmov;
         int tag;
         int tenant;
         int need;
-        tag = int'(u_dut.granted.tag);
+        tag = int'(u_dut.u_grant.granted.tag);
         if (!model.exists(tag)) begin
           $error("grant of unknown tag %0d", tag);
           errors++;
         end else begin
           tenant = model[tag].fmt % 4;
           need   = model[tag].need;
-          if (int'(u_dut.granted.chunks) != need) begin
+          if (int'(u_dut.u_grant.granted.chunks) != need) begin
             $error("tag %0d op %s format %0d blocks %0d: %0d chunks granted, expected %0d", tag,
-                   model[tag].op.name(), model[tag].fmt, model[tag].nblk, u_dut.granted.chunks, need);
+                   model[tag].op.name(), model[tag].fmt, model[tag].nblk, u_dut.u_grant.granted.chunks, need);
             errors++;
           end
-          if (int'(u_dut.granted.vbase) != next_vbase) begin
-            $error("tag %0d: virtual base %0d, expected %0d", tag, u_dut.granted.vbase, next_vbase);
+          if (int'(u_dut.u_grant.granted.vbase) != next_vbase) begin
+            $error("tag %0d: virtual base %0d, expected %0d", tag, u_dut.u_grant.granted.vbase, next_vbase);
             errors++;
           end
           if (held_total + need > NUM_CHUNK) begin
@@ -1386,7 +1386,7 @@ module tb_dmov;
           end
           for (int index = 0; index < need; index++) begin
             int vchunk;
-            vchunk = (int'(u_dut.granted.vbase) + index) % NUM_VCHUNK;
+            vchunk = (int'(u_dut.u_grant.granted.vbase) + index) % NUM_VCHUNK;
             if (vchunk_owner[vchunk] != 0) begin
               $error("tag %0d: virtual chunk %0d granted while tag %0d holds it", tag, vchunk,
                      vchunk_owner[vchunk] - 1);
@@ -1398,14 +1398,14 @@ module tb_dmov;
           held_tenant[tenant] += need;
           if (held_tenant[tenant] > held_peak[tenant]) held_peak[tenant] = held_tenant[tenant];
           next_vbase = (next_vbase + need) % NUM_VCHUNK;
-          model[tag].vbase = int'(u_dut.granted.vbase);
+          model[tag].vbase = int'(u_dut.u_grant.granted.vbase);
           model[tag].granted = 1;
           grants_seen++;
         end
       end
       if (u_dut.grant_valid) begin
         grant_cycles.push_back(clock_count);
-        grant_cycle_of[int'(u_dut.granted.tag)] = clock_count;
+        grant_cycle_of[int'(u_dut.u_grant.granted.tag)] = clock_count;
       end
     end
   end
@@ -1520,23 +1520,23 @@ module tb_dmov;
       $error("%0d pieces still in flight after %0d cycles", model.size(), limit);
       errors++;
       $display("  gate %0d piece %0d summary %0d block %0d landed %0d tokens %0d steps %0d",
-               u_dut.u_hout.gate_state, u_dut.read_piece_valid, u_dut.summary_valid,
-               u_dut.u_hout.gate_block, u_dut.u_hout.gate_landed, u_dut.u_hout.token_count,
-               u_dut.u_hout.step_count);
-      $display("  route %0d packets %0d", u_dut.route_valid, packets.size());
+               u_dut.u_drain.u_hout.gate_state, u_dut.read_piece_valid, u_dut.summary_valid,
+               u_dut.u_drain.u_hout.gate_block, u_dut.u_drain.u_hout.gate_landed, u_dut.u_drain.u_hout.token_count,
+               u_dut.u_drain.u_hout.step_count);
+      $display("  route %0d packets %0d", u_dut.u_land.route_valid, packets.size());
       $display(
           "  step kind %0d rd %0d data_ready %0d meta_ready %0d seg_loaded %0d seg_valid %0d discard %0d rdv %0d",
-          u_dut.u_hout.step.kind, u_dut.u_hout.rd_data_valid, u_dut.u_hout.data_ready,
-          u_dut.u_hout.meta_ready, u_dut.u_data_builder.seg_loaded, u_dut.u_data_builder.seg_valid,
-          u_dut.u_data_builder.discard, u_dut.u_hout.rd_valid);
+          u_dut.u_drain.u_hout.step.kind, u_dut.u_drain.u_hout.rd_data_valid, u_dut.u_drain.u_hout.data_ready,
+          u_dut.u_drain.u_hout.meta_ready, u_dut.u_drain.u_data_builder.seg_loaded, u_dut.u_drain.u_data_builder.seg_valid,
+          u_dut.u_drain.u_data_builder.discard, u_dut.u_drain.u_hout.rd_valid);
       foreach (model[tag]) begin
         $display("  tag %0d write %0d format %0d blocks %0d", tag, model[tag].is_write,
                  model[tag].fmt, model[tag].nblk);
       end
     end
     repeat (200) @(posedge clk);
-    if (u_dut.u_alloc.free_total != 10'd512 || held_total != 0) begin
-      $error("%0d buffer chunks not returned, %0d by the model", 512 - int'(u_dut.u_alloc.free_total),
+    if (u_dut.u_grant.u_alloc.free_total != 10'd512 || held_total != 0) begin
+      $error("%0d buffer chunks not returned, %0d by the model", 512 - int'(u_dut.u_grant.u_alloc.free_total),
              held_total);
       errors++;
     end
@@ -1596,8 +1596,8 @@ module tb_dmov;
   int slot_takes = 0;
 
   always @(posedge clk) begin
-    if (u_dut.u_hin.ring_full) slot_steps++;
-    if (u_dut.u_hin.take_seg) slot_takes++;
+    if (u_dut.u_land.u_hin.ring_full) slot_steps++;
+    if (u_dut.u_land.u_hin.take_seg) slot_takes++;
   end
 
   // Port rates: beats between the first and last beat of a phase
@@ -1854,7 +1854,7 @@ module tb_dmov;
       repeat (3000) @(posedge clk);
       $display("  %0d of 5 pieces of 129 chunks granted with writes held, %0d chunks held",
                grants_seen - granted_before, held_total);
-      if (grants_seen - granted_before != 3 || u_dut.u_alloc.u_credit.list_count[1] != 2) begin
+      if (grants_seen - granted_before != 3 || u_dut.u_grant.u_alloc.u_credit.list_count[1] != 2) begin
         $error("a full buffer granted %0d of 5 pieces of 129 chunks, expected 3",
                grants_seen - granted_before);
         errors++;

@@ -399,15 +399,17 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     checks that each proof's script is there. Rows m56 and m62 were placed by
     hand on new lines, in the table's format, rather than drawn, and m44 and m60
     left the table with their lines.
-19. `fxn_dmov.sv` holds about 1,100 lines of logic, most of them port
-    connections, past the 600 lines of logic after which a module is split. Lines
-    of logic here leave out blank lines, comments and simulation checks.
-    `fxn_media`, `fxn_regs`, `fxn_track_event` and `fxn_track_split` have been
-    split along their stages, into `fxn_media_land` and `fxn_media_record`,
-    `fxn_regs_write` and `fxn_regs_read`, `fxn_track_event_take` and
-    `fxn_track_event_out`, and `fxn_track_split_request` (287 lines of logic) and
-    `fxn_track_split_step` (500), and now hold 310, 531, 421 and 188 lines of
-    logic.
+19. `fxn_dmov.sv` still holds 578 lines of logic, all of them ports, instances
+    and the wiring between them, close to the 600 lines of logic after which a
+    module is split. Lines of logic here leave out blank lines, comments and
+    simulation checks. It has been split along its stages into `fxn_dmov_grant`
+    (365 lines of logic), `fxn_dmov_land` (304), `fxn_dmov_drain` (501) and
+    `fxn_dmov_evt` (75). `fxn_media`, `fxn_regs`, `fxn_track_event` and
+    `fxn_track_split` have been split the same way, into `fxn_media_land` and
+    `fxn_media_record`, `fxn_regs_write` and `fxn_regs_read`,
+    `fxn_track_event_take` and `fxn_track_event_out`, and
+    `fxn_track_split_request` (287) and `fxn_track_split_step` (500), and now hold
+    310, 531, 421 and 188 lines of logic.
 20. Copy reads the sources of one destination piece one read at a time, each after
     the response of the one before, and a Copy's next piece reads only after the
     last read of the piece before it, so a Copy of 128 one-block ranges makes 128
