@@ -4,6 +4,7 @@
 import argparse
 import collections
 import fnmatch
+import glob
 import os
 import re
 import sys
@@ -109,11 +110,182 @@ def read_cover_names(path):
         raise Unparsed(f"{path}: the cover_names list is empty")
     return names
 
+ENTRY_KEYS = ("file", "rule", "at", "lines", "span", "arm", "class", "reason")
+ARMS = ("if", "else", "elsif", "case", "block", "cond_then", "cond_else")
+CLASSES = ("not-taped-out", "checker", "fixed-state", "configuration", "earlier-check", "interface")
+BLOCK_OPEN = re.compile(r"\b(begin|case|casez|casex)\b")
+BLOCK_CLOSE = re.compile(r"\b(end|endcase)\b")
+
+
+class Exclusion:
+    """One stanza of the exclusion list."""
+
+    def __init__(self, origin, fields):
+        self.origin = origin
+        self.fields = fields
+        self.file = fields.get("file", "")
+        self.rule = fields.get("rule", "")
+        self.arm = fields.get("arm", "")
+        self.kind = fields.get("class", "")
+        self.reason = fields.get("reason", "")
+        self.lines = {}
+        self.taken = collections.Counter()
+        self.matched = 0
+
+    @property
+    def unreachable(self):
+        """Entries that name lines claim that no test can hit them, so a hit is an error."""
+        return "at" in self.fields or "lines" in self.fields
+
+    def label(self):
+        if self.rule:
+            return self.rule
+        if not self.unreachable:
+            return self.file
+        where = []
+        for path in sorted(self.lines):
+            numbers = sorted(self.lines[path])
+            span = f"{numbers[0]}" if len(numbers) == 1 else f"{numbers[0]}-{numbers[-1]}"
+            where.append(f"{path}:{span}")
+        text = ", ".join(where) or self.file
+        if self.arm:
+            text += f" {self.arm}"
+        return text
+
+
+def strip_comment(text):
+    return re.sub(r"//.*", "", text)
+
+
+def block_end(lines, start):
+    """Last line of the begin-end block or case that opens on line start, counted from 1."""
+    first = strip_comment(lines[start - 1])
+    first = re.sub(r"^\s*end\b", "", first)
+    if not BLOCK_OPEN.search(first):
+        return start
+    depth = 0
+    for number in range(start, len(lines) + 1):
+        text = strip_comment(lines[number - 1])
+        if number == start:
+            text = first
+        for token in re.finditer(r"\b(begin|case|casez|casex|end|endcase)\b", text):
+            if token.group(1) in ("end", "endcase"):
+                depth -= 1
+                if depth == 0:
+                    # A line that closes the block and opens the next arm belongs to that arm
+                    rest = text[token.end():].strip()
+                    return number if not rest else number - 1
+            else:
+                depth += 1
+    raise Unparsed(f"the block that opens on line {start} does not end")
+
+
+def read_exclusions(path, root):
+    """Stanzas of the exclusion list, each with the source lines that it names resolved."""
+    entries = []
+    stanza = {}
+    origin = None
+    key = None
+
+    def close():
+        nonlocal stanza, origin, key
+        if stanza:
+            entries.append(Exclusion(origin, stanza))
+        stanza, origin, key = {}, None, None
+
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.rstrip("\n")
+            if line.lstrip().startswith("#"):
+                continue
+            if not line.strip():
+                close()
+                continue
+            if line[0] in " \t":
+                if key is None:
+                    raise Unparsed(f"{path}:{number}: continuation line outside an entry")
+                stanza[key] += " " + line.strip()
+                continue
+            key, colon, value = line.partition(":")
+            key = key.strip()
+            if not colon or key not in ENTRY_KEYS:
+                raise Unparsed(f"{path}:{number}: not a field of an exclusion: {line[:80]}")
+            if key in stanza:
+                raise Unparsed(f"{path}:{number}: second {key} field in one entry")
+            if origin is None:
+                origin = f"{path}:{number}"
+            stanza[key] = value.strip()
+    close()
+
+    for entry in entries:
+        resolve(entry, root)
+    return entries
+
+
+def resolve(entry, root):
+    """Check one entry's fields and find the source lines that it names."""
+    fields = entry.fields
+    if not entry.reason:
+        raise Unparsed(f"{entry.origin}: exclusion without a reason")
+    if entry.kind not in CLASSES:
+        raise Unparsed(f"{entry.origin}: class must be one of {', '.join(CLASSES)}")
+    if entry.rule:
+        if entry.rule != "ifndef-synthesis" or set(fields) - {"rule", "class", "reason"}:
+            raise Unparsed(f"{entry.origin}: the only rule is ifndef-synthesis, with a class and a reason")
+        return
+    if not entry.file:
+        raise Unparsed(f"{entry.origin}: exclusion without a file")
+    if "at" in fields and "lines" in fields:
+        raise Unparsed(f"{entry.origin}: give either at or lines, not both")
+    if entry.arm and entry.arm not in ARMS:
+        raise Unparsed(f"{entry.origin}: arm must be one of {', '.join(ARMS)}")
+    if not entry.unreachable:
+        if set(fields) - {"file", "class", "reason"}:
+            raise Unparsed(f"{entry.origin}: span and arm need at or lines")
+        return
+
+    paths = sorted(os.path.relpath(name, root) for name in glob.glob(os.path.join(root, entry.file)))
+    if not paths:
+        raise Unparsed(f"{entry.origin}: stale exclusion, {entry.file} names no source file")
+    sources = {}
+    for name in paths:
+        with open(os.path.join(root, name), encoding="utf-8", errors="replace") as handle:
+            sources[name] = handle.read().splitlines()
+
+    # Find the first line, by anchor or by number
+    if "at" in fields:
+        anchor = fields["at"]
+        found = [(name, number) for name in paths
+                 for number, text in enumerate(sources[name], 1) if anchor in text]
+        if len(found) != 1:
+            raise Unparsed(f"{entry.origin}: stale exclusion, the text '{anchor}' occurs "
+                           f"{len(found)} times in {entry.file}, not once")
+        name, first = found[0]
+        span = fields.get("span", "1")
+        if span == "block":
+            last = block_end(sources[name], first)
+        elif span.isdigit() and int(span) > 0:
+            last = first + int(span) - 1
+        else:
+            raise Unparsed(f"{entry.origin}: span must be a count of lines or block")
+    else:
+        if len(paths) != 1:
+            raise Unparsed(f"{entry.origin}: lines need a file that names one source file")
+        name = paths[0]
+        match = re.fullmatch(r"(\d+)(?:-(\d+))?", fields["lines"])
+        if not match or "span" in fields:
+            raise Unparsed(f"{entry.origin}: lines must be N or N-M, without a span")
+        first, last = int(match.group(1)), int(match.group(2) or match.group(1))
+    if last > len(sources[name]) or last < first:
+        raise Unparsed(f"{entry.origin}: stale exclusion, lines {first}-{last} lie outside {name}")
+    entry.lines = {name: set(range(first, last + 1))}
+
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("coverage", help="merged coverage file")
     parser.add_argument("--exclusions", required=True, help="exclusion list")
+    parser.add_argument("--root", default=".", help="folder that the paths of the coverage file start from")
     parser.add_argument("--tests", help="folder of test logs that print COVER lines")
     parser.add_argument("--cover-points", help="bench source whose cover_names function lists the cover points")
     parser.add_argument("--missed", help="file to list every line and branch that no test hit")
@@ -122,39 +294,61 @@ def main():
     args = parser.parse_args()
 
     # Read the exclusions
-    patterns = []
-    reasons = []
-    with open(args.exclusions, encoding="utf-8") as handle:
-        for line in handle:
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            pattern, _, reason = line.partition(" ")
-            patterns.append(pattern)
-            reasons.append((pattern, reason.strip()))
+    entries = read_exclusions(args.exclusions, args.root)
+    status = 0
+
+    def exclusion_of(path, fields):
+        number = int(fields.get("l", "0"))
+        for entry in entries:
+            if entry.rule:
+                if number in checker_lines(os.path.join(args.root, path)):
+                    return entry
+            elif entry.unreachable:
+                if number in entry.lines.get(path, ()) and entry.arm in ("", fields.get("o")):
+                    return entry
+            elif fnmatch.fnmatch(path, entry.file):
+                return entry
+        return None
 
     # Join the points of every instance of a source location
     hits = {}
-    excluded = collections.Counter()
+    removed = {}
     for fields, count in read_points(args.coverage):
         path = os.path.normpath(fields.get("f", ""))
         kind = fields.get("t", "")
         if kind not in ("line", "branch") or not path.startswith("rtl/"):
             continue
-        rule = next((p for p in patterns if p != "ifndef-synthesis" and fnmatch.fnmatch(path, p)), None)
-        if rule is None and "ifndef-synthesis" in patterns:
-            if int(fields.get("l", "0")) in checker_lines(path):
-                rule = "ifndef-synthesis"
-        if rule is not None:
-            excluded[rule] += 1
-            continue
+
         # Every point counts the source lines of its span, and branch points count once more
-        for number in span_lines(fields.get("S", ""), fields.get("l", "0")):
-            key = ("line", path, number)
-            hits[key] = hits.get(key, 0) + count
+        keys = [("line", path, number) for number in span_lines(fields.get("S", ""), fields.get("l", "0"))]
         if kind == "branch":
-            key = (kind, path, fields.get("l"), fields.get("n"), fields.get("o"))
+            keys.append((kind, path, fields.get("l"), fields.get("n"), fields.get("o")))
+
+        entry = exclusion_of(path, fields)
+        if entry is not None:
+            entry.matched += 1
+            if entry.unreachable and count > 0:
+                print(f"error: {entry.origin}: the exclusion takes out {path}:{fields.get('l')} "
+                      f"{kind} {fields.get('o', '')}, which the tests hit {count} times")
+                status = 1
+            for key in keys:
+                removed.setdefault(key, entry)
+            continue
+        for key in keys:
             hits[key] = hits.get(key, 0) + count
+
+    # Credit each entry with the points that no other point still counts
+    for key, entry in removed.items():
+        if key not in hits:
+            entry.taken[key[0]] += 1
+    for entry in entries:
+        if entry.matched == 0:
+            print(f"error: {entry.origin}: stale exclusion, {entry.label()} matches no coverage point")
+            status = 1
+        elif entry.unreachable and not entry.taken:
+            print(f"error: {entry.origin}: the exclusion of {entry.label()} takes out no point "
+                  "that other points do not count already")
+            status = 1
 
     # List what no test hit, by file and line
     if args.missed:
@@ -191,12 +385,26 @@ def main():
     print(f"{'all':<13} {total['line'][0]:>5}/{total['line'][1]:<5} {percent(total['line']):>7} "
           f"{total['branch'][0]:>6}/{total['branch'][1]:<6} {percent(total['branch']):>7}")
     print()
-    print("Exclusions")
-    for pattern, reason in reasons:
-        print(f"  {pattern}: {reason} ({excluded[pattern]} points)")
+    print("Exclusions, with the line and branch points that each takes out")
+    print()
+    print(f"{'lines':>6} {'branches':>8}  entry")
+    for entry in entries:
+        print(f"{entry.taken['line']:>6} {entry.taken['branch']:>8}  {entry.label()} ({entry.kind})")
+    print()
+    classes = collections.defaultdict(lambda: [0, 0, 0])
+    for entry in entries:
+        figures = classes[entry.kind]
+        figures[0] += 1
+        figures[1] += entry.taken["line"]
+        figures[2] += entry.taken["branch"]
+    print(f"{'class':<15} {'entries':>7} {'lines':>6} {'branches':>8}")
+    for kind in CLASSES:
+        if kind in classes:
+            figures = classes[kind]
+            print(f"{kind:<15} {figures[0]:>7} {figures[1]:>6} {figures[2]:>8}")
+    print()
 
     # Fail below the minimum or on a cover point that no test hit
-    status = 0
     for kind in total:
         if total[kind][1] == 0:
             print(f"error: the coverage file holds no {kind} point of the RTL")
