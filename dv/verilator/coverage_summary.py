@@ -110,7 +110,7 @@ def read_cover_names(path):
         raise Unparsed(f"{path}: the cover_names list is empty")
     return names
 
-ENTRY_KEYS = ("file", "rule", "at", "lines", "span", "arm", "class", "reason")
+ENTRY_KEYS = ("file", "rule", "at", "from", "lines", "span", "arm", "class", "reason")
 ARMS = ("if", "else", "elsif", "case", "block", "cond_then", "cond_else")
 CLASSES = ("not-taped-out", "checker", "fixed-state", "configuration", "earlier-check", "interface")
 BLOCK_OPEN = re.compile(r"\b(begin|case|casez|casex)\b")
@@ -241,7 +241,7 @@ def resolve(entry, root):
         raise Unparsed(f"{entry.origin}: arm must be one of {', '.join(ARMS)}")
     if not entry.unreachable:
         if set(fields) - {"file", "class", "reason"}:
-            raise Unparsed(f"{entry.origin}: span and arm need at or lines")
+            raise Unparsed(f"{entry.origin}: from, span and arm need at or lines")
         return
 
     paths = sorted(os.path.relpath(name, root) for name in glob.glob(os.path.join(root, entry.file)))
@@ -261,6 +261,15 @@ def resolve(entry, root):
             raise Unparsed(f"{entry.origin}: stale exclusion, the text '{anchor}' occurs "
                            f"{len(found)} times in {entry.file}, not once")
         name, first = found[0]
+
+        # Start at the first line from the anchor on that holds the from text
+        if "from" in fields:
+            start = first
+            first = next((number for number in range(start, len(sources[name]) + 1)
+                          if fields["from"] in sources[name][number - 1]), None)
+            if first is None:
+                raise Unparsed(f"{entry.origin}: stale exclusion, no line from '{anchor}' on "
+                               f"holds '{fields['from']}'")
         span = fields.get("span", "1")
         if span == "block":
             last = block_end(sources[name], first)
@@ -273,8 +282,8 @@ def resolve(entry, root):
             raise Unparsed(f"{entry.origin}: lines need a file that names one source file")
         name = paths[0]
         match = re.fullmatch(r"(\d+)(?:-(\d+))?", fields["lines"])
-        if not match or "span" in fields:
-            raise Unparsed(f"{entry.origin}: lines must be N or N-M, without a span")
+        if not match or "span" in fields or "from" in fields:
+            raise Unparsed(f"{entry.origin}: lines must be N or N-M, without a span or from")
         first, last = int(match.group(1)), int(match.group(2) or match.group(1))
     if last > len(sources[name]) or last < first:
         raise Unparsed(f"{entry.origin}: stale exclusion, lines {first}-{last} lie outside {name}")
