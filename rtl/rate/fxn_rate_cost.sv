@@ -289,11 +289,11 @@ module fxn_rate_cost
     whole  = scaled >> exponent;
     rest   = scaled & ~(SCALED_W'('1) << exponent);
     if (whole >= SCALED_W'(SHARE_ONE)) begin
-      return SHARE_ONE;
+      share = SHARE_ONE;
     end else if (round_up && (rest != '0)) begin
-      return SHARE_W'(whole) + 1'b1;
+      share = SHARE_W'(whole) + 1'b1;
     end else begin
-      return SHARE_W'(whole);
+      share = SHARE_W'(whole);
     end
   endfunction
 

@@ -126,20 +126,20 @@ module fxn_track_event
 
   // Keep the lower failing block, letting a sent-write error win over the media status it caused
   function automatic record_t merge(input record_t old, input record_t incoming);
+    merge = old;
     if (!incoming.fail) begin
-      return old;
+      merge = old;
     end else if (!old.fail) begin
-      return incoming;
+      merge = incoming;
     end else if (old.sent) begin
-      return old;
+      merge = old;
     end else if (incoming.sent) begin
-      return incoming;
+      merge = incoming;
     end else if (incoming.blk < old.blk) begin
-      return incoming;
+      merge = incoming;
     end else if ((incoming.blk == old.blk) && incoming.media) begin
-      return incoming;
+      merge = incoming;
     end
-    return old;
   endfunction
 
   // Take grants, staged Copy pieces and events, one a cycle
