@@ -798,26 +798,65 @@ results with
 bench, test, seed and plusargs. A line counts when a line or branch point of
 Verilator covers it, which leaves out declarations and continuous assignments,
 and it is hit when any instance hits it. Branches are the arms of ``if`` and
-``else``. The summary also sums the ``COVER`` lines of every test log.
+``else`` and of the conditional operator. The summary also sums the ``COVER``
+lines of every test log.
 
 The target fails when a model does not build, a test does not pass, a cover point
 is never hit, or the lines or branches of all units together fall below 90%. The
 summary also fails on a line of the coverage file or a ``COVER`` line that it can't
 read, on a file without line or branch points, and on a cover point of the
 testbench's list (``cover_names`` in ``dv/tb/fxn_tb_cover.svh``) that no test
-printed. The
-exclusions and their reasons are listed in
-``dv/verilator/coverage_exclusions.txt``:
+printed.
 
-.. list-table::
+Exclusions
+^^^^^^^^^^
+
+Points that are not counted are listed in ``dv/verilator/coverage_exclusions.txt``,
+one stanza per entry, each with a class and a reason. Two entries take out whole
+groups: the simulation models of the PDK memory macros (``rtl/lib/macro/*``), which
+are not taped out from this source, and checker code between ```ifndef SYNTHESIS``
+and its ```endif``, which only feeds assertions. Every other entry claims that no
+stimulus at the block's ports can reach its points, and its reason must name the
+guard that makes this so.
+
+An entry names its files by path or glob (``file``) and its first line by a short
+text that occurs exactly once in those files (``at``). Where that line's own text is
+not unique, ``from`` gives a text to search for from the anchor on. The entry then
+takes a count of lines or the ``begin``-``end`` block or case item that opens there
+(``span``), and can be limited to one kind of point on those lines (``arm``, such as
+``cond_then`` for the first choice of a conditional operator). A line range
+(``lines``) is accepted where no anchor fits. Anchors keep an entry in place when
+edits move lines, and a glob such as ``rtl/track/fxn_track_split*.sv`` keeps it
+valid when a file is split into several.
+
+The summary prints the line and branch points that each entry takes out, and their
+sums per class. It fails when an entry that names lines takes out a point that a
+test hit, because its reason is then wrong, and when an entry is stale: its anchor
+is missing or occurs more than once, or it matches no coverage point, or every
+point it matches is still counted through another point.
+
+.. list-table:: Exclusion classes
    :header-rows: 1
 
-   * - Excluded
-     - Reason
-   * - ``rtl/lib/macro/*``
-     - Simulation models of the PDK memory macros, which are not taped out from this source.
-   * - Code between ```ifndef SYNTHESIS`` and its ```endif``
-     - Checker code that only feeds assertions.
+   * - Class
+     - Meaning
+   * - ``not-taped-out``
+     - Simulation models of the memory macros
+   * - ``checker``
+     - Code between ```ifndef SYNTHESIS`` and its ```endif``
+   * - ``fixed-state``
+     - Default arm of a case over a state register that is reset to a named state and
+       only ever written with named states
+   * - ``configuration``
+     - A branch that a parameter of the full build can never take
+   * - ``earlier-check``
+     - An error path that an earlier check in the same unit always takes first
+   * - ``interface``
+     - A point that only a fault of another unit could reach, such as a piece that
+       breaks a limit which the sending unit guarantees and asserts
+
+Last coverage run
+^^^^^^^^^^^^^^^^^
 
 The last coverage run went from start to end on the final RTL: ``make coverage``
 built the 23 coverage models and ran the whole list in 2,321 s of wall time with
@@ -915,19 +954,86 @@ and, on Verilator only, ``perf_seq_512``.
      - 2
      - ``cq_wrap_full``
 
-Nothing is excluded beyond the two rules above. The lines and branches that no
-test hit are listed in ``build/coverage/missed.txt`` after a run. With the tests
-of the coverage list, the coverage files of that run of 152 tests leave 93 line
-points and 48 branch points unhit. The largest groups are register reads that
-only ``regs_unit`` makes (ASQ, ACQ, the MSI-X words and most firmware window
-registers), the fused-pair outcomes of ``fxn_decode_route`` where the second
-command fails a check, the error merge of ``fxn_track_event`` when two failures
-meet in one piece, the reserve and admin drop paths of ``fxn_fetch_quota``, and
-the saturating cost branches of ``fxn_rate_cost``. These groups look
-reachable from the ports, so they are taken as untested and need stimulus rather
-than an exclusion. The rest
-have not been sorted into unreachable and untested ones, and no directed test was
-added for them.
+The lines and branches that no test hit are listed in ``build/coverage/missed.txt``
+after a run.
+
+Sorting of the unhit points
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The last run of ``make coverage`` on the tests of the coverage list reached 98.8% of
+the lines and 98.1% of the branches and left 101 line points and 52 branch points
+unhit. Each of them was read in the RTL and sorted as the table gives. The summary
+script, run again on that run's coverage file with the present exclusions, gives
+98.9% of the lines and 98.2% of the branches. The tests named in the table were run
+one at a time on Verilator coverage models built here, outside ``make coverage``,
+to find which points they hit.
+
+.. list-table:: Unhit points of the last coverage run, sorted
+   :header-rows: 1
+
+   * - Outcome
+     - Line points
+     - Branch points
+   * - Excluded, class ``fixed-state`` (5 entries)
+     - 6
+     - 0
+   * - Excluded, class ``interface`` (5 entries)
+     - 4
+     - 3
+   * - Arms that the coverage counters missed, counted from the next run on
+     - 17
+     - 1
+   * - Reachable, hit by ``decode_unit``, ``stop_dsm``, ``hard_caw`` (or
+       ``fetch_hif_s1``), ``regs_unit``, ``cpl_unit`` or ``copy_cap_two_ns``, which
+       are not in the coverage list
+     - 19
+     - 6
+   * - Reachable, no test hits them yet
+     - 44
+     - 30
+   * - Believed reachable, path from the ports not traced in full
+     - 11
+     - 12
+   * - Total
+     - 101
+     - 52
+
+The ``fixed-state`` entries are the default arms of five state machines whose
+registers are reset to a named state and only ever written with named states. The
+``interface`` entries are points that only a fault of another unit could reach: a
+list piece of zero bytes or a data piece of zero blocks in ``fxn_dmov_alloc``, a
+piece of more than 16 turns of 4 KiB, which the splitter's 64 KiB cap rules out, an
+SQ operation on a queue number of 129 or more in ``fxn_qctx_sq``, and a step of a
+command of no kind in ``fxn_track_split``. No entry is of class ``configuration``
+or ``earlier-check`` at present. No dead code was deleted from the RTL.
+
+The functions ``share`` in ``fxn_rate_cost`` and ``merge`` in ``fxn_track_event``
+returned from inside their ``if`` arms, and Verilator's line coverage counted none
+of those arms. The run counted the final ``return`` of ``merge`` on every call,
+which can't happen if the arms before it had never been taken, so the counts were
+wrong rather than the arms untested. A small module built with the same Verilator
+(5.052) shows the same: an arm that ends in ``return`` is never counted, and an arm
+that assigns the function's result is. Avoid ``return`` inside a branch of RTL
+functions for this reason. Both functions now assign their result in every
+arm and compute the same values, so the next coverage run counts the arms. Until
+that run, whether tests reach the merge of two failures in one piece is not known.
+
+Adding the tests named in the table to ``dv/verilator/coverage.list`` is the
+cheapest fix for their points. ``stop_dsm``, ``hard_caw`` and ``copy_cap_two_ns``
+run on the top-level bench, whose coverage model is built already, and the unit
+tests ``decode_unit``, ``regs_unit`` and ``cpl_unit`` need a coverage model each. For the other reachable points, stimulus has been written up in terms of
+the interface specification for the testbench, and no test has been added yet. The
+largest groups are register reads and unmapped firmware table words, the fused
+reserve of the fetch quota, controller enable with an admin queue that can't be
+created, the completion path at a controller reset, and namespace settings at
+their limits (BUCKET_SHIFT of 10, GRANULE_SHIFT of 17 or more, PI Type 3 as a Copy
+destination). The 23 points whose path was not traced in full are in the media write
+windows of ``fxn_dmov_mout``, stalls of ``fxn_dmov_cmp``, ``fxn_dmov_hout``,
+``fxn_media_record`` and ``fxn_cvs_space_range``, a barrier raise that waits in
+``fxn_cvs_space_barrier``, the held-acquire forwarding of ``fxn_track_lock_gate``,
+and event stalls in ``fxn_qctx`` and ``fxn_regs_ctrl``. If stimulus does not reach
+them, they must be traced again and either excluded with a reason or given other
+stimulus.
 
 Continuous integration
 ----------------------

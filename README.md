@@ -290,16 +290,24 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    data alone.
 9. Line and branch coverage (`make coverage`) is a CI gate, on the tests of
    `dv/verilator/coverage.list` rather than the whole list, to save CPU time (see
-   Coverage in `doc/verification.rst`). A run of 152 tests on Verilator models,
+   Coverage in the verification guide). A run of 152 tests on Verilator models,
    the whole list less 22 long runs, reached 99.0% of the lines and 98.7% of the
-   branches with every cover point hit, and its coverage files give 98.8% and
-   98.2% for the tests of the coverage list alone. The 93 line points and 48
-   branch points that those tests leave unhit have not all been sorted into
-   unreachable and untested ones. The groups that were read (register reads that
-   only `regs_unit` makes, fused pairs whose second command fails a check, two
-   failures merged in one piece, the reserve and admin drops of the fetch quota,
-   the saturating rate costs) look reachable and need stimulus, and no exclusion
-   was added.
+   branches with every cover point hit. The last run of the coverage list left
+   101 line points and 52 branch points unhit, and all of them have been sorted
+   (see Sorting of the unhit points in the verification guide). 10 line points and
+   3 branch points are excluded as unreachable, each with its reason in
+   `dv/verilator/coverage_exclusions.txt`, and these reasons rest on reading the
+   RTL, not on a proof. 17 line points and 1 branch point are function arms that
+   ended in `return`, which the line coverage of Verilator 5.052 does not count. The two
+   functions now assign their result instead, and the next run will show whether
+   tests reach those arms. 19 line and 6 branch points are hit by tests of
+   `dv/tests.list` that are not in the coverage list. 44 line and 30 branch points are reachable and no
+   test hits them yet, and for 11 line and 12 branch points the path from the
+   ports was not traced in full. No test was added for these.
+   The normalized cost of a piece in the rate limiter's sharing is clamped to its
+   32-bit register, which the Sharing section of the interface specification does
+   not mention. At which limits the clamp applies was not derived, and no test
+   reaches it.
 10. `make pnr` has been run on eight units (see `doc/implementation.rst`).
     `fxn_hif`, `fxn_decode`, `fxn_pi`, `fxn_rate` and `fxn_qctx` route with every
     net wired, no router violation and no negative setup or hold slack at either
