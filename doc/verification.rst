@@ -851,6 +851,8 @@ point it matches is still counted through another point.
      - A branch that a parameter of the full build can never take
    * - ``earlier-check``
      - An error path that an earlier check in the same unit always takes first
+   * - ``bounded-wait``
+     - A wait that a bound on another handshake of the same unit always ends first
    * - ``interface``
      - A point that only a fault of another unit could reach, such as a piece that
        breaks a limit which the sending unit guarantees and asserts
@@ -977,6 +979,9 @@ to find which points they hit.
    * - Excluded, class ``fixed-state`` (5 entries)
      - 6
      - 0
+   * - Excluded, class ``bounded-wait`` (1 entry)
+     - 0
+     - 1
    * - Excluded, class ``interface`` (5 entries)
      - 4
      - 3
@@ -993,7 +998,7 @@ to find which points they hit.
      - 30
    * - Believed reachable, path from the ports not traced in full
      - 11
-     - 12
+     - 11
    * - Total
      - 101
      - 52
@@ -1004,7 +1009,10 @@ registers are reset to a named state and only ever written with named states. Th
 list piece of zero bytes or a data piece of zero blocks in ``fxn_dmov_alloc``, a
 piece of more than 16 turns of 4 KiB, which the splitter's 64 KiB cap rules out, an
 SQ operation on a queue number of 129 or more in ``fxn_qctx_sq``, and a step of a
-command of no kind in ``fxn_track_split``. No entry is of class ``configuration``
+command of no kind in ``fxn_track_split``. The ``bounded-wait`` entry is the wait of
+CTRL_READY for a pending controller event in ``fxn_regs_ctrl``, which the event
+queue's round robin ends within 6 cycles, while the path from CTRL_CLEARED to
+CTRL_ANNOUNCE takes at least 11. No entry is of class ``configuration``
 or ``earlier-check`` at present. No dead code was deleted from the RTL.
 
 The functions ``share`` in ``fxn_rate_cost`` and ``merge`` in ``fxn_track_event``
@@ -1027,7 +1035,7 @@ largest groups are register reads and unmapped firmware table words, the fused
 reserve of the fetch quota, controller enable with an admin queue that can't be
 created, the completion path at a controller reset, and namespace settings at
 their limits (BUCKET_SHIFT of 10, GRANULE_SHIFT of 17 or more, PI Type 3 as a Copy
-destination). The 23 points whose path was not traced in full are in the media write
+destination). The 22 points whose path was not traced in full are in the media write
 windows of ``fxn_dmov_mout``, stalls of ``fxn_dmov_cmp``, ``fxn_dmov_hout``,
 ``fxn_media_record`` and ``fxn_cvs_space_range``, a barrier raise that waits in
 ``fxn_cvs_space_barrier``, the held-acquire forwarding of ``fxn_track_lock_gate``,

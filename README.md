@@ -295,14 +295,14 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    branches with every cover point hit. The last run of the coverage list left
    101 line points and 52 branch points unhit, and all of them have been sorted
    (see Sorting of the unhit points in the verification guide). 10 line points and
-   3 branch points are excluded as unreachable, each with its reason in
+   4 branch points are excluded as unreachable, each with its reason in
    `dv/verilator/coverage_exclusions.txt`, and these reasons rest on reading the
    RTL, not on a proof. 17 line points and 1 branch point are function arms that
    ended in `return`, which the line coverage of Verilator 5.052 does not count. The two
    functions now assign their result instead, and the next run will show whether
    tests reach those arms. 19 line and 6 branch points are hit by tests of
    `dv/tests.list` that are not in the coverage list. 44 line and 30 branch points are reachable and no
-   test hits them yet, and for 11 line and 12 branch points the path from the
+   test hits them yet, and for 11 line and 11 branch points the path from the
    ports was not traced in full. No test was added for these.
    The normalized cost of a piece in the rate limiter's sharing is clamped to its
    32-bit register, which the Sharing section of the interface specification does
