@@ -994,11 +994,11 @@ to find which points they hit.
      - 19
      - 6
    * - Reachable, no test hits them yet
-     - 44
-     - 30
+     - 46
+     - 32
    * - Believed reachable, path from the ports not traced in full
-     - 11
-     - 11
+     - 9
+     - 9
    * - Total
      - 101
      - 52
@@ -1035,11 +1035,11 @@ largest groups are register reads and unmapped firmware table words, the fused
 reserve of the fetch quota, controller enable with an admin queue that can't be
 created, the completion path at a controller reset, and namespace settings at
 their limits (BUCKET_SHIFT of 10, GRANULE_SHIFT of 17 or more, PI Type 3 as a Copy
-destination). The 22 points whose path was not traced in full are in the media write
+destination). The 18 points whose path was not traced in full are in the media write
 windows of ``fxn_dmov_mout``, stalls of ``fxn_dmov_cmp``, ``fxn_dmov_hout``,
-``fxn_media_record`` and ``fxn_cvs_space_range``, a barrier raise that waits in
-``fxn_cvs_space_barrier``, the held-acquire forwarding of ``fxn_track_lock_gate``,
-and event stalls in ``fxn_qctx`` and ``fxn_regs_ctrl``. If stimulus does not reach
+``fxn_media_record`` and ``fxn_cvs_space_range``, a guard error that only the second
+check of ``fxn_media_record`` finds, a barrier raise that waits in
+``fxn_cvs_space_barrier``, and two event stalls in ``fxn_regs_ctrl``. If stimulus does not reach
 them, they must be traced again and either excluded with a reason or given other
 stimulus.
 

@@ -301,8 +301,8 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    ended in `return`, which the line coverage of Verilator 5.052 does not count. The two
    functions now assign their result instead, and the next run will show whether
    tests reach those arms. 19 line and 6 branch points are hit by tests of
-   `dv/tests.list` that are not in the coverage list. 44 line and 30 branch points are reachable and no
-   test hits them yet, and for 11 line and 11 branch points the path from the
+   `dv/tests.list` that are not in the coverage list. 46 line and 32 branch points are reachable and no
+   test hits them yet, and for 9 line and 9 branch points the path from the
    ports was not traced in full. No test was added for these.
    The normalized cost of a piece in the rate limiter's sharing is clamped to its
    32-bit register, which the Sharing section of the interface specification does
