@@ -985,8 +985,9 @@ to find which points they hit.
    * - Excluded, class ``interface`` (5 entries)
      - 4
      - 3
-   * - Arms that the coverage counters missed, counted from the next run on
-     - 17
+   * - Arms that the coverage counters missed, hit by tests of the coverage list
+       once the two functions below were changed
+     - 13
      - 1
    * - Reachable, hit by ``decode_unit``, ``stop_dsm``, ``hard_caw`` (or
        ``fetch_hif_s1``), ``regs_unit``, ``cpl_unit`` or ``copy_cap_two_ns``, which
@@ -994,10 +995,10 @@ to find which points they hit.
      - 19
      - 6
    * - Reachable, no test hits them yet
-     - 46
+     - 48
      - 32
    * - Believed reachable, path from the ports not traced in full
-     - 9
+     - 11
      - 9
    * - Total
      - 101
@@ -1023,8 +1024,14 @@ wrong rather than the arms untested. A small module built with the same Verilato
 (5.052) shows the same: an arm that ends in ``return`` is never counted, and an arm
 that assigns the function's result is. Avoid ``return`` inside a branch of RTL
 functions for this reason. Both functions now assign their result in every
-arm and compute the same values, so the next coverage run counts the arms. Until
-that run, whether tests reach the merge of two failures in one piece is not known.
+arm and compute the same values. A coverage model of the changed RTL, run on 12
+tests of the coverage list that exercise failing pieces and rate sharing
+(``media_errors``, ``data_read_error``, ``data_write_error``, ``copy_fail_read``,
+``copy_fail_write``, ``copy_fail_pi``, ``caw``, ``compare``, ``write_uncorr``,
+``soft_share_commands``, ``pi_type1`` and ``random_pi``), hits 13 of those 17 line
+points and the branch point. The two arms that it misses, a command share rounded up
+and a data check error recorded after a media failure of the same write, are
+counted with the reachable points below.
 
 Adding the tests named in the table to ``dv/verilator/coverage.list`` is the
 cheapest fix for their points. ``stop_dsm``, ``hard_caw`` and ``copy_cap_two_ns``
@@ -1035,11 +1042,12 @@ largest groups are register reads and unmapped firmware table words, the fused
 reserve of the fetch quota, controller enable with an admin queue that can't be
 created, the completion path at a controller reset, and namespace settings at
 their limits (BUCKET_SHIFT of 10, GRANULE_SHIFT of 17 or more, PI Type 3 as a Copy
-destination). The 18 points whose path was not traced in full are in the media write
+destination). The 20 points whose path was not traced in full are in the media write
 windows of ``fxn_dmov_mout``, stalls of ``fxn_dmov_cmp``, ``fxn_dmov_hout``,
 ``fxn_media_record`` and ``fxn_cvs_space_range``, a guard error that only the second
 check of ``fxn_media_record`` finds, a barrier raise that waits in
-``fxn_cvs_space_barrier``, and two event stalls in ``fxn_regs_ctrl``. If stimulus does not reach
+``fxn_cvs_space_barrier``, two event stalls in ``fxn_regs_ctrl``, and the merge arm
+of ``fxn_track_event`` named above. If stimulus does not reach
 them, they must be traced again and either excluded with a reason or given other
 stimulus.
 

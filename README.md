@@ -298,12 +298,14 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    4 branch points are excluded as unreachable, each with its reason in
    `dv/verilator/coverage_exclusions.txt`, and these reasons rest on reading the
    RTL, not on a proof. 17 line points and 1 branch point are function arms that
-   ended in `return`, which the line coverage of Verilator 5.052 does not count. The two
-   functions now assign their result instead, and the next run will show whether
-   tests reach those arms. 19 line and 6 branch points are hit by tests of
-   `dv/tests.list` that are not in the coverage list. 46 line and 32 branch points are reachable and no
-   test hits them yet, and for 9 line and 9 branch points the path from the
-   ports was not traced in full. No test was added for these.
+   ended in `return`, which the line coverage of Verilator 5.052 does not count.
+   The two functions now assign their result instead, and a run of 12 tests of the
+   coverage list on a model of the changed RTL hits 13 of those line points and the
+   branch point. 19 line and 6 branch points are hit by tests of `dv/tests.list`
+   that are not in the coverage list. The remaining 48 line and 32 branch points
+   are reachable and no test hits them yet, and for another 11 line and 9 branch
+   points the path from the ports was not traced in full. No test was added for
+   them.
    The normalized cost of a piece in the rate limiter's sharing is clamped to its
    32-bit register, which the Sharing section of the interface specification does
    not mention. At which limits the clamp applies was not derived, and no test
