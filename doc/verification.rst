@@ -966,7 +966,7 @@ The last run of ``make coverage`` on the tests of the coverage list reached 98.8
 the lines and 98.1% of the branches and left 101 line points and 52 branch points
 unhit. Each of them was read in the RTL and sorted as the table gives. The summary
 script, run again on that run's coverage file with the present exclusions, gives
-98.9% of the lines and 98.2% of the branches. The tests named in the table were run
+98.9% of the lines and 98.3% of the branches. The tests named in the table were run
 one at a time on Verilator coverage models built here, outside ``make coverage``,
 to find which points they hit.
 
