@@ -835,6 +835,12 @@ test hit, because its reason is then wrong, and when an entry is stale: its anch
 is missing or occurs more than once, or it matches no coverage point, or every
 point it matches is still counted through another point.
 
+An ``interface`` entry holds for the integrated design. A unit bench that drives its
+unit outside what the neighbouring units guarantee can hit such a point, and the
+summary then fails. Check the ``interface`` entries of a unit before you add its
+unit test to the coverage list. ``qctx_unit``, for example, rings a doorbell of
+queue 200 straight into ``fxn_qctx`` and hits the entry of ``fxn_qctx_sq``.
+
 .. list-table:: Exclusion classes
    :header-rows: 1
 
