@@ -985,6 +985,9 @@ to find which points they hit.
    * - Excluded, class ``fixed-state`` (5 entries)
      - 6
      - 0
+   * - Excluded, class ``earlier-check`` (1 entry)
+     - 0
+     - 1
    * - Excluded, class ``bounded-wait`` (1 entry)
      - 0
      - 1
@@ -1005,7 +1008,7 @@ to find which points they hit.
      - 32
    * - Believed reachable, path from the ports not traced in full
      - 11
-     - 9
+     - 8
    * - Total
      - 101
      - 52
@@ -1019,8 +1022,10 @@ SQ operation on a queue number of 129 or more in ``fxn_qctx_sq``, and a step of 
 command of no kind in ``fxn_track_split``. The ``bounded-wait`` entry is the wait of
 CTRL_READY for a pending controller event in ``fxn_regs_ctrl``, which the event
 queue's round robin ends within 6 cycles, while the path from CTRL_CLEARED to
-CTRL_ANNOUNCE takes at least 11. No entry is of class ``configuration``
-or ``earlier-check`` at present. No dead code was deleted from the RTL.
+CTRL_ANNOUNCE takes at least 11. The ``earlier-check`` entry is the wait of a
+QCMD_DONE event for a pending one in ``fxn_regs_ctrl``, because the write stage
+holds a QCMD_OP write until the last QCMD_DONE has been taken. No entry is of class
+``configuration`` at present. No dead code was deleted from the RTL.
 
 The functions ``share`` in ``fxn_rate_cost`` and ``merge`` in ``fxn_track_event``
 returned from inside their ``if`` arms, and Verilator's line coverage counted none
@@ -1048,11 +1053,11 @@ largest groups are register reads and unmapped firmware table words, the fused
 reserve of the fetch quota, controller enable with an admin queue that can't be
 created, the completion path at a controller reset, and namespace settings at
 their limits (BUCKET_SHIFT of 10, GRANULE_SHIFT of 17 or more, PI Type 3 as a Copy
-destination). The 20 points whose path was not traced in full are in the media write
+destination). The 19 points whose path was not traced in full are in the media write
 windows of ``fxn_dmov_mout``, stalls of ``fxn_dmov_cmp``, ``fxn_dmov_hout``,
 ``fxn_media_record`` and ``fxn_cvs_space_range``, a guard error that only the second
 check of ``fxn_media_record`` finds, a barrier raise that waits in
-``fxn_cvs_space_barrier``, two event stalls in ``fxn_regs_ctrl``, and the merge arm
+``fxn_cvs_space_barrier``, an event stall in ``fxn_regs_ctrl``, and the merge arm
 of ``fxn_track_event`` named above. If stimulus does not reach
 them, they must be traced again and either excluded with a reason or given other
 stimulus.

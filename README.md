@@ -295,7 +295,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    branches with every cover point hit. The last run of the coverage list left
    101 line points and 52 branch points unhit, and all of them have been sorted
    (see Sorting of the unhit points in the verification guide). 10 line points and
-   4 branch points are excluded as unreachable, each with its reason in
+   5 branch points are excluded as unreachable, each with its reason in
    `dv/verilator/coverage_exclusions.txt`, and these reasons rest on reading the
    RTL, not on a proof. 17 line points and 1 branch point are function arms that
    ended in `return`, which the line coverage of Verilator 5.052 does not count.
@@ -303,7 +303,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    coverage list on a model of the changed RTL hits 13 of those line points and the
    branch point. 19 line and 6 branch points are hit by tests of `dv/tests.list`
    that are not in the coverage list. The remaining 48 line and 32 branch points
-   are reachable and no test hits them yet, and for another 11 line and 9 branch
+   are reachable and no test hits them yet, and for another 11 line and 8 branch
    points the path from the ports was not traced in full. No test was added for
    them.
    The normalized cost of a piece in the rate limiter's sharing is clamped to its
