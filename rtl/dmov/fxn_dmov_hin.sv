@@ -142,12 +142,19 @@ module fxn_dmov_hin
   logic [RING_N-1:0] slot_read_open;
   logic [RING_N-1:0] slot_compare;
   logic [RING_N-1:0] slot_list;
-  status_t slot_status[RING_N];
   tag_t slot_tag[RING_N];
   logic [5:0] slot_offset[RING_N];
-  logic [VCHUNK_W-1:0] slot_vbase[RING_N];
-  logic [DMOV_NCHUNK_W-1:0] slot_chunks[RING_N];
   tenant_t slot_tenant[RING_N];
+
+  // Fields of a slot read only as it retires
+  typedef struct packed {
+    status_t status;
+    logic [VCHUNK_W-1:0] vbase;
+    logic [DMOV_NCHUNK_W-1:0] chunks;
+  } retire_rec_t;
+
+  retire_rec_t retire_write;
+  retire_rec_t retire_rec;
 
   logic ring_full;
   logic [RING_W-1:0] head_index;
@@ -524,16 +531,31 @@ module fxn_dmov_hin
       slot_lines[head_index] <= seg.seg.err ? '0 : (side_read ? BEATS_W'(1) : seg_lines);
       slot_shift[head_index] <= seg_shift;
       slot_hi[head_index] <= 6'(seg.seg.addr[5:0] + seg.seg.length[5:0] - 1'b1);
-      slot_status[head_index] <= seg.seg.status;
       slot_tag[head_index] <= piece.tag;
       slot_offset[head_index] <= seg.seg.addr[5:0];
-      slot_vbase[head_index] <= piece.vbase[VCHUNK_W-1:0];
-      slot_chunks[head_index] <= piece.chunks;
       slot_tenant[head_index] <= piece.tenant;
       slot_compare[head_index] <= is_compare;
       slot_list[head_index] <= is_list;
     end
   end
+
+  // Keep the retire fields in RAM, read as the slot enters the retire stage
+  assign retire_write.status = seg.seg.status;
+  assign retire_write.vbase  = piece.vbase[VCHUNK_W-1:0];
+  assign retire_write.chunks = piece.chunks;
+
+  fxn_lib_ram_1r1w #(
+      .DEPTH(RING_N),
+      .WIDTH($bits(retire_rec_t))
+  ) u_retire_rec (
+      .clk(clk),
+      .write_en(take_seg),
+      .write_addr(head_index),
+      .write_data(retire_write),
+      .read_en(pick),
+      .read_addr(retire_head[pick_tenant]),
+      .read_data(retire_rec)
+  );
 
   // Find the slot of each returned beat
   assign commit_slot = commit_side[RING_W-1:0];
@@ -794,7 +816,7 @@ module fxn_dmov_hin
     final_status = piece_status[retire_tenant];
     if (piece_status[retire_tenant] == STATUS_SUCCESS) begin
       if (slot_seg_err[retire_slot]) begin
-        final_status = slot_status[retire_slot];
+        final_status = retire_rec.status;
       end else if (slot_resp_err[retire_slot]) begin
         final_status = make_status(SCT_GENERIC, SC_DATA_XFER_ERROR, 1'b0);
       end
@@ -884,8 +906,8 @@ module fxn_dmov_hin
 
   // Hand back the chunks of a failed piece at once, except a compare piece whose media blocks may
   // still be landing, and a list, which its engine ends
-  assign free_in.start = slot_vbase[retire_slot];
-  assign free_in.count = slot_chunks[retire_slot];
+  assign free_in.start = retire_rec.vbase;
+  assign free_in.count = retire_rec.chunks;
   assign free_in.tenant = slot_tenant[retire_slot];
 
   fxn_lib_fifo #(
@@ -973,6 +995,9 @@ module fxn_dmov_hin
   else $error("fxn_dmov_hin: slot retired before its lines landed");
   assert property (@(posedge clk) disable iff (!rst_n) take_seg |-> !slot_busy[head_index])
   else $error("fxn_dmov_hin: segment taken into a busy slot");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pick |-> !(take_seg && (head_index == retire_head[pick_tenant])))
+  else $error("fxn_dmov_hin: retire record read in the cycle its slot is written");
   assert property (@(posedge clk) disable iff (!rst_n) retire |->
                    slot_tenant[retire_slot][TIDX_W-1:0] == retire_tenant)
   else $error("fxn_dmov_hin: slot retired from another tenant's list");
