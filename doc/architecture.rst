@@ -642,8 +642,12 @@ all the lines it owns are written and its read is closed. A register per tenant
 holds whether its head slot is done, and a round robin picks one slot a cycle
 among the tenants whose head is done. The picked slot is held in a register for a
 cycle and retires from there, once a final slot has room for its event and free
-range, so the landing outputs start at a register. A tenant sits out while its
-head is held and in the cycle after it retires, because its done register still
+range, so the landing outputs start at a register. The fields that only the
+retire stage reads (the segment status, the first virtual chunk and the chunk
+count) are kept in a one-read one-write RAM by slot, which the pick reads, so
+they arrive with the held slot. A slot is written only at its take and is busy
+until it retires, so no pick reads a slot in the cycle it is written. A tenant
+sits out while its head is held and in the cycle after it retires, because its done register still
 describes the old head, so one tenant retires at most one slot in three cycles.
 The status of a piece is
 gathered per tenant over its slots, and its final slot sends the landing event and,
