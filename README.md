@@ -597,3 +597,16 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     higher than a two-core machine would give, but how much was not measured. The
     tests have not been shortened, and `hard_bytes` and `hard_commands` still drain
     their queues after each window (issue 28).
+45. `track_unit` fails on its Verilator model (`make test-verilator
+    TEST=track_unit`), though it passes in the simulator, because the testbench
+    draws other random commands and namespace settings there. In the first phase
+    the drain's limit of 200,000 cycles runs out with 7 of 1,500 commands
+    unfinished and 170,496 granted bytes still out of the window (cycle
+    277,392). All seven are of namespace 1, whose commands split into one-block
+    pieces that all map to one lock bucket. That bucket passes one piece at a
+    time, about one grant every 63 cycles (3,174 grants after cycle 77,000), and
+    333 landed pieces still wait for it when the limit runs out. They complete
+    during the next phase, so the run shows slow progress through one bucket
+    (issue 7) rather than a hang. The tree before `fxn_track_split` was split
+    fails the same way at the same cycle. The test's drain limit has not been
+    changed.
