@@ -42,6 +42,8 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 10 10
 # Centre the macros' edge pins between the tracks of the layer above
 export POST_MACRO_PLACE_TCL = $(FXN_ROOT)/syn/macro_snap.tcl
+# Keep the supply straps off the macros' pin edges
+export PDN_TCL = $(FXN_ROOT)/syn/pdn.tcl
 export TNS_END_PERCENT = 100
 
 # Repair hold with 10 ps to spare, because the extracted wires of the final
