@@ -40,7 +40,7 @@ export PLACE_DENSITY = 0.60
 # Keep RAM macros about 10 um apart. With 2 um halos the macros of fxn_cpl were
 # placed under 1 um apart, with no room for the wires of their M4 pins
 export MACRO_PLACE_HALO = 10 10
-# Centre the macros' edge pins between the tracks of the layer above
+# Align the macros' edge pins to the tracks above them, and keep vias off the pins
 export POST_MACRO_PLACE_TCL = $(FXN_ROOT)/syn/macro_snap.tcl
 # Keep the supply straps off the macros' pin edges
 export PDN_TCL = $(FXN_ROOT)/syn/pdn.tcl

@@ -71,4 +71,67 @@ proc snap_macro_pins { } {
   }
 }
 
+# Block the layer above the pin layer over the two tracks that reach the edge pins
+# by a via, so that the router enters every pin on its own M4 track from outside the
+# macro. The pins lie on the M4 tracks at a pitch of three tracks, but on M5 they all
+# share the one outer track, where the via landings of neighbouring pins end within
+# end-of-line spacing of each other.
+proc block_pin_vias { } {
+  set block [ord::get_db_block]
+
+  foreach inst [$block getInsts] {
+    if { ![[$inst getMaster] isBlock] } {
+      continue
+    }
+
+    # Find the column of signal pins and their layer
+    set pin_layer ""
+    foreach iterm [$inst getITerms] {
+      if { [[$iterm getMTerm] getSigType] ne "SIGNAL" } {
+        continue
+      }
+      set box [$iterm getBBox]
+      if { $pin_layer eq "" } {
+        set mpin [lindex [[$iterm getMTerm] getMPins] 0]
+        set pin_layer [[lindex [$mpin getGeometry] 0] getTechLayer]
+        set pins_left [$box xMin]
+        set pins_right [$box xMax]
+      } else {
+        set pins_left [expr { min($pins_left, [$box xMin]) }]
+        set pins_right [expr { max($pins_right, [$box xMax]) }]
+      }
+    }
+    if { $pin_layer eq "" } {
+      continue
+    }
+    set via_layer [$pin_layer getUpperLayer]
+    if { $via_layer eq "NULL" } {
+      continue
+    }
+    set upper_layer [$via_layer getUpperLayer]
+    if { $upper_layer eq "NULL" || [$upper_layer getDirection] ne "VERTICAL" } {
+      continue
+    }
+    set tracks [[$block findTrackGrid $upper_layer] getGridX]
+    set pitch [expr { [lindex $tracks 1] - [lindex $tracks 0] }]
+    set half_width [expr { [$upper_layer getWidth] / 2 }]
+
+    # Cover the outer track and the next one inward
+    set centre [expr { ($pins_left + $pins_right) / 2 }]
+    set macro_box [$inst getBBox]
+    if { 2 * $centre < [$macro_box xMin] + [$macro_box xMax] } {
+      set outer [expr { $centre - $pitch / 3 }]
+      set left [expr { $outer - $half_width }]
+      set right [expr { $outer + $pitch + $half_width }]
+    } else {
+      set outer [expr { $centre + $pitch / 3 }]
+      set left [expr { $outer - $pitch - $half_width }]
+      set right [expr { $outer + $half_width }]
+    }
+    odb::dbObstruction_create $block $upper_layer $left [$macro_box yMin] $right [$macro_box yMax]
+    puts "macro_snap: [$inst getName] [$upper_layer getName] blocked from [expr { $left / 1000.0 }] to [expr { $right / 1000.0 }]"
+  }
+}
+
 snap_macro_pins
+block_pin_vias
