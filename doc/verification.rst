@@ -652,8 +652,8 @@ is below one, so ``rate_unit`` gained a Hard phase of writes at WRBWR 0.5 whose
 ceiling is checked on that bucket. Rows were dropped only where their lines were rewritten.
 Rows m56 and m60 were placed by hand on new lines rather than drawn. Row m60's
 line, the kept-list rule of the allocator, went when the credit stage moved to
-lists by tenant, and m62 was placed by hand on the same rule in its new place.
-Row m62 was run alone by hand on a copy of the tree, and ``dmov_unit`` caught it
+lists by tenant, and m76 was placed by hand on the same rule in its new place.
+Row m76 was run alone by hand on a copy of the tree, and ``dmov_unit`` caught it
 (a capped tenant granted over its cap). The last full run's figures cover the 60
 rows before it.
 

@@ -406,7 +406,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     Row m72 is caught by `barrier_order` rather than by `smoke`, which the drawing
     script named because the Copy and space engine has no unit testbench. The
     proofs of the equivalent rows run by hand, not in `make mutants`, which only
-    checks that each proof's script is there. Rows m56 and m62 were placed by
+    checks that each proof's script is there. Rows m56 and m76 were placed by
     hand on new lines, in the table's format, rather than drawn, and m44 and m60
     left the table with their lines.
 19. `fxn_dmov.sv` still holds 578 lines of logic, all of them ports, instances
