@@ -658,9 +658,13 @@
     /*verilator no_inline_task*/
     longint unsigned limit = env.cycle + timeout;
     while (env.cycle < limit) begin
-      int left = 0;
-      foreach (env.outstanding[key]) if (!env.outstanding[key].may_vanish) left++;
-      if (left == 0) return;
+      bit left = 0;
+      foreach (env.outstanding[key])
+      if (!env.outstanding[key].may_vanish) begin
+        left = 1;
+        break;
+      end
+      if (!left) return;
       @(posedge clk);
     end
     foreach (env.outstanding[key])

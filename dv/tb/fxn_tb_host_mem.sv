@@ -86,6 +86,15 @@ module fxn_tb_host_mem
     return 0;
   endfunction
 
+  // Any CQ overlapping an address span
+  function automatic bit touches_cq(addr_t first, addr_t last_excl);
+    for (int q = 0; q < QueueCount; q++) begin
+      fxn_tb_cq cq = env.cqs[q];
+      if (cq.exists && first < cq.base + 16 * cq.entries && cq.base < last_excl) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit is_sq_address(addr_t address);
     for (int q = 0; q < QueueCount; q++) begin
       fxn_tb_sq sq = env.sqs[q];
@@ -111,6 +120,13 @@ module fxn_tb_host_mem
     return -1;
   endfunction
 
+  // One open range over every beat of a read
+  function automatic bit read_covered(addr_t first, addr_t last_excl);
+    foreach (env.allowed_reads[i])
+    if (env.allowed_reads[i].low < first + 64 && last_excl - 64 < env.allowed_reads[i].high) return 1;
+    return 0;
+  endfunction
+
   // Check one read request
   function automatic void check_read(int id, addr_t address, int len);
     addr_t first = address & ~addr_t'(63);
@@ -126,11 +142,14 @@ module fxn_tb_host_mem
     if (id >= 20 && id < 24 && (len > 3 || address[5:0] != 0))
       env.fail($sformatf("SGL descriptor read at %0h with ID %0d is not 1 to 4 whole 64-byte lines",
                          address, id));
-    if (env.check_host_access && !is_sq_address(address)) begin
+    if (env.check_host_access && !is_sq_address(address) && !read_covered(first, last_excl)) begin
       for (addr_t beat = first; beat < last_excl; beat += 64) begin
         bit found = 0;
         foreach (env.allowed_reads[i])
-        if (env.allowed_reads[i].low < beat + 64 && beat < env.allowed_reads[i].high) found = 1;
+        if (env.allowed_reads[i].low < beat + 64 && beat < env.allowed_reads[i].high) begin
+          found = 1;
+          break;
+        end
         if (!found) begin
           env.fail($sformatf("host read of %0h (ID %0d, %0d beats) outside every open transfer",
                              beat, id, len + 1));
@@ -177,15 +196,26 @@ module fxn_tb_host_mem
     int unsigned index;
     bit is_cq = is_cq_address(base, cqid, index);
     bit outside = 0;
+    bit covered = 0;
     if (strobe == 0) env.fail($sformatf("host write beat at %0h has no strobe set", base));
     if (write_beats_seen == 0 && (strobe & ((64'd1 << write_addr[0][5:0]) - 1)) != 0)
       env.fail($sformatf("host write %0h strobes bytes below its start", write_addr[0]));
     if (last != (write_beats_seen == write_len[0]))
       env.fail($sformatf("host write %0h: WLAST %0d on beat %0d of %0d", write_addr[0], last,
                          write_beats_seen, write_len[0] + 1));
+
+    // Try the whole strobed span against one range first
+    if (!is_cq && env.check_host_access && strobe != 0) begin
+      int low = 0;
+      int high = 63;
+      while (!strobe[low]) low++;
+      while (!strobe[high]) high--;
+      covered = env.in_ranges(env.allowed_writes, base + low, base + high + 1);
+    end
+
     for (int i = 0; i < 64; i++) begin
       if (!strobe[i]) continue;
-      if (!is_cq && env.check_host_access && !outside &&
+      if (!is_cq && env.check_host_access && !outside && !covered &&
           !env.in_ranges(env.allowed_writes, base + i, base + i + 1)) begin
         env.fail($sformatf("host write of byte %0h outside every open Read transfer", base + i));
         outside = 1;
@@ -202,6 +232,7 @@ module fxn_tb_host_mem
     int cqid;
     int unsigned index;
     if (code == RespOkay) foreach (bytes[a]) env.host_mem[a] = bytes[a];
+    if (!touches_cq(address & ~addr_t'(15), (address & ~addr_t'(63)) + 64 * (burst_len + 1))) return;
     for (addr_t entry = address & ~addr_t'(15); entry < (address & ~addr_t'(63)) + 64 * (burst_len + 1);
          entry += 16) begin
       bit [31:0] dw[4];
