@@ -2509,20 +2509,29 @@
     lite_write(base + 'h18, {8'b0, 8'(wriops), 8'(wrbwr), 6'b0, hard, 1'b1});
   endtask
 
+  // 128 KiB commands of a Hard run that are submitted and not yet complete
+  localparam int HardLargeOpen = 8;
+  fxn_tb_cmd hard_large_open[$];
+
   // Keep one SQ supplied with commands of one size, reads with probability read_pct.
-  // Only three 128 KiB commands wait, so the queue drains at 1 GB/s in the test budget.
+  // At most eight 128 KiB commands are open, three of them waiting in the SQ. Each holds 32
+  // pieces, so the limiter always has pieces to send, and the drain after the window is a
+  // megabyte where 64 slots of the tenant held 8 MiB.
   task automatic hard_flood(int unsigned blocks, int read_pct, longint unsigned stop_cycle);
     /*verilator no_inline_task*/
     fxn_tb_cmd cmd;
     while (env.cycle < stop_cycle) begin
       fxn_tb_sq sq = env.sqs[1];
       int in_queue = (sq.tail + sq.entries - sq.head) % sq.entries;
-      if (in_queue < ((blocks == 1) ? 48 : 3)) begin
+      for (int i = hard_large_open.size() - 1; i >= 0; i--)
+      if (hard_large_open[i].done) hard_large_open.delete(i);
+      if ((blocks == 1) ? in_queue < 48 : (in_queue < 3 && hard_large_open.size() < HardLargeOpen)) begin
         for (int k = 0; k < ((blocks == 1) ? 8 : 1); k++) begin
           bit is_read = ($urandom_range(1, 100) <= read_pct);
           cmd = make_io(1, is_read ? OpRead : OpWrite, 1, blocks * $urandom_range(0, 2047),
                         blocks - 1);
           submit(cmd, k == ((blocks == 1) ? 7 : 0));
+          if (blocks != 1) hard_large_open.push_back(cmd);
         end
       end
       @(posedge clk);
