@@ -434,6 +434,9 @@
              env.cycle, name, caw_pairs - pairs_before, env.completions - done_before, read_bytes,
              write_bytes, charged, ceiling);
     figure(name, error_pct, "percent", "within 3", error_pct <= 3.0 && error_pct >= -3.0);
+
+    // Lift the limit for the drain, as the Hard byte and command runs do
+    set_rate(0, 0, 16, 16, 0, 0);
     wait_idle(400000);
   endtask
 
