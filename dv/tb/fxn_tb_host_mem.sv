@@ -49,6 +49,7 @@ module fxn_tb_host_mem
   int read_fetch_key[IdCount][$];
   int read_beat[IdCount];
   int current_id;
+  int reads_open;
 
   // Outstanding writes in issue order
   addr_t write_addr[$];
@@ -57,14 +58,16 @@ module fxn_tb_host_mem
   int write_pending_owners[$][$];
   int write_beats_seen;
   bit write_error;
-  byte_t write_bytes[addr_t];
+  bit [511:0] write_data[$];
+  bit [63:0] write_strobe[$];
   addr_t response_addr[$];
   int response_len[$];
   bit [1:0] response_code[$];
   longint unsigned response_ready_at[$];
   int response_pending[$][$];
   int response_owner[$];
-  byte_t response_bytes[$][addr_t];
+  bit [511:0] response_data[$][$];
+  bit [63:0] response_strobe[$][$];
 
   // Counters for the data port figures
   longint unsigned read_beats;
@@ -195,8 +198,10 @@ module fxn_tb_host_mem
     int cqid;
     int unsigned index;
     bit is_cq = is_cq_address(base, cqid, index);
-    bit outside = 0;
     bit covered = 0;
+    bit [63:0] cleared = ~strobe;
+    // Count an unknown strobe bit as set, as a test of each bit against zero does
+    bit [63:0] taken = ~cleared;
     if (strobe == 0) env.fail($sformatf("host write beat at %0h has no strobe set", base));
     if (write_beats_seen == 0 && (strobe & ((64'd1 << write_addr[0][5:0]) - 1)) != 0)
       env.fail($sformatf("host write %0h strobes bytes below its start", write_addr[0]));
@@ -205,44 +210,47 @@ module fxn_tb_host_mem
                          write_beats_seen, write_len[0] + 1));
 
     // Try the whole strobed span against one range first
-    if (!is_cq && env.check_host_access && strobe != 0) begin
+    if (!is_cq && env.check_host_access && taken != 0) begin
       int low = 0;
       int high = 63;
-      while (!strobe[low]) low++;
-      while (!strobe[high]) high--;
+      while (!taken[low]) low++;
+      while (!taken[high]) high--;
       covered = env.in_ranges(env.allowed_writes, base + low, base + high + 1);
     end
 
-    for (int i = 0; i < 64; i++) begin
-      if (!strobe[i]) continue;
-      if (!is_cq && env.check_host_access && !outside && !covered &&
-          !env.in_ranges(env.allowed_writes, base + i, base + i + 1)) begin
-        env.fail($sformatf("host write of byte %0h outside every open Read transfer", base + i));
-        outside = 1;
+    if (!is_cq && env.check_host_access && !covered)
+      for (int i = 0; i < 64; i++) begin
+        if (taken[i] && !env.in_ranges(env.allowed_writes, base + i, base + i + 1)) begin
+          env.fail($sformatf("host write of byte %0h outside every open Read transfer", base + i));
+          break;
+        end
       end
-      write_bytes[base+i] = data[8*i+:8];
-    end
+
+    // Keep the beat whole until the response
+    write_data.push_back(data);
+    write_strobe.push_back(taken);
     write_beats_seen++;
     write_beats++;
   endfunction
 
   // Deliver completions and count interrupts once a write response is given
   function automatic void deliver(int burst_len, addr_t address, bit [1:0] code, int pending[$],
-                                  byte_t bytes[addr_t]);
+                                  bit [511:0] data[$], bit [63:0] strobe[$]);
+    addr_t line = address & ~addr_t'(63);
     int cqid;
     int unsigned index;
-    if (code == RespOkay) foreach (bytes[a]) env.host_mem[a] = bytes[a];
-    if (!touches_cq(address & ~addr_t'(15), (address & ~addr_t'(63)) + 64 * (burst_len + 1))) return;
-    for (addr_t entry = address & ~addr_t'(15); entry < (address & ~addr_t'(63)) + 64 * (burst_len + 1);
-         entry += 16) begin
+    if (code == RespOkay)
+      foreach (data[b])
+      for (int i = 0; i < 64; i++) if (strobe[b][i]) env.host_mem[line+64*b+i] = data[b][8*i+:8];
+    if (!touches_cq(address & ~addr_t'(15), line + 64 * (burst_len + 1))) return;
+    for (addr_t entry = address & ~addr_t'(15); entry < line + 64 * (burst_len + 1); entry += 16) begin
+      int beat = (entry - line) / 64;
+      int first = (entry - line) % 64;
       bit [31:0] dw[4];
-      bit whole = 1;
       int cmd_id;
       if (!is_cq_address(entry, cqid, index)) continue;
-      for (int i = 0; i < 16; i++) if (!bytes.exists(entry + i)) whole = 0;
-      if (!whole) continue;
-      for (int d = 0; d < 4; d++)
-      for (int i = 0; i < 4; i++) dw[d][8*i+:8] = bytes[entry+4*d+i];
+      if (strobe[beat][first+:16] != 16'hFFFF) continue;
+      for (int d = 0; d < 4; d++) dw[d] = data[beat][8*(first+4*d)+:32];
       if (code != RespOkay) begin
         env.completion_lost(cqid, index, dw);
         continue;
@@ -277,20 +285,23 @@ module fxn_tb_host_mem
         read_fetch_key[i].delete();
         read_beat[i] = 0;
       end
+      reads_open = 0;
       env.fetch_pending.delete();
       write_addr.delete();
       write_len.delete();
       write_owner.delete();
       write_pending_owners.delete();
       write_beats_seen = 0;
-      write_bytes.delete();
+      write_data.delete();
+      write_strobe.delete();
       response_addr.delete();
       response_len.delete();
       response_code.delete();
       response_ready_at.delete();
       response_pending.delete();
       response_owner.delete();
-      response_bytes.delete();
+      response_data.delete();
+      response_strobe.delete();
     end else begin
       // Accept a read request
       if (arvalid && arready) begin
@@ -305,6 +316,7 @@ module fxn_tb_host_mem
         if (fetch_key >= 0) for (int b = 0; b <= arlen; b++) env.fetch_pending[fetch_key+b]++;
         read_fetch_key[id].push_back(fetch_key);
         read_addr[id].push_back(araddr);
+        reads_open++;
         read_len[id].push_back(arlen);
         read_ready_at[id].push_back(env.cycle + env.host_read_latency);
         read_error_beats[id].push_back(error_beats);
@@ -316,6 +328,7 @@ module fxn_tb_host_mem
         read_beat[current_id]++;
         if (rlast) begin
           read_addr[current_id].pop_front();
+          reads_open--;
           read_len[current_id].pop_front();
           read_ready_at[current_id].pop_front();
           read_error_beats[current_id].pop_front();
@@ -326,8 +339,9 @@ module fxn_tb_host_mem
       if (!rvalid || rready) begin
         automatic int ready_ids[$];
         rvalid <= 0;
-        for (int i = 0; i < IdCount; i++)
-        if (read_addr[i].size() > 0 && read_ready_at[i][0] <= env.cycle) ready_ids.push_back(i);
+        if (reads_open > 0)
+          for (int i = 0; i < IdCount; i++)
+          if (read_addr[i].size() > 0 && read_ready_at[i][0] <= env.cycle) ready_ids.push_back(i);
         if (ready_ids.size() > 0 && chance(env.host_ready_percent)) begin
           automatic int id = ready_ids[$urandom_range(0, ready_ids.size() - 1)];
           automatic addr_t beat = (read_addr[id][0] & ~addr_t'(63)) + 64 * read_beat[id];
@@ -370,9 +384,11 @@ module fxn_tb_host_mem
             response_code.push_back(env.take_error(env.host_write_errors, address, last_excl) ?
                                         RespSlverr : RespOkay);
             response_ready_at.push_back(env.cycle + env.host_write_latency);
-            response_bytes.push_back(write_bytes);
+            response_data.push_back(write_data);
+            response_strobe.push_back(write_strobe);
             response_pending.push_back(write_pending_owners[0]);
-            write_bytes.delete();
+            write_data.delete();
+            write_strobe.delete();
             write_addr.pop_front();
             write_len.pop_front();
             write_owner.pop_front();
@@ -385,12 +401,13 @@ module fxn_tb_host_mem
       // Return write responses in order
       if (bvalid && bready) begin
         deliver(response_len[0], response_addr[0], response_code[0], response_pending[0],
-                response_bytes[0]);
+                response_data[0], response_strobe[0]);
         response_addr.pop_front();
         response_len.pop_front();
         response_code.pop_front();
         response_ready_at.pop_front();
-        response_bytes.pop_front();
+        response_data.pop_front();
+        response_strobe.pop_front();
         response_pending.pop_front();
         response_owner.pop_front();
       end
