@@ -159,6 +159,9 @@
              4096.0 * real'(env.completions - flood_done - samples) / real'(env.cycle - flood_start));
     flood_on = 0;
     victim_verdict(solo, latencies);
+
+    // Drain at the reset caps, since 8 KiB of host reads at a time moves the waiting Writes slowly
+    set_tenant(1, 192);
     wait_idle(400000);
   endtask
 
@@ -396,6 +399,9 @@
              65536.0 * real'(env.completions - flood_done - samples) / real'(env.cycle - flood_start));
     flood_on = 0;
     victim_verdict(solo, latencies);
+
+    // Drain at the reset caps, where the flood's pieces no longer run one at a time
+    set_tenant(1, 192);
     wait_idle(400000);
   endtask
 

@@ -405,8 +405,10 @@
     figure({test_name, "_solo_p99"}, real'(solo_p99), "cycles", "reference", 1);
     figure({test_name, "_loaded_p99"}, real'(loaded_p99), "cycles", "reference", 1);
     figure({test_name, "_p99_ratio"}, ratio, "times", "<2", ratio < 2.0);
-    // A flood tenant whose cap is below one piece runs its pieces one at a time, about 5,600
-    // cycles each, so its up to 160 outstanding commands need longer to drain
-    if ($test$plusargs("flood_credit_cap")) wait_idle(1200000);
-    else wait_idle(400000);
+
+    // Give the flood tenant its reset caps back for the drain, which is not measured. Below one
+    // piece of credit it runs its pieces one at a time, about 5,600 cycles each, and its 160
+    // outstanding commands took over 900,000 cycles to drain.
+    if ($test$plusargs("flood_caps")) set_tenant(1, 192);
+    wait_idle(400000);
   endtask
