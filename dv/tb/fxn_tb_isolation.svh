@@ -541,5 +541,8 @@
              512.0 * real'(env.completions - flood_done - samples) / real'(env.cycle - flood_start));
     flood_on = 0;
     victim_verdict(solo, latencies);
+
+    // Drain at the reset caps, since 4 KiB of host reads at a time moves the waiting Writes slowly
+    set_tenant(1, SlotFloodQuota);
     wait_idle(400000);
   endtask
