@@ -266,7 +266,13 @@ The isolation runs measure the requirement's sharing and latency targets at the
 top level, and print their figures as ``FIGURE`` lines. The media bytes of each
 namespace are counted as its requests are taken at the media request port. Every
 namespace uses 4 KiB blocks without metadata and one-block lock granules, unless
-the table says otherwise, so every piece is 4 KiB.
+the table says otherwise, so every piece is 4 KiB. Once its figures are taken, a
+test waits for every command to complete, and nothing is measured in that drain.
+In ``hard_caw`` the Hard limit is lifted for the drain after each window. In
+``victim_write_flood_caps``, ``victim_write_flood_64k_caps``,
+``victim_write_flood_64k_small_caps`` and ``victim_write_beside_512_capped`` the
+flood tenant gets its reset caps back for the drain, which its lowered caps
+would otherwise pace.
 
 .. list-table::
    :header-rows: 1

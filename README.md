@@ -178,7 +178,7 @@ cells. The flow, its constraints and its results are described in
 | The same with the media model serving ready reads oldest first, as the wait bound of Media issue assumes | under 2 times | 7,526 against 4,456 cycles, 1.69 times | `make test TEST=victim_64k_beside_4k_oldest` |
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,092 against 2,080 cycles, 1.49 times, with the flood at 58.4 bytes a cycle | `make test TEST=victim_zeroes_flood` |
-| Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.00%, -0.18% | `make test TEST=hard_caw` |
+| Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.00%, -0.12% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.8% of branches, every unit at 95.9% or more, every cover point of the corner cases hit, in one run of the whole list (170 passed, 4 known-failing), when the target still took every test | `make coverage` |
 | Line and branch coverage of the tests of the coverage list, merged | 90% | 98.8% of lines and 98.1% of branches, every unit at 95.6% or more, every cover point hit | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 90,025 cells, 18,564 registers, 2,222 ps met with 20 ps to spare by the synthesis estimate, with the free admission of stopped commands | `make synth TOP=fxn_rate` |
@@ -467,10 +467,12 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     write pieces go by tenant, `make test-verilator TEST=perf_seq_512` passes, with
     the Writes at 94.97% and the Reads at 91.61%, so it is no longer listed as
     failing on Verilator. The whole list has not been run on Verilator since.
-28. After each measured window, `hard_bytes` and `hard_commands` drain their
-    queued commands with the limit lifted, so they simulate about 1.0 and 0.75
-    million cycles. They took 170 s and 237 s in the simulator at a load average of
-    about 25, and their test lines carry a time limit of 900 s.
+28. `hard_bytes` and `hard_commands` measure four and three windows of 220,000
+    cycles, so they simulate 936,668 and 699,354 cycles. After each window they
+    drain their commands with the limit lifted, and they keep at most eight 128 KiB
+    commands open, so the drain after an 8 GB/s window of 128 KiB commands takes
+    about 20,000 cycles where it took up to 130,000 while the tenant's 64 slots
+    filled. Their test lines carry a time limit of 900 s.
 29. `verify_big_shortage` and `copy_big_shortage` check that a small Read of
    one tenant waits for at most A + 2 pieces of another tenant's 256 MiB Verify or
    64 MiB of Copies under a backend shortage (A = 155, from Sharing in
@@ -591,6 +593,13 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     seconds, `make coverage` 326 s and 2,349, `make mutants` 105 s and 762,
     `make formal` 101 s and 108, and `make lint` 58 s. CPU time grows with the load
     of the machine, so these figures, taken with eight tests at a time, may be
-    higher than a two-core machine would give, but how much was not measured. The
-    tests have not been shortened, and `hard_bytes` and `hard_commands` still drain
-    their queues after each window (issue 28).
+    higher than a two-core machine would give, but how much was not measured. Since
+    that run the drains after the measured windows of the Hard runs (issue 28) and of
+    the capped Write floods were shortened, and the host model keeps write beats
+    whole, but the whole list has not been timed again.
+45. The 2:1 split of `soft_share_commands` was seen to depend on how many commands
+    each tenant keeps open. In a trial with at most 16 to 23 commands of each tenant
+    open, where the test fills each SQ to 32 and the tenant's 64 slots, tenant 2
+    took 36.5% of the media bytes against its share of 33.3%, an error of 9.50%
+    against the 5% target (seed 612). Why the shallower backlog moves the split was
+    not analysed, and the test keeps its full queues.
