@@ -598,8 +598,8 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     the capped Write floods were shortened, and the host model keeps write beats
     whole, but the whole list has not been timed again.
 45. The 2:1 split of `soft_share_commands` was seen to depend on how many commands
-    each tenant keeps open. In a trial with at most 16 to 23 commands of each tenant
-    open, where the test fills each SQ to 32 and the tenant's 64 slots, tenant 2
-    took 36.5% of the media bytes against its share of 33.3%, an error of 9.50%
-    against the 5% target (seed 612). Why the shallower backlog moves the split was
-    not analysed, and the test keeps its full queues.
+    each tenant keeps open. The test keeps 32 to 39 commands waiting in each SQ
+    beside the tenant's 64 slots. In a trial that held each tenant to 16 to 23 open
+    commands, tenant 2 took 36.5% of the media bytes against its share of 33.3%, an
+    error of 9.50% against the 5% target (seed 612). Why the shallower backlog
+    moves the split was not analysed, and the test keeps its full queues.
