@@ -404,6 +404,7 @@ module fxn_tb;
   `include "fxn_tb_tests_host.svh"
   `include "fxn_tb_tests_rate.svh"
   `include "fxn_tb_tests_stop.svh"
+  `include "fxn_tb_tests_paths.svh"
   `include "fxn_tb_tests.svh"
 
   // End the run with the verdict

@@ -181,6 +181,7 @@
         if (!found) run_test_host(name, found);
         if (!found) run_test_rate(name, found);
         if (!found) run_test_stop(name, found);
+        if (!found) run_test_paths(name, found);
         if (!found) env.fail($sformatf("no test named %s", name));
       end
     endcase

@@ -1,0 +1,177 @@
+// Directed tests of rarely taken paths
+
+  task automatic run_test_paths(input string name, output bit found);
+    /*verilator no_inline_task*/
+    found = 1;
+    case (name)
+      "registers_readback": test_registers_readback();
+      default: found = 0;
+    endcase
+  endtask
+
+  // Write a register, then read it back under its field mask
+  task automatic write_expect(int unsigned address, bit [31:0] data, bit [31:0] mask);
+    /*verilator no_inline_task*/
+    lite_write(address, data);
+    lite_expect(address, data, mask);
+  endtask
+
+  // Enable with admin queue sizes that can't be created, then run the reset sequence
+  task automatic failed_enable(int unsigned sq_entries, int unsigned cq_entries);
+    /*verilator no_inline_task*/
+    bit [31:0] status;
+    env.note($sformatf("enable with an admin SQ of %0d and an admin CQ of %0d entries", sq_entries,
+                       cq_entries));
+    lite_write(RegAqa, {4'b0, 12'(cq_entries - 1), 4'b0, 12'(sq_entries - 1)});
+    lite_write(RegAsq, 32'h0010_0000);
+    lite_write(RegAsq + 4, 0);
+    lite_write(RegAcq, 32'h0010_1000);
+    lite_write(RegAcq + 4, 0);
+    lite_write(RegCc, {8'b0, 4'd4, 4'd6, 2'b00, 3'b000, 4'd0, 3'd0, 3'd0, 1'b1});
+    for (int i = 0; i < 20; i++) begin
+      repeat (20) @(posedge clk);
+      lite_read(RegCsts, status);
+      if (status[0]) break;
+    end
+    if (status[0]) env.fail("CSTS.RDY set although the admin queue could not be created");
+    expect_no_event(EvCtrlReady);
+
+    // Clear CC.EN and wait for the reset sequence
+    lite_write(RegCc, 32'h0046_0000);
+    expect_event(EvCtrlStopped, 0);
+    expect_event(EvCtrlCleared, 0);
+    lite_expect(RegCsts, 0, 32'h1);
+    env.events.delete();
+  endtask
+
+  task automatic test_registers_readback();
+    /*verilator no_inline_task*/
+    bit [31:0] status;
+    bit [31:0] kept[$];
+    bit [31:0] data;
+    addr_t host;
+    int unsigned neighbours[6];
+    int unsigned unmapped[6];
+
+    env.note("admin queue registers before enable");
+    write_expect(RegAqa, 32'h0ABC_0123, 32'h0FFF_0FFF);
+    write_expect(RegAsq, 32'h89AB_CDEF, 32'hFFFF_F000);
+    lite_expect(RegAsq, 0, 32'h0000_0FFF);
+    write_expect(RegAsq + 4, 32'h0000_1234, 32'hFFFF_FFFF);
+    write_expect(RegAcq, 32'h1357_9BDF, 32'hFFFF_F000);
+    lite_expect(RegAcq, 0, 32'h0000_0FFF);
+    write_expect(RegAcq + 4, 32'h0000_5678, 32'hFFFF_FFFF);
+
+    failed_enable(32, 1);
+    failed_enable(1, 32);
+
+    env.note("enable with valid admin queue sizes");
+    set_vector(0, 64'hFEE0_0000, 32'h100);
+    set_vector(1, 64'hFEE0_1000, 32'h101);
+    host_enable();
+    set_namespace(0, 0, 0, 0, 0, 4096);
+    create_cq(1, 64, 1, 1);
+
+    env.note("create SQ 1 with a size of one entry and with an unaligned base");
+    create_sq(1, 1, 1, 0, 0, QstBadSize);
+    host = env.alloc_pages(1);
+    qcmd(QopCreateSq, 1, 63, host + 'h800, {24'b0, 8'd1}, QstBadBase);
+    lite_write(RegDoorbell + 8, 1);
+    expect_event(EvDbInvalidReg, 2);
+    create_sq(1, 64, 1, 0);
+
+    env.note("MSI-X address high word and firmware registers");
+    write_expect(RegMsixTable + 16 * 5 + 4, 32'hA5A5_1234, 32'hFFFF_FFFF);
+    write_expect(FwMoveHostLow, 32'hDEAD_B000, 32'hFFFF_FFFF);
+    write_expect(FwMoveHostHigh, 32'h0000_00C3, 32'hFFFF_FFFF);
+    write_expect(FwMoveRam, 32'h0000_1ABC, 32'h0000_1FFF);
+    write_expect(FwMoveLen, 32'h0000_2DEF, 32'h0000_3FFF);
+    write_expect(FwQcmdQid, 32'h0000_007E, 32'h0000_00FF);
+    write_expect(FwQcmdSize, 32'h0000_BEEF, 32'h0000_FFFF);
+    write_expect(FwQcmdBase, 32'h7654_3000, 32'hFFFF_F000);
+    write_expect(FwQcmdBase + 4, 32'h0000_0042, 32'hFFFF_FFFF);
+    write_expect(FwQcmdAttr, 32'h9A06_1533, 32'hFF07_1FFF);
+    write_expect(FwAdmCplDw0, 32'hC0DE_F00D, 32'hFFFF_FFFF);
+    write_expect(FwVecCfg, 32'h0001_2A07, 32'h0001_FFFF);
+    write_expect(FwVecCfg + 4 * 128, 32'h0000_3C11, 32'h0001_FFFF);
+    lite_write(FwVecCfg, 0);
+    lite_write(FwVecCfg + 4 * 128, 0);
+    lite_write(FwAdmCplDw0, 0);
+    lite_write(RegMsixTable + 16 * 5 + 4, 0);
+
+    // Read write-only words with an admin entry waiting in the mailbox
+    env.note("write-only firmware words read with an admin command waiting");
+    admin_serve = 0;
+    admin_command(8'h06);
+    for (int i = 0; i < 100; i++) begin
+      repeat (20) @(posedge clk);
+      lite_read(FwAdmStatus, status);
+      if (status[31]) break;
+    end
+    if (!status[31]) env.fail("the admin command never reached the mailbox");
+    lite_read(FwQcmdOp, data);
+    lite_read(FwAdmPop, data);
+    lite_read(FwAdmCplPost, data);
+    lite_read(FwMoveCtrl, data);
+    repeat (200) @(posedge clk);
+    lite_expect(FwAdmStatus, status);
+    lite_expect(FwMoveStatus, 0, 32'h8001_0000);
+    lite_expect(FwQcmdStatus, 0, 32'h8000_0000);
+    if (env.cqe_log.size() != 0) env.fail("reading write-only words posted a completion");
+    admin_serve = 1;
+    wait_idle();
+    repeat (100) @(posedge clk);
+    lite_expect(FwAdmStatus, 0, 32'h8000_001F);
+    lite_read(FwAdmSqe, data);
+    lite_read(FwAdmSqe + 60, data);
+
+    // Check the neighbours of unmapped words before and after the accesses
+    env.note("unmapped words of the namespace, tenant and vector tables");
+    neighbours = '{FwNamespace + 64 * 3 + 'h2C, FwNamespace + 64 * 3, FwTenant, FwTenant + 16 * 31,
+                   FwVecCfg + 4, FwVecCfg + 4 * 128};
+    unmapped = '{FwNamespace + 64 * 3 + 'h30, FwNamespace + 64 * 3 + 'h3C, FwTenant + 16 * 32,
+                 FwTenant + 16 * 127, FwVecCfg + 4 * 129, FwVecCfg + 4 * 1023};
+    lite_write(FwNamespace + 64 * 3 + 'h2C, 32'h0000_0777);
+    lite_write(FwTenant + 16 * 31, 32'h0000_0015);
+    lite_write(FwVecCfg + 4 * 128, 32'h0000_0302);
+    foreach (neighbours[i]) begin
+      lite_read(neighbours[i], data);
+      kept.push_back(data);
+    end
+    foreach (unmapped[i]) begin
+      lite_read(unmapped[i], data);
+      lite_write(unmapped[i], 32'hFFFF_FFFF);
+    end
+    foreach (neighbours[i]) lite_expect(neighbours[i], kept[i]);
+    lite_write(FwNamespace + 64 * 3 + 'h2C, 0);
+    lite_write(FwTenant + 16 * 31, 16);
+    lite_write(FwVecCfg + 4 * 128, 0);
+
+    // Write ADM_DATA inside and outside the range of a running move
+    env.note("ADM_DATA writes while a move from the host runs");
+    env.host_read_latency = 300;
+    host = env.alloc_pages(1);
+    for (int unsigned offset = 0; offset < PageBytes; offset += 4) env.host_write_dword(host + offset, $urandom);
+    env.allowed_reads.push_back(make_range(host, host + PageBytes));
+    lite_write(FwMoveHostLow, host[31:0]);
+    lite_write(FwMoveHostHigh, host[63:32]);
+    lite_write(FwMoveRam, 0);
+    lite_write(FwMoveLen, PageBytes);
+    lite_write(FwMoveCtrl, 0);
+    lite_read(FwMoveStatus, status);
+    if (!status[31]) env.fail($sformatf("MOVE_STATUS %08h right after a 4 KiB move started", status));
+    lite_write(FwAdmData + 400, 32'h0BAD_CAFE);
+    lite_write(FwAdmData + 6000, 32'h600D_F00D);
+    lite_read(FwMoveStatus, status);
+    if (status[31] || !status[16] || status[2:0] != 0)
+      env.fail($sformatf("MOVE_STATUS %08h after the held writes, expected done with result 0", status));
+    lite_write(FwMoveStatus, 32'h0001_0000);
+    lite_expect(FwAdmData + 400, 32'h0BAD_CAFE);
+    lite_expect(FwAdmData + 6000, 32'h600D_F00D);
+    lite_expect(FwAdmData, env.host_dword(host));
+    lite_expect(FwAdmData + 4092, env.host_dword(host + 4092));
+    env.host_read_latency = 60;
+
+    env.note("I/O after the register accesses");
+    write_read(1, 1, 0, 3);
+  endtask
