@@ -5,6 +5,7 @@
     found = 1;
     case (name)
       "registers_readback": test_registers_readback();
+      "fused_paths": test_fused_paths();
       default: found = 0;
     endcase
   endtask
@@ -174,4 +175,122 @@
 
     env.note("I/O after the register accesses");
     write_read(1, 1, 0, 3);
+  endtask
+
+  // Fail when the model does not give exactly the statuses the specification gives a pair
+  function automatic void expect_pair(fxn_tb_cmd first, bit [14:0] first_status, fxn_tb_cmd second,
+                                      bit [14:0] second_status);
+    if (!first.allows(first_status) || first.allowed.size() != 1 || !second.allows(second_status) ||
+        second.allowed.size() != 1)
+      env.fail($sformatf("model predicts %s and %s for the pair, the specification %s and %s",
+                         first.allowed_text(), second.allowed_text(), status_name(first_status),
+                         status_name(second_status)));
+  endfunction
+
+  // Slow Read, then a fused pair behind it on a tenant whose quota holds two commands
+  task automatic reserve_pair(int unsigned sqid, longint unsigned slba, output fxn_tb_cmd slow,
+                              output fxn_tb_cmd first, output fxn_tb_cmd second);
+    /*verilator no_inline_task*/
+    slow = make_io(sqid, OpRead, 1, slba, 0);
+    submit(slow, 0);
+    first = compare_media(sqid, 1, slba + 8, 0);
+    first.fuse = 2'b01;
+    second = make_io(sqid, OpWrite, 1, slba + 8, 0);
+    second.fuse = 2'b10;
+    submit(first, 0);
+    submit(second, 1);
+  endtask
+
+  task automatic test_fused_paths();
+    /*verilator no_inline_task*/
+    fxn_tb_cmd first;
+    fxn_tb_cmd second;
+    fxn_tb_cmd slow;
+    fxn_tb_cmd cmd;
+    fxn_tb_cmd failing[$];
+    basic_setup(0, 0, 0, 128);
+    create_sq(2, 64, 1, 0);
+    create_sq(3, 64, 1, 0);
+    env.preload_blocks(0, 0, 512);
+
+    env.note("fused Compare past NSZE");
+    first = make_io(1, OpCompare, 1, 4095, 1);
+    first.fuse = 2'b01;
+    second = make_io(1, OpWrite, 1, 4095, 1);
+    second.fuse = 2'b10;
+    submit(first, 0);
+    submit(second, 1);
+    expect_pair(first, StLbaRange, second, StFailedFused);
+    wait_idle();
+
+    env.note("fused Write with PRP1 bits 1:0 set");
+    first = compare_media(1, 1, 32, 3);
+    first.fuse = 2'b01;
+    second = make_io(1, OpWrite, 1, 32, 3, 2);
+    second.fuse = 2'b10;
+    submit(first, 0);
+    submit(second, 1);
+    expect_pair(first, StFailedFused, second, StPrpOffset);
+    wait_idle();
+
+    env.note("matching Compare-and-Write whose write gets WRITE_FAULT");
+    env.arm_media_fault(0, 66, MediaWriteFault, MediaWrite);
+    caw(first, second, 1, 1, 66, 0, 1);
+    expect_pair(first, StSuccess, second, StWriteFault);
+    wait_idle();
+    io(cmd, 1, OpRead, 1, 64, 3);
+    wait_idle();
+
+    // Fetch one entry at a time so that the Write is fetched alone, from the reserve slot
+    env.note("second half fetched from the reserve slot of a tenant at its quota");
+    set_tenant(0, 2);
+    set_arbitration(0, 0, 0, 0);
+    env.media_read_latency = 2500;
+    reserve_pair(1, 100, slow, first, second);
+    wait_idle();
+
+    env.note("two held first halves on two SQs of the tenant");
+    for (int q = 1; q <= 2; q++) begin
+      first = compare_media(q, 1, 200 + 8 * q, 0);
+      first.fuse = 2'b01;
+      second = make_io(q, OpWrite, 1, 200 + 8 * q, 0);
+      second.fuse = 2'b10;
+      submit(first, 0);
+      submit(second, 0);
+    end
+    ring_sq(1);
+    ring_sq(2);
+    wait_idle();
+
+    // Fail the fetch of the Write that would take the reserve, then delete the SQ while SQ 2
+    // sends commands that fail in decode
+    env.note("read error on the fetch of a second half taken from the reserve");
+    env.host_read_errors.push_back(make_range(env.sqs[3].base + 64 * 2, env.sqs[3].base + 64 * 3));
+    reserve_pair(3, 300, slow, first, second);
+    first.allowed = '{StMissingFused};
+    second.allowed.delete();
+    second.may_vanish = 1;
+    expect_event(EvSqFetchError, 3);
+    while (!slow.done) @(posedge clk);
+    if (first.done) env.fail("held first fused command completed before its SQ was deleted");
+    set_tenant(0, 16);
+    for (int i = 0; i < 12; i++) begin
+      cmd = make_io(2, 8'h7F, 1, 0, 0);
+      submit(cmd, i == 11);
+      failing.push_back(cmd);
+    end
+    delete_sq(3);
+    expect_event(EvSqDeleted, 3);
+    if (!first.done) env.fail("held first fused command did not complete on SQ deletion");
+    env.outstanding.delete(env.command_key(3, second.cid));
+    env.host_read_errors.delete();
+    wait_idle();
+    foreach (failing[i]) if (!failing[i].allows(StInvalidOpcode)) env.fail("model does not predict Invalid Command Opcode");
+
+    env.note("reserve slot after the SQ is created again");
+    set_tenant(0, 2);
+    create_sq(3, 64, 1, 0);
+    reserve_pair(3, 400, slow, first, second);
+    wait_idle();
+    set_tenant(0, 16);
   endtask
