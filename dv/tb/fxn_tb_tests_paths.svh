@@ -6,6 +6,7 @@
     case (name)
       "registers_readback": test_registers_readback();
       "fused_paths": test_fused_paths();
+      "transfer_paths": test_transfer_paths();
       default: found = 0;
     endcase
   endtask
@@ -293,4 +294,96 @@
     reserve_pair(3, 400, slow, first, second);
     wait_idle();
     set_tenant(0, 16);
+  endtask
+
+  // Read of 64 blocks whose PRP list starts at 0xFF0, so that its second entry links the next page
+  function automatic fxn_tb_cmd chained_read(longint unsigned slba);
+    fxn_tb_cmd cmd = make_io(1, OpRead, 1, slba, 63, 0, 'hFF0);
+    if (cmd.list_pages.size() != 2) env.fail($sformatf("PRP list of %0d parts, expected 2", cmd.list_pages.size()));
+    return cmd;
+  endfunction
+
+  // Read of 8 blocks through a last segment that starts 8 bytes before a line ends
+  function automatic fxn_tb_cmd straddling_read(longint unsigned slba, output addr_t line);
+    fxn_tb_cmd cmd = make_sgl_io(1, OpRead, 1, slba, 7, '{512});
+    addr_t segment;
+    line = sgl_place(fxn_tb_sgl_pkg::SglDescBytes * 8 + 128, 64);
+    segment = line + 56;
+    foreach (sgl_descs[i]) sgl_write_desc(segment + fxn_tb_sgl_pkg::SglDescBytes * i, sgl_descs[i]);
+    sgl_set_first(cmd, fxn_tb_sgl_pkg::sgl_pack(fxn_tb_sgl_pkg::SglLastSegment, segment,
+                                                32'(fxn_tb_sgl_pkg::SglDescBytes * 8)));
+    return cmd;
+  endfunction
+
+  task automatic test_transfer_paths();
+    /*verilator no_inline_task*/
+    fxn_tb_cmd cmd;
+    addr_t line;
+    basic_setup();
+    create_sq(2, 64, 1, 0);
+    env.preload_blocks(0, 0, 1024);
+
+    env.note("PRP list link with bits 11:0 set");
+    cmd = chained_read(0);
+    env.host_write_qword(cmd.list_pages[0] + 8, cmd.list_pages[1] + 'h100);
+    submit_expect(cmd, StPrpOffset);
+    wait_idle();
+
+    env.note("read error on the PRP list page that the link names");
+    cmd = chained_read(64);
+    env.host_read_errors.push_back(make_range(cmd.list_pages[1], cmd.list_pages[1] + 64));
+    submit_expect(cmd, StDataTransfer);
+    wait_idle();
+    env.host_read_errors.delete();
+
+    // Fail every read of the line, because a piece may read it again
+    for (int half = 0; half < 2; half++) begin
+      env.note($sformatf("read error on the %s line of a descriptor that straddles two lines",
+                         half ? "second" : "first"));
+      cmd = straddling_read(256 + 8 * half, line);
+      env.host_read_errors.push_back(make_range(line + 64 * half, line + 64 * half + 64));
+      sgl_submit(cmd, StDataTransfer);
+      wait_idle();
+      env.host_read_errors.delete();
+    end
+    cmd = straddling_read(280, line);
+    sgl_submit(cmd, StSuccess);
+    wait_idle();
+
+    env.note("64 KiB transfers through PRP lists and through SGL segments together");
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 2; i++) begin
+        cmd = make_io(1, (round + i) % 2 ? OpRead : OpWrite, 1, 384 + 128 * i, 127, 0, 'h100 * round);
+        submit(cmd, 0);
+        cmd = make_sgl_io(2, (round + i) % 2 ? OpWrite : OpRead, 1, 640 + 128 * i, 127, '{512, 1536}, 3);
+        submit(cmd, 0);
+      end
+      ring_sq(1);
+      ring_sq(2);
+      wait_idle();
+    end
+
+    env.note("lock granules of 2^17 and 2^31 blocks");
+    set_namespace(1, 0, 0, 0, 0, 400000);
+    set_atomicity(1, 17, 7, 0, 0, 0, 7);
+    set_namespace(2, 0, 0, 0, 0, 64'h1_0000_0400);
+    set_atomicity(2, 31, 7, 0, 0, 0, 7);
+    env.preload_blocks(1, 131072 - 256, 512);
+    env.preload_blocks(2, 64'h8000_0000 - 256, 512);
+    for (int nsid = 2; nsid <= 3; nsid++) begin
+      longint unsigned border = (nsid == 2) ? 131072 : 64'h8000_0000;
+      fxn_tb_cmd first;
+      fxn_tb_cmd second;
+      io(cmd, 1, OpWrite, nsid, border - 64, 127, 0, 0, 0);
+      io(cmd, 2, OpWrite, nsid, border - 32, 63, 0, 0, 0);
+      io(cmd, 1, OpRead, nsid, border - 100, 199, 0, 0, 0);
+      io(cmd, 2, OpWrite, nsid, border - 4, 7, 0, 0, 0);
+      ring_sq(1);
+      ring_sq(2);
+      wait_idle();
+      caw(first, second, 1, nsid, border - 3, 5, 1);
+      wait_idle();
+      io(cmd, 1, OpRead, nsid, border - 128, 255);
+      wait_idle();
+    end
   endtask
