@@ -7,6 +7,7 @@
       "registers_readback": test_registers_readback();
       "fused_paths": test_fused_paths();
       "transfer_paths": test_transfer_paths();
+      "stop_paths": test_stop_paths();
       default: found = 0;
     endcase
   endtask
@@ -386,4 +387,135 @@
       io(cmd, 1, OpRead, nsid, border - 128, 255);
       wait_idle();
     end
+  endtask
+
+  // Run one queue operation whose status may be any of two
+  task automatic qcmd_either(int unsigned op, int unsigned qid, int unsigned size, addr_t base,
+                             bit [31:0] attr, int unsigned first_status, int unsigned second_status);
+    /*verilator no_inline_task*/
+    bit [31:0] status;
+    int polls = 0;
+    lite_write(FwQcmdQid, qid);
+    lite_write(FwQcmdSize, size);
+    lite_write(FwQcmdBase, base[31:0]);
+    lite_write(FwQcmdBase + 4, base[63:32]);
+    lite_write(FwQcmdAttr, attr);
+    lite_write(FwQcmdOp, op);
+    do begin
+      lite_read(FwQcmdStatus, status);
+      polls++;
+    end while (status[31] && polls < 2000);
+    if (status[31] || !(status[3:0] inside {first_status, second_status}) || status[10:8] != op)
+      env.fail($sformatf("queue operation %0d on queue %0d: QCMD_STATUS %08h, expected status %0d or %0d",
+                         op, qid, status, first_status, second_status));
+    expect_event(EvQcmdDone, {4'(status[3:0]), 1'b0, 3'(op), 8'(qid)});
+  endtask
+
+  // Clear CC.EN and wait for CSTS.RDY to clear, with CSTS.RDY polled between doorbell writes
+  // that leave every queue as it stands
+  task automatic disable_with_doorbells(int release_after);
+    /*verilator no_inline_task*/
+    bit [31:0] status;
+    int polls = 0;
+    lite_gap_max = 0;
+    lite_write(RegCc, 32'h0046_0000);
+    do begin
+      if (polls == release_after) env.host_ready_percent = 100;
+      lite_write(RegDoorbell + 8, env.sqs[1].tail);
+      lite_write(RegDoorbell + 12, env.cqs[1].head_rung);
+      lite_read(RegCsts, status);
+      fw_poll_events();
+      polls++;
+    end while (status[0] && polls < 2000);
+    env.host_ready_percent = 100;
+    lite_gap_max = 3;
+    if (status[0]) env.fail("CSTS.RDY did not clear after CC.EN cleared");
+  endtask
+
+  // Drop the model's queues and commands after a controller reset
+  task automatic after_disable();
+    /*verilator no_inline_task*/
+    expect_event(EvCtrlStopped, 0);
+    expect_event(EvCtrlCleared, 0);
+    repeat (env.host_write_latency + 100) @(posedge clk);
+    env.discard_completions = 1;
+    repeat (200) @(posedge clk);
+    forget_outstanding();
+    foreach (env.sqs[q]) env.sqs[q].exists = 0;
+    foreach (env.cqs[q]) env.cqs[q].exists = 0;
+    env.events.delete();
+    lite_write(FwEvtStatus, 32'h100);
+  endtask
+
+  task automatic test_stop_paths();
+    /*verilator no_inline_task*/
+    fxn_tb_cmd cmd;
+    fxn_tb_cmd admin[$];
+    basic_setup();
+    env.preload_blocks(0, 0, 256);
+
+    env.note("read error on a fetch burst of three admin entries");
+    env.host_read_errors.push_back(make_range(env.sqs[0].base, env.sqs[0].base + 64 * 8));
+    for (int i = 0; i < 3; i++) begin
+      admin_command(8'h06, i == 2);
+      admin.push_back(env.sqs[0].last_cmd);
+      env.sqs[0].last_cmd.allowed.delete();
+      env.sqs[0].last_cmd.may_vanish = 1;
+    end
+    expect_event(EvSqFetchError, 0);
+    env.host_read_errors.delete();
+    write_read(1, 1, 0, 3);
+    foreach (admin[i]) if (admin[i].done) env.fail("an admin entry of the failed burst completed");
+
+    // Hold the host port once the Flushes are fetched, so that their CQEs wait for it
+    env.note("controller reset with completions waiting for the host write port");
+    for (int i = 0; i < 6; i++) begin
+      cmd = make_io(1, OpFlush, 1, 0, 0);
+      submit(cmd, i == 5);
+      cmd.may_vanish = 1;
+    end
+    repeat (250) @(posedge clk);
+    env.host_ready_percent = 0;
+    repeat (1000) @(posedge clk);
+    consumer_enable = 0;
+    disable_with_doorbells(3);
+    after_disable();
+    consumer_enable = 1;
+
+    env.note("enable again and fill the tenant's slot quota");
+    host_enable();
+    admin_command(8'h06);
+    wait_idle();
+    create_cq(1, 64, 1, 1);
+    create_sq(1, 64, 1, 0);
+    env.sqs[1].next_cid = 1000;
+    lite_write(RegDoorbell + 16, 1);
+    expect_event(EvDbInvalidReg, 4);
+    env.media_read_latency = 3000;
+    for (int i = 0; i < 16; i++) begin
+      cmd = make_io(1, OpRead, 1, 16 + i, 0);
+      submit(cmd, i == 15);
+    end
+    for (int i = 0; i < 2000 && media.outstanding_count < 16; i++) @(posedge clk);
+    if (media.outstanding_count != 16)
+      env.fail($sformatf("%0d media reads outstanding for 16 Reads of a tenant with a quota of 16",
+                         media.outstanding_count));
+    wait_idle();
+    env.media_read_latency = 100;
+
+    env.note("queue commands during and after a controller reset");
+    consumer_enable = 0;
+    lite_write(RegCc, 32'h0046_0000);
+    qcmd_either(QopCreateCq, 5, 15, env.alloc_pages(1), {8'd1, 5'b0, 1'b1, 18'b0}, QstDone, QstNotReady);
+    disable_with_doorbells(0);
+    after_disable();
+    consumer_enable = 1;
+    qcmd(QopCreateCq, 6, 15, env.alloc_pages(1), {8'd1, 5'b0, 1'b1, 18'b0}, QstNotReady);
+
+    env.note("I/O after the resets");
+    host_enable();
+    create_cq(1, 64, 1, 1);
+    create_sq(1, 64, 1, 0);
+    env.sqs[1].next_cid = 2000;
+    write_read(1, 1, 100, 7);
   endtask
