@@ -31,10 +31,15 @@ module fxn_tb_msix
   int response_wait;
   int error_count;
   int ready_percent;
+  int response_delay_max;
+  bit responding;
+  longint unsigned respond_at;
 
+  // A test may delay each write response by up to response_delay_max cycles
   initial begin
     error_count = 0;
     ready_percent = 80;
+    response_delay_max = 0;
   end
 
   // Check one message against the table and the CQEs it covers
@@ -82,7 +87,12 @@ module fxn_tb_msix
       address_taken = 0;
       data_taken = 0;
       started = 0;
+      responding = 0;
     end else begin
+      // Only one message may be outstanding, so no address may be offered before the response
+      if (response_delay_max > 0 && awvalid && (responding || bvalid))
+        env.fail("MSI-X address offered before the previous message's response was taken");
+
       // Note when the message is first offered
       if (awvalid && !started) begin
         started = 1;
@@ -100,13 +110,19 @@ module fxn_tb_msix
         if (wstrb != 4'hF) env.fail($sformatf("MSI-X write strobes %0h", wstrb));
       end
 
-      // Respond once both halves are in
+      // Respond once both halves are in, after the delay drawn for the message
       if (bvalid && bready) bvalid <= 0;
-      if (address_taken && data_taken) begin
+      if (address_taken && data_taken && !responding) begin
         check_message(address, data, start_cycle);
+        responding = 1;
+        respond_at = env.cycle;
+        if (response_delay_max > 0) respond_at += $urandom_range(0, response_delay_max);
+      end
+      if (responding && env.cycle >= respond_at) begin
         address_taken = 0;
         data_taken = 0;
         started = 0;
+        responding = 0;
         bvalid <= 1;
         bresp <= (error_count > 0) ? RespSlverr : RespOkay;
         if (error_count > 0) error_count--;

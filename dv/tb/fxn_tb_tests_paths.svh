@@ -8,6 +8,7 @@
       "fused_paths": test_fused_paths();
       "transfer_paths": test_transfer_paths();
       "stop_paths": test_stop_paths();
+      "completion_events": test_completion_events();
       default: found = 0;
     endcase
   endtask
@@ -421,12 +422,13 @@
     lite_write(RegCc, 32'h0046_0000);
     do begin
       if (polls == release_after) env.host_ready_percent = 100;
-      lite_write(RegDoorbell + 8, env.sqs[1].tail);
-      lite_write(RegDoorbell + 12, env.cqs[1].head_rung);
+      for (int i = 0; i < 4; i++) begin
+        lite_write(RegDoorbell + 8, env.sqs[1].tail);
+        lite_write(RegDoorbell + 12, env.cqs[1].head_rung);
+      end
       lite_read(RegCsts, status);
-      fw_poll_events();
       polls++;
-    end while (status[0] && polls < 2000);
+    end while (status[0] && polls < 1000);
     env.host_ready_percent = 100;
     lite_gap_max = 3;
     if (status[0]) env.fail("CSTS.RDY did not clear after CC.EN cleared");
@@ -518,4 +520,171 @@
     create_sq(1, 64, 1, 0);
     env.sqs[1].next_cid = 2000;
     write_read(1, 1, 100, 7);
+  endtask
+
+  // Count the events of one code and argument that polling has collected, and remove them
+  function automatic int take_events(int unsigned code, int unsigned argument);
+    int count = 0;
+    for (int i = env.events.size() - 1; i >= 0; i--) begin
+      if (env.events[i].code == code && env.events[i].argument == argument) begin
+        env.events.delete(i);
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Write the given number of doorbells to queue 129 and up, each of which raises DB_INVALID_REG
+  task automatic invalid_doorbells(int count);
+    /*verilator no_inline_task*/
+    for (int i = 0; i < count; i++) lite_write(RegDoorbell + 8 * (129 + i % 8), 1);
+  endtask
+
+  // Start a queue operation without waiting, then raise doorbell events while it runs
+  task automatic qcmd_beside_events(int unsigned op, int unsigned qid, int unsigned size, addr_t base,
+                                    bit [31:0] attr, int doorbells);
+    /*verilator no_inline_task*/
+    bit [31:0] status;
+    int polls = 0;
+    lite_write(FwQcmdQid, qid);
+    lite_write(FwQcmdSize, size);
+    lite_write(FwQcmdBase, base[31:0]);
+    lite_write(FwQcmdBase + 4, base[63:32]);
+    lite_write(FwQcmdAttr, attr);
+    lite_write(FwQcmdOp, op);
+    invalid_doorbells(doorbells);
+    do begin
+      lite_read(FwQcmdStatus, status);
+      polls++;
+    end while (status[31] && polls < 2000);
+    if (status[31] || status[3:0] != QstDone)
+      env.fail($sformatf("queue operation %0d on queue %0d: QCMD_STATUS %08h", op, qid, status));
+    fw_poll_events();
+  endtask
+
+  task automatic test_completion_events();
+    /*verilator no_inline_task*/
+    fxn_tb_cmd cmd;
+    int messages;
+    int message_errors;
+    int cq_errors;
+    longint unsigned latency;
+    set_vector(0, 64'hFEE0_0000, 32'h100);
+    set_vector(1, 64'hFEE0_1000, 32'h101);
+    set_vector(2, 64'hFEE0_2000, 32'h102);
+    set_vector(3, 64'hFEE0_3000, 32'h103);
+    host_enable();
+    set_namespace(0, 0, 0, 0, 0, 4096);
+    env.preload_blocks(0, 0, 512);
+    create_cq(1, 64, 1, 1);
+    create_sq(1, 64, 1, 0);
+    create_cq(2, 16, 2, 1);
+    create_sq(2, 64, 2, 0);
+    create_cq(3, 4, 3, 1);
+    create_sq(3, 16, 3, 0);
+
+    env.note("MSI-X write responses 0 to 20 cycles after each message");
+    msix.response_delay_max = 20;
+    for (int i = 0; i < 24; i++) begin
+      io(cmd, 1 + i % 2, OpRead, 1, i, 0, 0, 0, 0);
+      if (i % 4 == 3) begin
+        ring_sq(1);
+        ring_sq(2);
+      end
+    end
+    wait_idle();
+    repeat (400) @(posedge clk);
+    for (int v = 1; v <= 2; v++)
+    if (env.msix_covered[v].size() != 0)
+      env.fail($sformatf("%0d CQEs on vector %0d have no message after them", env.msix_covered[v].size(), v));
+
+    // Fail every message and every CQE write of CQ 2, with completions of the two CQs close together
+    env.note("MSI-X error responses beside CQE write errors");
+    msix.response_delay_max = 3;
+    messages = env.msix_log.size();
+    env.events.delete();
+    msix.error_count = 1000;
+    env.host_write_errors.push_back(make_range(env.cqs[2].base, env.cqs[2].base + 16 * 16));
+    cq_errors = env.lost_completions;
+    for (int round = 0; round < 32; round++) begin
+      io(cmd, 1, OpRead, 1, 32 + round % 64, 0, 0, 0, 0);
+      io(cmd, 2, OpRead, 1, 96 + round % 64, 0, 0, 0, 0);
+      ring_sq(1 + round % 2);
+      ring_sq(2 - round % 2);
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+      fw_poll_events();
+    end
+    for (int i = 0; i < 1000 && env.outstanding.size() > 0; i++) begin
+      repeat (20) @(posedge clk);
+      fw_poll_events();
+    end
+    wait_idle();
+    repeat (400) @(posedge clk);
+    fw_poll_events();
+    lite_expect(FwEvtStatus, 0, 32'h100);
+    env.host_write_errors.delete();
+    message_errors = (msix.error_count < 1000) ? 1000 - msix.error_count : 0;
+    msix.error_count = 0;
+    cq_errors = env.lost_completions - cq_errors;
+    if (cq_errors != 32) env.fail($sformatf("%0d CQE writes of CQ 2 failed, expected 32", cq_errors));
+    if (take_events(EvCqWriteError, 2) != cq_errors)
+      env.fail($sformatf("CQ_WRITE_ERROR raised for fewer or more than the %0d failed CQE writes", cq_errors));
+    if (take_events(EvMsixWriteError, 1) != message_errors)
+      env.fail($sformatf("MSIX_WRITE_ERROR raised for fewer or more than the %0d failed messages", message_errors));
+    if (env.msix_log.size() - messages != message_errors)
+      env.fail("a message after the CQE write errors was not answered with an error");
+    lite_expect(FwEvtStatus, 0, 32'h100);
+    env.note($sformatf("%0d failed messages beside %0d failed CQE writes", message_errors, cq_errors));
+    msix.response_delay_max = 0;
+
+    // Time a Flush on CQ 3, then park one and ring the head doorbell around the next arrival
+    env.note("CQ head doorbell freeing a full CQ as the next completion arrives");
+    lite_gap_max = 0;
+    io(cmd, 3, OpFlush, 1, 0, 0);
+    wait_idle();
+    latency = cmd.done_cycle - cmd.submit_cycle;
+    env.note($sformatf("a Flush on CQ 3 takes %0d cycles to its CQE", latency));
+    for (int offset = 0; offset < 16; offset++) begin
+      longint unsigned start = env.cycle;
+      int seen = 0;
+      env.cqs[3].hold = 1;
+      for (int i = 0; i < 4; i++) io(cmd, 3, OpFlush, 1, 0, 0, 0, 0, i == 3);
+      for (int i = 0; i < 3000 && seen < 3; i++) begin
+        @(posedge clk);
+        seen = 0;
+        foreach (env.cqe_log[e]) if (env.cqe_log[e].cq == 3 && env.cqe_log[e].cycle >= start) seen++;
+      end
+      repeat (100) @(posedge clk);
+      start = env.cycle;
+      io(cmd, 3, OpFlush, 1, 0, 0);
+      while (env.cycle < start + latency - env.host_write_latency - 24 + 2 * offset) @(posedge clk);
+      ring_cq(3, (env.cqs[3].head_rung + 1) % 4);
+      repeat (200) @(posedge clk);
+      env.cqs[3].hold = 0;
+      wait_idle();
+    end
+    lite_gap_max = 3;
+
+    env.note("SQ deletions and queue commands beside doorbell events");
+    for (int i = 0; i < 4; i++) begin
+      create_sq(4, 16, 1, 0);
+      env.events.delete();
+      qcmd_beside_events(QopDeleteSq, 4, 0, 0, 0, i);
+      expect_event(EvSqDeleted, 4);
+      expect_event(EvQcmdDone, {4'(QstDone), 1'b0, 3'(QopDeleteSq), 8'd4});
+      if (take_events(EvDbInvalidReg, 258) + take_events(EvDbInvalidReg, 260) +
+          take_events(EvDbInvalidReg, 262) + take_events(EvDbInvalidReg, 264) != i)
+        env.fail($sformatf("%0d doorbells to queue 129 and up did not raise %0d events", i, i));
+      env.sqs[4].exists = 0;
+    end
+    for (int i = 0; i < 4; i++) begin
+      env.events.delete();
+      qcmd_beside_events(QopCreateCq, 10 + i, 15, env.alloc_pages(1), {8'd1, 5'b0, 1'b1, 18'b0}, i + 1);
+      expect_event(EvQcmdDone, {4'(QstDone), 1'b0, 3'(QopCreateCq), 8'(10 + i)});
+      if (take_events(EvDbInvalidReg, 258) + take_events(EvDbInvalidReg, 260) +
+          take_events(EvDbInvalidReg, 262) + take_events(EvDbInvalidReg, 264) != i + 1)
+        env.fail($sformatf("%0d doorbells to queue 129 and up did not raise as many events", i + 1));
+    end
+    lite_expect(FwEvtStatus, 0, 32'h100);
+    write_read(1, 1, 200, 3);
   endtask
