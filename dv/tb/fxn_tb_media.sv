@@ -105,6 +105,10 @@ module fxn_tb_media
   bit oldest_first;
   int read_jitter;
 
+  // A test may hold the request port low in stretches of 5 to request_stall_max cycles
+  int request_stall_max;
+  longint unsigned request_stall_until;
+
   // Read the order at the first request, not in an initial block, because a new process would
   // shift the random seeds of the processes declared after it and change every run
   function automatic void read_order();
@@ -468,8 +472,11 @@ module fxn_tb_media
           window_bytes -= env.media_shortage_bytes;
         else window_bytes = 0;
       end
+      if (request_stall_max > 0 && env.cycle >= request_stall_until + 8 && $urandom_range(0, 19) == 0)
+        request_stall_until = env.cycle + $urandom_range(5, request_stall_max);
       req_ready <= chance(env.media_ready_percent) &&
-          (env.media_shortage_bytes == 0 || window_bytes < env.media_shortage_bytes);
+          (env.media_shortage_bytes == 0 || window_bytes < env.media_shortage_bytes) &&
+          env.cycle >= request_stall_until;
       wr_tready <= chance(env.media_ready_percent);
     end
   end

@@ -9,6 +9,7 @@
       "transfer_paths": test_transfer_paths();
       "stop_paths": test_stop_paths();
       "completion_events": test_completion_events();
+      "space_paths": test_space_paths();
       default: found = 0;
     endcase
   endtask
@@ -687,4 +688,114 @@
     end
     lite_expect(FwEvtStatus, 0, 32'h100);
     write_read(1, 1, 200, 3);
+  endtask
+
+  // Ranges of one block count spread over a span, for lists whose entries cross lines
+  function automatic void spread_ranges(ref fxn_tb_source_range ranges[$], input longint unsigned first,
+                                        input int count, input int unsigned blocks, input int unsigned step);
+    ranges.delete();
+    for (int i = 0; i < count; i++) ranges.push_back(cvs.source_range(first + step * i, blocks));
+  endfunction
+
+  task automatic test_space_paths();
+    /*verilator no_inline_task*/
+    fxn_tb_source_range ranges[$];
+    fxn_tb_cmd cmd;
+    fxn_tb_cmd zeroes;
+    basic_setup();
+    create_sq(2, 64, 1, 0);
+    create_sq(3, 64, 1, 0);
+    set_namespace(1, 0, 8, 0, 0, 4096);
+    env.namespaces[1].granule_shift = 3;
+    set_protection(1, 3);
+    set_namespace(2, 0, 8, 0, 0, 4096);
+    env.namespaces[2].granule_shift = 3;
+    set_protection(2, 1);
+    env.preload_blocks(0, 0, 2048);
+    preload_pi_tags(1, 0, 512, 16'h5A3C, 80'h77);
+    preload_pi_tags(2, 0, 512, 16'h5A3C, 0);
+
+    env.note("Copy on a Type 3 namespace with the Guard and Application Tag checked at the destination");
+    source_ranges(ranges, 256, '{4, 9, 3});
+    cmd = make_copy(1, 2, 64, ranges, 0, 4'b0000, 4'b0110);
+    cmd.cdw15 = {16'hFFFF, 16'h5A3C};
+    submit_cvs(cmd, StSuccess);
+    wait_idle();
+    cmd = make_io(1, OpRead, 2, 64, 15, 0, 0, 4'b0110);
+    cmd.cdw15 = {16'hFFFF, 16'h5A3C};
+    submit_expect(cmd, StSuccess);
+    wait_idle();
+
+    // Spoil block 2 of range 1, which only the destination check looks at
+    env.note("Copies whose source Guard fails only the destination check, on Type 3 and Type 1");
+    spoil_media_guard(1, 256 + 4 + 3 + 2);
+    cmd = make_copy(1, 2, 128, ranges, 0, 4'b0000, 4'b0100);
+    submit_cvs(cmd, StGuardCheck, 1);
+    wait_idle();
+    spoil_media_guard(2, 256 + 4 + 3 + 2);
+    cmd = make_copy(1, 3, 128, ranges, 0, 4'b0000, 4'b0100);
+    submit_cvs(cmd, StGuardCheck, 1);
+    wait_idle();
+
+    env.note("space commands of three SQs with the media request port stalling");
+    media.request_stall_max = 50;
+    for (int round = 0; round < 3; round++) begin
+      longint unsigned base = 1024 + 256 * round;
+      spread_ranges(ranges, base + 64, 24, 3, 5);
+      submit_cvs(make_blocks(1, OpWriteZeroes, 1, base, 15, round % 2), StSuccess, 0, 0);
+      submit_cvs(make_dsm(1, 1, ranges, 1, 16 * $urandom_range(0, 200)), StSuccess, 0, 0);
+      submit_cvs(make_blocks(3, OpWriteUncorr, 1, base + 32, 3), StSuccess, 0, 0);
+      submit_cvs(make_blocks(3, OpWriteZeroes, 1, base + 40, 7), StSuccess, 0, 0);
+      for (int i = 0; i < 4; i++) begin
+        cmd = make_io(2, OpRead, 2 + i % 2, 16 * i + 64 * round, 7);
+        submit(cmd, 0);
+      end
+      ring_sq(1);
+      ring_sq(2);
+      ring_sq(3);
+      wait_idle();
+    end
+
+    env.note("Copy of 12 ranges in format 1h and deallocates of 64 ranges with the port stalling");
+    spread_ranges(ranges, 1900, 12, 2, 5);
+    cmd = make_copy(1, 1, 1800, ranges, 1);
+    submit_cvs(cmd, StSuccess, 0, 0);
+    spread_ranges(ranges, 1024, 64, 1, 3);
+    cmd = make_dsm(3, 1, ranges, 1, 8);
+    submit_cvs(cmd, StSuccess);
+    ring_sq(1);
+    wait_idle();
+    media.request_stall_max = 0;
+
+    env.note("barrier command submitted as the one before it completes, with Writes between");
+    for (int round = 0; round < 2; round++) begin
+      longint unsigned base = 1600 + 64 * round;
+      zeroes = make_blocks(1, OpWriteZeroes, 1, base, 7);
+      submit_cvs(zeroes, StSuccess);
+      for (int i = 0; i < 3; i++) io(cmd, 2, OpWrite, 1, base + 8 + 4 * i, 3);
+      while (!zeroes.done) @(posedge clk);
+      if (round == 0) submit_cvs(make_blocks(1, OpWriteUncorr, 1, base + 24, 1), StSuccess);
+      else submit_cvs(make_blocks(1, OpVerify, 1, base + 8, 11), StSuccess);
+      wait_idle();
+    end
+
+    // Leave one valid namespace, so that its lock buckets can be all 1024
+    env.note("Writes, Reads and a Copy on a namespace of 1024 lock buckets");
+    set_namespace(1, 0, 8, 0, 0, 4096, 0, 32'hDEAD_BEEF, 0);
+    set_namespace(2, 0, 8, 0, 0, 4096, 0, 32'hDEAD_BEEF, 0);
+    set_buckets(0, 0, 10);
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 6; i++) begin
+        cmd = make_io(1 + i % 2, i % 3 == 2 ? OpRead : OpWrite, 1, 256 * i + 16 * round, 15);
+        submit(cmd, 0);
+        cmd = make_io(2 - i % 2, OpWrite, 1, 256 * i + 16 * round + 8, 15);
+        submit(cmd, 0);
+      end
+      source_ranges(ranges, 16 * round, '{5, 17, 2});
+      submit_cvs(make_copy(3, 1, 1500 + 32 * round, ranges), StSuccess, 0, 0);
+      ring_sq(1);
+      ring_sq(2);
+      ring_sq(3);
+      wait_idle();
+    end
   endtask
