@@ -1436,7 +1436,9 @@ package fxn_tb_pkg;
       if (cmd.partner != null && cmd.partner.done) begin
         fxn_tb_cmd first = (cmd.opcode == OpCompare) ? cmd : cmd.partner;
         fxn_tb_cmd second = (cmd.opcode == OpCompare) ? cmd.partner : cmd;
-        if ((first.status == StSuccess) != (second.status != StFailedFused))
+        // A first half that ended with Missing Fused Command never paired, so its Write was
+        // checked on its own, as when an SQ delete ends the held first before the Write arrives
+        if (first.status != StMissingFused && (first.status == StSuccess) != (second.status != StFailedFused))
           fail($sformatf("%s ended with %s, but its Write %s ended with %s", first.describe(),
                          status_name(first.status), second.describe(), status_name(second.status)));
       end

@@ -10,6 +10,9 @@
       "stop_paths": test_stop_paths();
       "completion_events": test_completion_events();
       "space_paths": test_space_paths();
+      "failure_paths": test_failure_paths();
+      "metadata_formats": test_metadata_formats();
+      "reserve_cut": test_reserve_cut();
       default: found = 0;
     endcase
   endtask
@@ -454,6 +457,8 @@
     /*verilator no_inline_task*/
     fxn_tb_cmd cmd;
     fxn_tb_cmd admin[$];
+    bit [31:0] status;
+    int polls;
     basic_setup();
     env.preload_blocks(0, 0, 256);
 
@@ -514,6 +519,72 @@
     after_disable();
     consumer_enable = 1;
     qcmd(QopCreateCq, 6, 15, env.alloc_pages(1), {8'd1, 5'b0, 1'b1, 18'b0}, QstNotReady);
+
+    host_enable();
+    env.note("controller reset with the event queue full");
+    fw_poll_events();
+    env.events.delete();
+    invalid_doorbells(16);
+    lite_expect(FwEvtStatus, 32'h10, 32'h11F);
+    lite_write(RegCc, 32'h0046_0000);
+    polls = 0;
+    do begin
+      invalid_doorbells(2);
+      lite_read(RegCsts, status);
+      polls++;
+    end while (status[0] && polls < 1000);
+    if (status[0]) env.fail("CSTS.RDY did not clear after CC.EN cleared with the event queue full");
+    lite_expect(FwEvtStatus, 32'h110, 32'h11F);
+    fw_poll_events();
+    if (env.events.size() != 16 || take_events(EvCtrlStopped, 0) != 0 || take_events(EvCtrlCleared, 0) != 0)
+      env.fail("a full event queue took a controller event or lost a doorbell event");
+    env.events.delete();
+    lite_write(FwEvtStatus, 32'h100);
+    lite_expect(FwEvtStatus, 0, 32'h11F);
+
+    env.note("enable and reset with doorbell events raised around them");
+    invalid_doorbells(4);
+    host_enable();
+    invalid_doorbells(4);
+    consumer_enable = 0;
+    lite_write(RegCc, 32'h0046_0000);
+    polls = 0;
+    do begin
+      invalid_doorbells(2);
+      lite_read(RegCsts, status);
+      fw_poll_events();
+      polls++;
+    end while (status[0] && polls < 1000);
+    if (status[0]) env.fail("CSTS.RDY did not clear after CC.EN cleared");
+    fw_poll_events();
+    begin
+      int ready_at = -1;
+      int stopped_at = -1;
+      int cleared_at = -1;
+      int found[3] = '{0, 0, 0};
+      foreach (env.events[i]) begin
+        if (env.events[i].code == EvCtrlReady) begin
+          ready_at = i;
+          found[0]++;
+        end
+        if (env.events[i].code == EvCtrlStopped) begin
+          stopped_at = i;
+          found[1]++;
+        end
+        if (env.events[i].code == EvCtrlCleared) begin
+          cleared_at = i;
+          found[2]++;
+        end
+      end
+      if (found[0] != 1 || found[1] != 1 || found[2] != 1 || !(ready_at < stopped_at && stopped_at < cleared_at))
+        env.fail($sformatf("controller events %0d READY, %0d STOPPED, %0d CLEARED, at %0d, %0d and %0d of the queue",
+                           found[0], found[1], found[2], ready_at, stopped_at, cleared_at));
+    end
+    lite_expect(FwEvtStatus, 0, 32'h100);
+    env.events.delete();
+    consumer_enable = 1;
+    env.sqs[0].exists = 0;
+    env.cqs[0].exists = 0;
 
     env.note("I/O after the resets");
     host_enable();
@@ -798,4 +869,238 @@
       ring_sq(3);
       wait_idle();
     end
+  endtask
+
+  // Fail unless the model allows only the two given statuses
+  function automatic void expect_either(fxn_tb_cmd cmd, bit [14:0] first, bit [14:0] second);
+    foreach (cmd.allowed[i])
+    if (cmd.allowed[i] != first && cmd.allowed[i] != second)
+      env.fail($sformatf("model allows %s for %s, outside what the specification gives", status_name(cmd.allowed[i]),
+                         cmd.describe()));
+  endfunction
+
+  // The model accepts any status of a command with several failures, the specification only
+  // that of its lowest failing block
+  function automatic void expect_final(fxn_tb_cmd cmd, bit [14:0] status);
+    if (!cmd.done || cmd.status != status)
+      env.fail($sformatf("%s ended with %s, the specification gives %s for its lowest failing block",
+                         cmd.describe(), cmd.done ? status_name(cmd.status) : "no completion", status_name(status)));
+  endfunction
+
+  task automatic test_failure_paths();
+    /*verilator no_inline_task*/
+    fxn_tb_cmd cmd;
+    fxn_tb_cmd zeroes;
+    bytes_t old_images[$];
+    int zeroed;
+    basic_setup();
+    for (int q = 2; q <= 8; q++) create_sq(q, 16, 1, 0);
+    set_namespace(1, 0, 0, 0, 0, 4096, 1);
+    set_atomicity(1, 3, 7);
+    set_namespace(2, 0, 8, 0, 0, 4096);
+    set_atomicity(2, 3, 0);
+    set_protection(2, 1);
+    set_namespace(3, 0, 0, 0, 0, 4096);
+    set_atomicity(3, 7, 0);
+    env.preload_blocks(0, 0, 512);
+    env.preload_blocks(1, 0, 512);
+    env.preload_blocks(2, 0, 512);
+    env.preload_blocks(3, 0, 1024);
+
+    env.note("Read piece with an UNRECOVERED_READ response, an uncorrectable block 2 and a deallocated block 5");
+    env.arm_media_fault(1, 16, MediaUnrecoveredRead, MediaRead);
+    env.media_uncorr[env.block_key(1, 18)] = 1;
+    env.media_blocks.delete(env.block_key(1, 21));
+    cmd = make_io(1, OpRead, 2, 16, 7);
+    submit(cmd);
+    wait_idle();
+    expect_final(cmd, StUnrecoveredRead);
+
+    env.note("Write piece with a host read error and a WRITE_FAULT response");
+    env.arm_media_fault(1, 40, MediaWriteFault, MediaWrite);
+    cmd = make_io(1, OpWrite, 2, 40, 7);
+    env.host_read_errors.push_back(make_range(cmd.data_address(3 * 512), cmd.data_address(3 * 512) + 64, -1, 1));
+    submit(cmd);
+    expect_either(cmd, StDataTransfer, StWriteFault);
+    wait_idle();
+    env.host_read_errors.delete();
+    env.media_fault_ns.delete();
+    env.media_fault_lba.delete();
+    env.media_fault_status.delete();
+    env.media_fault_op.delete();
+
+    env.note("Compare piece with a difference in block 3 and an uncorrectable block 1");
+    cmd = compare_media(1, 2, 64, 7);
+    flip_byte(cmd, 3, 17);
+    env.media_uncorr[env.block_key(1, 65)] = 1;
+    submit(cmd);
+    wait_idle();
+    expect_final(cmd, StUnrecoveredRead);
+
+    env.note("64 single-block Writes on eight SQs answered together");
+    env.media_write_latency = 200;
+    for (int i = 0; i < 64; i++) io(cmd, 1 + i % 8, OpWrite, 1, 128 + i, 0, 0, 0, 0);
+    for (int q = 1; q <= 8; q++) ring_sq(q);
+    wait_idle();
+
+    env.note("Reads of 16 to 64 KiB while the media read stream has gaps");
+    env.media_ready_percent = 40;
+    for (int i = 0; i < 6; i++) io(cmd, 1 + i % 2, OpRead, 4, 128 * i, 32 * (i % 4) + 31);
+    wait_idle();
+    env.media_ready_percent = 100;
+
+    // Empty the Hard bucket with the first 4 KiB piece, so that the next pieces wait for tokens
+    env.note("Write Zeroes with PRACT cut by an SQ delete while its next pieces wait for tokens");
+    set_rate(2, 1, 16, 16, 256, 0);
+    for (int b = 0; b < 64; b++) old_images.push_back(env.media_block(2, 256 + b));
+    zeroes = make_blocks(8, OpWriteZeroes, 3, 256, 63, 0, 4'b1000);
+    zeroes.cdw15 = {16'h0, 16'h0ABC};
+    zeroes.cdw14 = 256;
+    submit(zeroes);
+    zeroes.allowed = '{StAbortSqDeletion};
+    repeat (1500) @(posedge clk);
+    delete_sq(8);
+    expect_event(EvSqDeleted, 8);
+    wait_idle();
+    zeroed = 0;
+    for (int b = 0; b < 64; b++) begin
+      bytes_t now = env.media_block(2, 256 + b);
+      if (env.same_bytes(now, cvs.zero_image(zeroes, b)) && zeroed == b) zeroed++;
+      else if (!env.same_bytes(now, old_images[b]))
+        env.fail($sformatf("block %0d of the cut Write Zeroes holds neither its old data nor a zero run from its first block",
+                           256 + b));
+    end
+    env.note($sformatf("the cut Write Zeroes zeroed its first %0d blocks", zeroed));
+    if (zeroed == 0 || zeroed == 64) env.fail($sformatf("the cut Write Zeroes zeroed %0d of 64 blocks, expected its issued pieces only", zeroed));
+    set_rate(2, 0, 16, 16, 0, 0);
+
+    env.note("the tenant's next Write Zeroes with PRACT");
+    zeroes = make_blocks(1, OpWriteZeroes, 3, 384, 15, 0, 4'b1000);
+    zeroes.cdw15 = {16'h0, 16'h0DEF};
+    zeroes.cdw14 = 384;
+    submit_cvs(zeroes, StSuccess);
+    wait_idle();
+  endtask
+
+  // Check PI as far as the type allows: Guard and Application Tag, and the Reference Tag but for Type 3
+  function automatic bit [2:0] format_checks(fxn_tb_namespace space);
+    return (space.pi_type == 0) ? 3'b000 : (space.pi_type == 3) ? 3'b110 : 3'b111;
+  endfunction
+
+  task automatic test_metadata_formats();
+    /*verilator no_inline_task*/
+    int unsigned md_sizes[6] = '{8, 16, 24, 40, 56, 64};
+    fxn_tb_cmd writes[$];
+    fxn_tb_cmd cmd;
+    int unsigned count = 0;
+    basic_setup();
+    foreach (md_sizes[m]) begin
+      for (int lba4k = 0; lba4k < 2; lba4k++) begin
+        for (int extended = 0; extended < 2; extended++) begin
+          int unsigned index = count + 1;
+          int unsigned pi_type = index % 4;
+          bit guard32 = md_sizes[m] >= 16 && index % 3 == 0 && pi_type != 0;
+          set_namespace(index, lba4k, md_sizes[m], extended, 0, 1024);
+          env.namespaces[index].granule_shift = lba4k ? 2 : 4;
+          if (pi_type != 0) set_protection(index, pi_type, guard32);
+          else write_namespace(index);
+          env.note($sformatf("namespace %0d: %0d + %0d B %s, Type %0d%s", index + 1, lba4k ? 4096 : 512,
+                             md_sizes[m], extended ? "extended" : "separate", pi_type, guard32 ? ", 32b Guard" : ""));
+          count++;
+        end
+      end
+    end
+
+    for (int round = 0; round < 2; round++) begin
+      env.note($sformatf("round %0d: a Write on every format at a random offset in a 64-byte line", round));
+      writes.delete();
+      for (int unsigned n = 1; n <= count; n++) begin
+        fxn_tb_namespace space = env.namespaces[n];
+        int unsigned nlb = space.lba4k ? $urandom_range(0, 7) : $urandom_range(0, 15);
+        bit pract = space.pi_type != 0 && $urandom_range(0, 1);
+        cmd = pi_io(OpWrite, n + 1, 64 * round + $urandom_range(0, 31), nlb, {pract, pract ? 3'b000 : format_checks(space)},
+                    16'h5A3C + 16'(n), 4 * $urandom_range(0, 15));
+        if (space.pi_type != 0 && !pract) env.host_valid_pi(cmd);
+        submit_expect(cmd, StSuccess, n == count);
+        writes.push_back(cmd);
+      end
+      wait_idle();
+
+      env.note($sformatf("round %0d: each Write read back and compared", round));
+      foreach (writes[i]) begin
+        fxn_tb_namespace space = env.namespaces[writes[i].ns_index];
+        bit pract = space.pi_type != 0 && $urandom_range(0, 1);
+        cmd = pi_io(OpRead, writes[i].nsid, writes[i].slba, writes[i].nlb, {pract, format_checks(space)},
+                    writes[i].cdw15[15:0], 4 * $urandom_range(0, 15));
+        submit_expect(cmd, StSuccess, 0);
+        cmd = compare_of(writes[i]);
+        submit_expect(cmd, StSuccess, i == writes.size() - 1);
+      end
+      wait_idle();
+    end
+  endtask
+
+  // Delete SQ 2 a given number of cycles after the doorbell that makes its fused Write fetchable
+  task automatic reserve_delete_round(int unsigned offset, longint unsigned slba);
+    /*verilator no_inline_task*/
+    fxn_tb_cmd slow;
+    fxn_tb_cmd first;
+    fxn_tb_cmd second;
+    fxn_tb_cmd round[3];
+    bit [31:0] status;
+    int polls = 0;
+    create_sq(2, 16, 1, 0);
+    slow = make_io(2, OpRead, 1, slba, 0);
+    submit(slow, 0);
+    first = compare_media(2, 1, slba + 8, 0);
+    first.fuse = 2'b01;
+    second = make_io(2, OpWrite, 1, slba + 8, 0);
+    second.fuse = 2'b10;
+    submit(first, 0);
+    submit(second, 0);
+    round = '{slow, first, second};
+    foreach (round[i]) begin
+      round[i].may_vanish = 1;
+      round[i].allow(StAbortSqDeletion);
+    end
+    first.allow(StMissingFused);
+    second.allow(StMissingFused);
+    lite_write(FwQcmdQid, 2);
+    ring_sq(2);
+    repeat (offset) @(posedge clk);
+    lite_write(FwQcmdOp, QopDeleteSq);
+    do begin
+      lite_read(FwQcmdStatus, status);
+      polls++;
+    end while (status[31] && polls < 4000);
+    if (status[31] || status[3:0] != QstDone) env.fail($sformatf("SQ 2 delete ended with QCMD_STATUS %08h", status));
+    expect_event(EvSqDeleted, 2);
+    expect_event(EvQcmdDone, {4'(QstDone), 1'b0, 3'(QopDeleteSq), 8'd2});
+    env.sqs[2].exists = 0;
+    wait_idle();
+    foreach (round[i]) if (!round[i].done) env.outstanding.delete(env.command_key(2, round[i].cid));
+    env.note($sformatf("delete %0d cycles after the doorbell: Read %s, Compare %s, Write %s", offset,
+                       slow.done ? status_name(slow.status) : "dropped", first.done ? status_name(first.status) : "dropped",
+                       second.done ? status_name(second.status) : "dropped"));
+  endtask
+
+  task automatic test_reserve_cut();
+    /*verilator no_inline_task*/
+    fxn_tb_cmd slow;
+    fxn_tb_cmd first;
+    fxn_tb_cmd second;
+    basic_setup(0, 0, 0, 128);
+    env.preload_blocks(0, 0, 512);
+    set_tenant(0, 2);
+    set_arbitration(0, 0, 0, 0);
+    env.media_read_latency = 1500;
+
+    env.note("SQ deleted around the fetch of a second half from the reserve slot");
+    for (int offset = 76; offset <= 96; offset++) reserve_delete_round(offset, 16 * (offset - 76));
+
+    env.note("the reserve slot after the deletions");
+    reserve_pair(1, 400, slow, first, second);
+    wait_idle();
+    if (!second.done || second.status != StSuccess) env.fail("the second half was not fetched from the reserve slot");
+    set_tenant(0, 16);
   endtask
