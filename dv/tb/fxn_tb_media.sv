@@ -109,6 +109,10 @@ module fxn_tb_media
   int request_stall_max;
   longint unsigned request_stall_until;
 
+  // A test may keep the drain acknowledge high for drain_ack_hold cycles after the request falls
+  int drain_ack_hold;
+  longint unsigned ack_release_at;
+
   // Read the order at the first request, not in an initial block, because a new process would
   // shift the random seeds of the processes declared after it and change every run
   function automatic void read_order();
@@ -370,6 +374,7 @@ module fxn_tb_media
       drain_seen = 0;
       draining = 1;
       packet_cut = 0;
+      ack_release_at = 0;
     end else begin
       // Answer the drain handshake
       if (drain_port) begin
@@ -380,11 +385,17 @@ module fxn_tb_media
         end
         if (!drain_req && drain_seen && !drain_ack) drain_seen = 0;
         if (drain_seen && !drain_ack && drain_done()) drain_ack <= 1;
+        if (drain_req && drain_ack && ack_release_at != 0)
+          env.fail("med_drain_req raised again while med_drain_ack was still high");
         if (!drain_req && drain_ack) begin
-          drain_ack <= 0;
-          drain_seen = 0;
-          draining = 0;
-          env.note($sformatf("media drain %0d ended, %0d old requests dropped so far", drains, drain_dropped));
+          if (ack_release_at == 0) ack_release_at = env.cycle + drain_ack_hold;
+          if (env.cycle >= ack_release_at) begin
+            drain_ack <= 0;
+            drain_seen = 0;
+            draining = 0;
+            ack_release_at = 0;
+            env.note($sformatf("media drain %0d ended, %0d old requests dropped so far", drains, drain_dropped));
+          end
         end
       end else draining = 0;
 

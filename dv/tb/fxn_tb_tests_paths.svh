@@ -13,6 +13,8 @@
       "failure_paths": test_failure_paths();
       "metadata_formats": test_metadata_formats();
       "reserve_cut": test_reserve_cut();
+      "barrier_replay": test_barrier_replay();
+      "drain_ack_hold": test_drain_ack_hold();
       default: found = 0;
     endcase
   endtask
@@ -612,9 +614,16 @@
     for (int i = 0; i < count; i++) lite_write(RegDoorbell + 8 * (129 + i % 8), 1);
   endtask
 
+  // Write the given number of SQ 1 tail doorbells past its 64 entries, each of which the queue
+  // pipelines refuse with DB_INVALID_VALUE
+  task automatic oversized_doorbells(int count);
+    /*verilator no_inline_task*/
+    for (int i = 0; i < count; i++) lite_write(RegDoorbell + 8, 100 + i);
+  endtask
+
   // Start a queue operation without waiting, then raise doorbell events while it runs
   task automatic qcmd_beside_events(int unsigned op, int unsigned qid, int unsigned size, addr_t base,
-                                    bit [31:0] attr, int doorbells);
+                                    bit [31:0] attr, int doorbells, bit checked = 0);
     /*verilator no_inline_task*/
     bit [31:0] status;
     int polls = 0;
@@ -624,7 +633,8 @@
     lite_write(FwQcmdBase + 4, base[63:32]);
     lite_write(FwQcmdAttr, attr);
     lite_write(FwQcmdOp, op);
-    invalid_doorbells(doorbells);
+    if (checked) oversized_doorbells(doorbells);
+    else invalid_doorbells(doorbells);
     do begin
       lite_read(FwQcmdStatus, status);
       polls++;
@@ -738,15 +748,14 @@
     lite_gap_max = 3;
 
     env.note("SQ deletions and queue commands beside doorbell events");
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < 8; i++) begin
       create_sq(4, 16, 1, 0);
       env.events.delete();
-      qcmd_beside_events(QopDeleteSq, 4, 0, 0, 0, i);
+      qcmd_beside_events(QopDeleteSq, 4, 0, 0, 0, i, 1);
       expect_event(EvSqDeleted, 4);
       expect_event(EvQcmdDone, {4'(QstDone), 1'b0, 3'(QopDeleteSq), 8'd4});
-      if (take_events(EvDbInvalidReg, 258) + take_events(EvDbInvalidReg, 260) +
-          take_events(EvDbInvalidReg, 262) + take_events(EvDbInvalidReg, 264) != i)
-        env.fail($sformatf("%0d doorbells to queue 129 and up did not raise %0d events", i, i));
+      if (take_events(EvDbInvalidValue, 2) != i)
+        env.fail($sformatf("%0d SQ 1 doorbells past its entries did not raise as many events", i));
       env.sqs[4].exists = 0;
     end
     for (int i = 0; i < 4; i++) begin
@@ -1103,4 +1112,109 @@
     wait_idle();
     if (!second.done || second.status != StSuccess) env.fail("the second half was not fetched from the reserve slot");
     set_tenant(0, 16);
+  endtask
+
+  // Wait for the next media request of an operation and return its tag
+  task automatic wait_media_request(int unsigned op, output int tag, output longint unsigned at);
+    /*verilator no_inline_task*/
+    longint unsigned limit = env.cycle + 20000;
+    tag = -1;
+    while (env.cycle < limit) begin
+      @(posedge clk);
+      if (med_req_valid && med_req_ready && med_req_op == 4'(op)) begin
+        tag = med_req_tag;
+        at = env.cycle;
+        return;
+      end
+    end
+    env.fail($sformatf("no media request of operation %0d within 20,000 cycles", op));
+  endtask
+
+  task automatic test_barrier_replay();
+    /*verilator no_inline_task*/
+    fxn_tb_cmd zeroes;
+    fxn_tb_cmd held;
+    fxn_tb_cmd late;
+    int tag;
+    longint unsigned start;
+    longint unsigned at;
+    longint unsigned lead;
+    basic_setup();
+    set_atomicity(0, 3, 0);
+    env.preload_blocks(0, 0, 1024);
+    create_sq(2, 64, 1, 0);
+    lite_gap_max = 0;
+
+    env.note("time from the doorbell of a lone Write to its media request");
+    late = make_io(2, OpWrite, 1, 8, 3);
+    submit(late, 0);
+    start = env.cycle;
+    ring_sq(2);
+    wait_media_request(MediaWrite, tag, at);
+    lead = at - start;
+    wait_idle();
+    env.note($sformatf("a lone Write reaches the media %0d cycles after its doorbell", lead));
+
+    // Hold one Write behind the barrier, then ring a second one so that it reaches the lock gate
+    // in the cycles around the barrier's fall
+    for (int offset = -16; offset <= 14; offset += 2) begin
+      longint unsigned base = 64 + 32 * (offset + 16);
+      longint unsigned fall;
+      zeroes = make_blocks(1, OpWriteZeroes, 1, base, 7);
+      submit_cvs(zeroes, StSuccess);
+      wait_media_request(MediaWriteZeroes, tag, at);
+      fall = at + env.media_write_latency;
+      held = make_io(1, OpWrite, 1, base + 16, 3);
+      submit(held);
+      late = make_io(2, OpWrite, 1, base + 18, 3);
+      submit(late, 0);
+      while (longint'(env.cycle + lead) < longint'(fall) + offset) @(posedge clk);
+      ring_sq(2);
+      wait_idle();
+    end
+    lite_gap_max = 3;
+  endtask
+
+  // Reset the instance again in the cycles after its drain request falls, while the backend
+  // still holds its acknowledge high
+  task automatic test_drain_ack_hold();
+    /*verilator no_inline_task*/
+    fxn_tb_cmd cmd;
+    fxn_tb_cmd writes[$];
+    longint unsigned limit;
+    if (!MediaDrainPort) env.fail("built without FXN_MEDIA_DRAIN, so the backend can't run on through an instance reset");
+    basic_setup();
+    set_namespace(1, 1, 8, 0, 0, 4096);
+    env.preload_blocks(0, 0, 512);
+    media.drain_ack_hold = 20;
+    env.media_drain_delay = 300;
+    for (int round = 0; round < 4; round++) begin
+      env.note($sformatf("round %0d: reset, then a second reset %0d cycles after med_drain_req falls", round, 3 * round));
+      writes.delete();
+      for (int i = 0; i < 8; i++) begin
+        cmd = make_io(1, i % 2 ? OpRead : OpWrite, 1, 8 * i + 64 * round, 7);
+        submit(cmd, i % 4 == 3);
+        if (cmd.opcode == OpWrite) writes.push_back(cmd);
+      end
+      repeat (300) @(posedge clk);
+      consumer_enable = 0;
+      admin_serve = 0;
+      instance_reset();
+      release_with_read();
+      limit = env.cycle + 20000;
+      while (!med_drain_req && env.cycle < limit) @(posedge clk);
+      while (med_drain_req && env.cycle < limit) @(posedge clk);
+      if (med_drain_req || !med_drain_ack) env.fail("the drain did not end with the acknowledge still high");
+      repeat (3 * round) @(posedge clk);
+      instance_reset(2 + round);
+      release_with_read();
+      limit = env.cycle + 20000;
+      while (media.draining && env.cycle < limit) @(posedge clk);
+      if (media.draining) env.fail("the drain after the second reset did not end");
+      setup_after_reset(1000 * (round + 1));
+      expect_old_or_new(writes, "reset with the acknowledge held");
+      write_read(1, 1, 300 + 16 * round, 7);
+    end
+    media.drain_ack_hold = 0;
+    env.media_drain_delay = 0;
   endtask

@@ -594,3 +594,16 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     higher than a two-core machine would give, but how much was not measured. The
     tests have not been shortened, and `hard_bytes` and `hard_commands` still drain
     their queues after each window (issue 28).
+45. The tests of the group Rarely taken paths in `doc/verification.rst` were
+    written for lines and branches that the coverage list left unhit. Each has
+    passed in the simulator and on its Verilator model, but no `make coverage` run
+    has included them, so which of their points they reach is not measured. The
+    parked-completion sweep of `completion_events`, `reserve_cut` and
+    `barrier_replay` step a doorbell or a delete over a window of cycles to meet an
+    event inside the block, and a change of the block's latencies can move that
+    event out of the window without any test failing.
+46. The reference model accepts the status of any failure that a command meets,
+    not only that of its lowest failing block, when one command meets several (an
+    uncorrectable and a deallocated block of one Read under DULBE, or an
+    uncorrectable block and a compare difference). `failure_paths` checks the
+    lowest block's status itself for the pieces it sends, and no other test does.
