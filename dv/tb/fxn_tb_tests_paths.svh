@@ -15,6 +15,7 @@
       "reserve_cut": test_reserve_cut();
       "barrier_replay": test_barrier_replay();
       "drain_ack_hold": test_drain_ack_hold();
+      "queue_paths": test_queue_paths();
       default: found = 0;
     endcase
   endtask
@@ -1217,4 +1218,98 @@
     end
     media.drain_ack_hold = 0;
     env.media_drain_delay = 0;
+  endtask
+
+  // Delete SQ 1 a given number of cycles after the doorbell of its Reads, while Reads of SQ 2
+  // wait in the namespace queue behind an admission window of one piece
+  task automatic delete_while_enqueued(int unsigned offset, longint unsigned slba);
+    /*verilator no_inline_task*/
+    fxn_tb_cmd doomed[$];
+    fxn_tb_cmd kept[$];
+    fxn_tb_cmd cmd;
+    bit [31:0] status;
+    int polls = 0;
+    for (int i = 0; i < 6; i++) begin
+      io(cmd, 2, OpRead, 1, slba + 8 * i, 7);
+      kept.push_back(cmd);
+    end
+    repeat (200) @(posedge clk);
+    for (int i = 0; i < 16; i++) begin
+      cmd = make_io(1, OpRead, 1, slba + 64 + i, 0);
+      submit(cmd, 0);
+      cmd.may_vanish = 1;
+      cmd.allow(StAbortSqDeletion);
+      doomed.push_back(cmd);
+    end
+    lite_write(FwQcmdQid, 1);
+    ring_sq(1);
+    repeat (offset) @(posedge clk);
+    lite_write(FwQcmdOp, QopDeleteSq);
+    do begin
+      lite_read(FwQcmdStatus, status);
+      polls++;
+    end while (status[31] && polls < 4000);
+    if (status[31] || status[3:0] != QstDone) env.fail($sformatf("SQ 1 delete ended with QCMD_STATUS %08h", status));
+    expect_event(EvSqDeleted, 1);
+    expect_event(EvQcmdDone, {4'(QstDone), 1'b0, 3'(QopDeleteSq), 8'd1});
+    env.sqs[1].exists = 0;
+    wait_idle();
+    foreach (doomed[i]) if (!doomed[i].done) env.outstanding.delete(env.command_key(1, doomed[i].cid));
+    foreach (kept[i]) if (kept[i].status != StSuccess) env.fail($sformatf("%s of SQ 2 did not succeed", kept[i].describe()));
+    begin
+      int aborted = 0;
+      int ran = 0;
+      foreach (doomed[i]) begin
+        if (doomed[i].done && doomed[i].status == StAbortSqDeletion) aborted++;
+        else if (doomed[i].done) ran++;
+      end
+      env.note($sformatf("delete %0d cycles after the doorbell: %0d Reads of SQ 1 aborted, %0d ran, %0d dropped", offset,
+                         aborted, ran, 16 - aborted - ran));
+    end
+    create_sq(1, 64, 1, 0);
+    env.sqs[1].next_cid = 100 * offset;
+  endtask
+
+  task automatic test_queue_paths();
+    /*verilator no_inline_task*/
+    fxn_tb_source_range ranges[$];
+    fxn_tb_cmd cmd;
+    basic_setup();
+    set_atomicity(0, 3, 0);
+    create_sq(2, 64, 1, 0);
+    env.preload_blocks(0, 0, 4096);
+
+    env.note("SQ 1 deleted while its fetched Reads join a namespace queue that holds SQ 2's Reads");
+    lite_write(FwAdmitWindow, 4096);
+    env.media_read_latency = 600;
+    for (int offset = 44; offset <= 86; offset += 6) delete_while_enqueued(offset, 25 * (offset - 44));
+    lite_write(FwAdmitWindow, 32'h0010_0000);
+    env.media_read_latency = 100;
+
+    // Command limits whose shares of a command do not divide evenly over its pieces
+    env.note("Reads of 200 and 300 blocks and a Copy of 5, 7 and 11 blocks under a command limit");
+    set_atomicity(0, 7, 0);
+    set_rate(0, 0, 16, 24, 0, 40000);
+    io(cmd, 1, OpRead, 1, 1024, 199);
+    io(cmd, 2, OpRead, 1, 1536, 299);
+    source_ranges(ranges, 2048, '{5, 7, 11});
+    submit_cvs(make_copy(1, 1, 2304, ranges), StSuccess);
+    io(cmd, 2, OpWrite, 1, 2560, 199);
+    wait_idle();
+    set_rate(0, 0, 16, 16, 0, 0);
+
+    env.note("admin entries fetched while I/O holds all but 8 of the 512 command slots");
+    for (int q = 3; q <= 8; q++) create_sq(q, 128, 1, 0);
+    set_tenant(0, 1023);
+    env.media_read_latency = 6000;
+    for (int i = 0; i < 504; i++) begin
+      cmd = make_io(1 + i % 8, OpRead, 1, i, 0);
+      submit(cmd, 0);
+    end
+    for (int q = 1; q <= 8; q++) ring_sq(q);
+    repeat (1500) @(posedge clk);
+    for (int i = 0; i < 12; i++) admin_command(8'h06, i == 11);
+    wait_idle(60000);
+    env.media_read_latency = 100;
+    set_tenant(0, 16);
   endtask
