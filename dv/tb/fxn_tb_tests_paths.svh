@@ -16,6 +16,7 @@
       "barrier_replay": test_barrier_replay();
       "drain_ack_hold": test_drain_ack_hold();
       "queue_paths": test_queue_paths();
+      "compare_crowd": test_compare_crowd();
       default: found = 0;
     endcase
   endtask
@@ -1311,5 +1312,58 @@
     for (int i = 0; i < 12; i++) admin_command(8'h06, i == 11);
     wait_idle(60000);
     env.media_read_latency = 100;
+    set_tenant(0, 16);
+  endtask
+
+  // Many one-block Compares, fused pairs and Reads at once on four SQs and four namespaces,
+  // with media reads that land 20 cycles after their request
+  task automatic test_compare_crowd();
+    /*verilator no_inline_task*/
+    fxn_tb_cmd first;
+    fxn_tb_cmd second;
+    fxn_tb_cmd cmd;
+    basic_setup();
+    for (int q = 2; q <= 4; q++) create_sq(q, 64, 1, 0);
+    set_tenant(0, 64);
+    set_namespace(1, 0, 8, 0, 0, 4096);
+    set_namespace(2, 1, 0, 0, 0, 4096);
+    set_namespace(3, 0, 8, 1, 0, 4096);
+    set_protection(3, 1);
+    for (int n = 0; n < 4; n++) begin
+      set_atomicity(n, 3, 0, 0, 0, 0, 7);
+      env.preload_blocks(n, 0, 1024);
+    end
+    env.preload_pi_blocks(3, 0, 1024);
+    for (int round = 0; round < 4; round++) begin
+      env.note($sformatf("round %0d: 48 Compares, fused pairs and Reads on four namespaces", round));
+      for (int i = 0; i < 48; i++) begin
+        int unsigned sqid = 1 + i % 4;
+        int unsigned nsid = 1 + (i / 4) % 4;
+        longint unsigned slba = 256 * round + 4 * i;
+        case (i % 3)
+          0: begin
+            cmd = compare_media(sqid, nsid, slba, 0);
+            if (i % 2) flip_byte(cmd, 0, 5);
+            submit(cmd, 0);
+          end
+          1: begin
+            first = compare_media(sqid, nsid, slba, 0);
+            first.fuse = 2'b01;
+            if (i % 4 == 1) flip_byte(first, 0, 9);
+            second = make_io(sqid, OpWrite, nsid, slba, 0);
+            second.fuse = 2'b10;
+            if (env.namespaces[nsid-1].pi_type != 0) env.host_valid_pi(second);
+            submit(first, 0);
+            submit(second, 0);
+          end
+          default: begin
+            cmd = make_io(sqid, OpRead, nsid, slba, 1);
+            submit(cmd, 0);
+          end
+        endcase
+      end
+      for (int q = 1; q <= 4; q++) ring_sq(q);
+      wait_idle();
+    end
     set_tenant(0, 16);
   endtask
