@@ -948,6 +948,24 @@
     wait_idle();
     expect_final(cmd, StUnrecoveredRead);
 
+    // Give host writes a long response latency, so that the media failure is recorded first
+    env.host_write_latency = 200;
+    for (int order = 0; order < 2; order++) begin
+      int unsigned bad_block = order ? 1 : 6;
+      int unsigned written_block = order ? 6 : 1;
+      env.note($sformatf("Read piece with an uncorrectable block %0d and a host write error on block %0d",
+                         bad_block, written_block));
+      env.media_uncorr[env.block_key(1, 200 + 8 * order + bad_block)] = 1;
+      cmd = make_io(1, OpRead, 2, 200 + 8 * order, 7);
+      env.host_write_errors.push_back(make_range(cmd.data_address(512 * written_block),
+                                                 cmd.data_address(512 * written_block) + 64, -1, 1));
+      submit(cmd);
+      expect_either(cmd, StDataTransfer, StUnrecoveredRead);
+      wait_idle();
+      env.host_write_errors.delete();
+    end
+    env.host_write_latency = 60;
+
     env.note("64 single-block Writes on eight SQs answered together");
     env.media_write_latency = 200;
     for (int i = 0; i < 64; i++) io(cmd, 1 + i % 8, OpWrite, 1, 128 + i, 0, 0, 0, 0);
