@@ -1228,6 +1228,16 @@
       repeat (3 * round) @(posedge clk);
       instance_reset(2 + round);
       release_with_read();
+
+      // Start queue commands right after the release, the first with the reset QCMD_QID of 0
+      if (round == 0) begin
+        bit [31:0] status;
+        lite_write(FwQcmdOp, QopCreateCq);
+        do lite_read(FwQcmdStatus, status); while (status[31]);
+        if (status[3:0] != QstBadQid) env.fail($sformatf("QCMD_STATUS %08h after a create of queue 0 at release", status));
+        expect_event(EvQcmdDone, {4'(QstBadQid), 1'b0, 3'(QopCreateCq), 8'd0});
+        qcmd(QopCreateCq, 7, 15, env.alloc_pages(1), {8'd1, 5'b0, 1'b1, 18'b0}, QstNotReady);
+      end
       limit = env.cycle + 20000;
       while (media.draining && env.cycle < limit) @(posedge clk);
       if (media.draining) env.fail("the drain after the second reset did not end");
