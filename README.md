@@ -607,3 +607,16 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     uncorrectable and a deallocated block of one Read under DULBE, or an
     uncorrectable block and a compare difference). `failure_paths` checks the
     lowest block's status itself for the pieces it sends, and no other test does.
+47. A Read piece with an uncorrectable block 6 and a host write error on the data
+    of block 1 ends with Unrecovered Read Error, not with the Data Transfer Error
+    of the lower block (`failure_paths`). Errors during data transfer in
+    `doc/interface.rst` orders failures by piece, and gives no order between a host
+    write error and a media failure in one piece, so the test accepts either.
+48. The rate limiter's cost stage clamps a piece cost that does not fit its
+    register, which Sharing in `doc/interface.rst` does not mention. Worked from
+    that section (a cost of the byte charge times 2^20 / RATE_BW, kept in 1/256
+    cycle, in a 32-bit register), a 64 KiB Read piece reaches the clamp once
+    RATE_BW is 4,096 or less, and a Write piece at a higher RATE_BW by its WRBWR, so
+    namespaces at such limits may not share a backend shortage in proportion to
+    their limits. No test runs there, because a sharing run at such limits takes
+    millions of cycles.
