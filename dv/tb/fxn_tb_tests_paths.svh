@@ -17,6 +17,7 @@
       "drain_ack_hold": test_drain_ack_hold();
       "queue_paths": test_queue_paths();
       "compare_crowd": test_compare_crowd();
+      "guard_abort_race": test_guard_abort_race();
       default: found = 0;
     endcase
   endtask
@@ -1389,6 +1390,38 @@
             submit(cmd, 0);
           end
         endcase
+      end
+      for (int q = 1; q <= 4; q++) ring_sq(q);
+      wait_idle();
+    end
+    set_tenant(0, 16);
+  endtask
+
+  // Writes that fail their Guard check on the media write stream, answered by the media a cycle
+  // after their last beat, while many other pieces end beside them
+  task automatic test_guard_abort_race();
+    /*verilator no_inline_task*/
+    fxn_tb_cmd cmd;
+    basic_setup();
+    for (int q = 2; q <= 4; q++) create_sq(q, 64, 1, 0);
+    set_tenant(0, 64);
+    set_namespace(1, 0, 8, 0, 0, 4096);
+    set_atomicity(1, 3, 0);
+    set_protection(1, 1);
+    env.preload_blocks(0, 0, 1024);
+    env.preload_pi_blocks(1, 0, 1024);
+    env.media_write_latency = 1;
+    for (int round = 0; round < 6; round++) begin
+      env.note($sformatf("round %0d: four Writes with a spoiled Guard beside 12 Reads and Writes", round));
+      for (int w = 0; w < 4; w++) begin
+        int unsigned block = (2 * w + round) % 8;
+        cmd = pi_io(OpWrite, 2, 512 + 64 * round + 16 * w, 7, 4'b0100);
+        env.host_valid_pi(cmd);
+        env.host_set_pi(cmd, block, cmd.cdw15[15:0], 80'(cmd.slba + block), 1);
+        submit_expect(cmd, StGuardCheck, 0);
+      end
+      for (int i = 0; i < 12; i++) begin
+        io(cmd, 2 + i % 3, i % 2 ? OpRead : OpWrite, 1, 64 * round + 4 * i, 3, 0, 0, 0);
       end
       for (int q = 1; q <= 4; q++) ring_sq(q);
       wait_idle();
