@@ -1252,7 +1252,9 @@ Compare's media blocks are checked as the Compare's PRCHK asks, and after a matc
 the Write's blocks reach the media with PI generated from the Write's own CDW15
 application tag and reference tag fields, as for a Write with PRACT set, so a later
 Read returns the Write's data with that PI. The pair's statuses, locks and charge
-are those of any fused pair.
+are those of any fused pair. A pair that an SQ delete, a controller reset or a
+shutdown aborts or cuts is stopped as one command, so both of its CQEs carry
+Command Aborted due to SQ Deletion.
 
 .. list-table::
    :header-rows: 1

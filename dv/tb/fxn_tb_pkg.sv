@@ -1437,8 +1437,11 @@ package fxn_tb_pkg;
         fxn_tb_cmd first = (cmd.opcode == OpCompare) ? cmd : cmd.partner;
         fxn_tb_cmd second = (cmd.opcode == OpCompare) ? cmd.partner : cmd;
         // A first half that ended with Missing Fused Command never paired, so its Write was
-        // checked on its own, as when an SQ delete ends the held first before the Write arrives
-        if (first.status != StMissingFused && (first.status == StSuccess) != (second.status != StFailedFused))
+        // checked on its own, as when an SQ delete ends the held first before the Write arrives.
+        // A pair stopped as one command ends with SQ Deletion in both halves.
+        bit both_stopped = first.status == StAbortSqDeletion && second.status == StAbortSqDeletion;
+        if (first.status != StMissingFused && !both_stopped &&
+            (first.status == StSuccess) != (second.status != StFailedFused))
           fail($sformatf("%s ended with %s, but its Write %s ended with %s", first.describe(),
                          status_name(first.status), second.describe(), status_name(second.status)));
       end
