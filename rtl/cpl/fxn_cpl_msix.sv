@@ -138,7 +138,23 @@ module fxn_cpl_msix
     end
   end
 
-  assign msix_pending = owed & ~sendable;
+  // Report pending bits and idle from last cycle's mask, so that no path runs from the mask
+  // inputs to an output. The sender itself follows the live mask. The idle flag also counts
+  // the vectors that fall due this cycle, because they are owed from the next.
+  logic [NUM_VEC-1:0] sendable_q;
+  logic none_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sendable_q  <= '0;
+      none_owed_q <= 1'b1;
+    end else begin
+      sendable_q  <= sendable;
+      none_owed_q <= ((owed & sendable) == '0) && (due == '0);
+    end
+  end
+
+  assign msix_pending = owed & ~sendable_q;
 
   // Pick an owed vector that can be sent
   logic [VEC_AW-1:0] pick_index;
@@ -189,7 +205,7 @@ module fxn_cpl_msix
   assign msix_bready = (state == MS_RESP);
   assign error_valid = (state == MS_ERROR);
   assign error_vector = vector;
-  assign idle = (state == MS_IDLE) && !post_q && ((owed & sendable) == '0);
+  assign idle = (state == MS_IDLE) && !post_q && none_owed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
