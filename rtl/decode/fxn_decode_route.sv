@@ -416,7 +416,8 @@ module fxn_decode_route
 
   fxn_lib_fifo #(
       .T(CPL_T),
-      .DEPTH(CPL_DEPTH)
+      .DEPTH(CPL_DEPTH),
+      .OUT_REG(1'b1)
   ) u_cpl_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -437,7 +438,8 @@ module fxn_decode_route
 
   fxn_lib_fifo #(
       .T(ADMIN_T),
-      .DEPTH(OUT_DEPTH)
+      .DEPTH(OUT_DEPTH),
+      .OUT_REG(1'b1)
   ) u_admin_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -452,7 +454,8 @@ module fxn_decode_route
 
   fxn_lib_fifo #(
       .T(ADM_REQ_T),
-      .DEPTH(OUT_DEPTH)
+      .DEPTH(OUT_DEPTH),
+      .OUT_REG(1'b1)
   ) u_adm_fifo (
       .clk(clk),
       .rst_n(rst_n),
