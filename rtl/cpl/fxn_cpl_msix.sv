@@ -177,6 +177,7 @@ module fxn_cpl_msix
   typedef enum logic [2:0] {
     MS_IDLE,
     MS_READ,
+    MS_WAIT,
     MS_ENTRY,
     MS_SEND,
     MS_RESP,
@@ -222,6 +223,9 @@ module fxn_cpl_msix
           end
         end
         MS_READ: begin
+          state <= MS_WAIT;
+        end
+        MS_WAIT: begin
           state <= MS_ENTRY;
         end
         MS_ENTRY: begin

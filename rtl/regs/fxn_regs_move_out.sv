@@ -99,7 +99,8 @@ module fxn_regs_move_out
 
   fxn_lib_fifo #(
       .T(HWR_BEAT_T),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .OUT_REG(1'b1)
   ) u_beats (
       .clk(clk),
       .rst_n(rst_n),
