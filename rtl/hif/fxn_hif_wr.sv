@@ -99,7 +99,6 @@ module fxn_hif_wr
   logic room;
   logic hwr_fire;
   logic cqe_fire;
-  logic data_valid;
   logic data_fire;
   logic pick_mbx;
   logic mbx_first;
@@ -135,24 +134,60 @@ module fxn_hif_wr
   b_beat_t b_in;
   b_beat_t b_out;
 
-  // Pick a data burst from the data mover or the mailbox, alternating when both wait
-  assign data_valid = hwr_valid || mbx_wr_valid;
-  assign pick_mbx = mbx_wr_valid && (!hwr_valid || mbx_first);
+  // Grant the next burst from registered state, so that no client's valid reaches a ready. The
+  // grant goes to a client still waiting, alternating data and CQEs and then the data mover and
+  // the mailbox when both wait, and otherwise stays with the last client, which keeps one client
+  // alone at full rate.
+  logic grant_cqe;
+  logic grant_mbx;
+  logic wait_hwr;
+  logic wait_mbx;
+  logic wait_cqe;
+  logic wait_data;
+  logic next_cqe;
+  logic next_mbx;
+
+  assign hwr_ready = room && !grant_cqe && !grant_mbx;
+  assign mbx_wr_ready = room && !grant_cqe && grant_mbx;
+  assign cqe_wr_ready = room && grant_cqe;
+  assign pick_cqe = grant_cqe;
+  assign pick_mbx = grant_mbx;
   assign data_req = pick_mbx ? mbx_wr : hwr;
 
-  // Arbitrate per burst between data and CQEs, alternating when both wait
   // The response queue is checked against bursts still waiting in the address stage, because they
   // are pushed only at their handshake.
   assign room = aw_in_ready && order_in_ready && (32'(rsp_count) + 32'(aw_queued) + 1 < RSP_DEPTH);
-  assign pick_cqe = cqe_wr_valid && (!data_valid || cqe_first);
-  assign data_fire = room && data_valid && !pick_cqe;
-  assign hwr_fire = data_fire && !pick_mbx;
-  assign mbx_fire = data_fire && pick_mbx;
-  assign cqe_fire = room && pick_cqe;
-  assign hwr_ready = room && !pick_cqe && !pick_mbx;
-  assign mbx_wr_ready = room && !pick_cqe && pick_mbx;
-  assign cqe_wr_ready = room && (cqe_first || !data_valid);
+  assign hwr_fire = hwr_valid && hwr_ready;
+  assign mbx_fire = mbx_wr_valid && mbx_wr_ready;
+  assign cqe_fire = cqe_wr_valid && cqe_wr_ready;
+  assign data_fire = hwr_fire || mbx_fire;
   assign aw_in_valid = data_fire || cqe_fire;
+
+  always_comb begin
+    wait_hwr = hwr_valid && !hwr_fire;
+    wait_mbx = mbx_wr_valid && !mbx_fire;
+    wait_cqe = cqe_wr_valid && !cqe_fire;
+    wait_data = wait_hwr || wait_mbx;
+    next_cqe = grant_cqe;
+    next_mbx = grant_mbx;
+    if (wait_cqe && (!wait_data || (cqe_first && !cqe_fire) || data_fire)) begin
+      next_cqe = 1'b1;
+      next_mbx = 1'b0;
+    end else if (wait_data) begin
+      next_cqe = 1'b0;
+      next_mbx = wait_mbx && (!wait_hwr || (mbx_first && !mbx_fire) || hwr_fire);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_cqe <= 1'b0;
+      grant_mbx <= 1'b0;
+    end else begin
+      grant_cqe <= next_cqe;
+      grant_mbx <= next_mbx;
+    end
+  end
 
   always_comb begin
     aw_in.addr = pick_cqe ? cqe_wr.addr : data_req.addr;
@@ -217,7 +252,8 @@ module fxn_hif_wr
   // Queue bursts for the data channel in address order
   fxn_lib_fifo #(
       .T(order_t),
-      .DEPTH(ORDER_DEPTH)
+      .DEPTH(ORDER_DEPTH),
+      .OUT_REG(1'b1)
   ) u_order (
       .clk(clk),
       .rst_n(rst_n),
