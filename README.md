@@ -139,6 +139,7 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | `make formal` | property proofs of single units at small sizes with SymbiYosys, one line a task with its depth or unbounded and its CPU time. A task without a verdict, past its limit of 1,800 s, or without its tools fails |
 | `make model` | the Murphi models of the lock protocol (outside CI, needs rumur) |
 | `make synth` | synthesis of the full design at the slow corner (outside CI) |
+| `make synth-unit UNIT=fxn_rate JOBS=2` | one unit synthesized alone at the slow corner with the block's constraints, printing its slack estimate and latest path, failing on a negative slack (outside CI) |
 | `make pnr UNIT=fxn_rate JOBS=3` | one unit through synthesis, the router, the routed checks at both corners and equivalence (outside CI) |
 | `make gate-reset UNIT=fxn_hif` | a unit's synthesized netlist, or without `UNIT` the whole block's, from unknown state through reset, failing if a control output stays unknown (outside CI) |
 | `make gate-test TEST=smoke` | one test of `dv/tests.list` on the whole block's synthesized netlist (outside CI) |
