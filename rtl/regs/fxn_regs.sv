@@ -431,9 +431,11 @@ module fxn_regs
   );
 
   // Queue firmware events
+  // A queue command's answer waits while the queue context's skid holds an event, because the
+  // qctx answers an SQ delete once its SQ_DELETED has left, and QCMD_DONE must come after it.
   assign source_valid = {
     ctrl_event_valid,
-    qcmd_event_valid,
+    qcmd_event_valid && !qctx_event_valid,
     doorbell_event_valid,
     cpl_event_valid,
     fetch_event_valid,
@@ -625,5 +627,10 @@ module fxn_regs
 
   logic unused_targets;
   assign unused_targets = ^{read_target, read_stage_target};
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) source_ready[4] |-> !qctx_event_valid)
+  else $error("fxn_regs: queue command answer queued ahead of a queue context event");
+`endif
 
 endmodule
