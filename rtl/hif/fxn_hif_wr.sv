@@ -113,6 +113,7 @@ module fxn_hif_wr
   order_t order_head;
   logic [$clog2(ORDER_DEPTH+1)-1:0] order_count;
   logic [3:0] aw_ahead;
+  logic aw_any;
   logic w_allowed;
   logic [AXI_LEN_W-1:0] w_beat;
 
@@ -267,7 +268,7 @@ module fxn_hif_wr
   );
 
   // Send data only for bursts whose address has been accepted
-  assign w_allowed = order_valid && aw_ahead != '0;
+  assign w_allowed = order_valid && aw_any;
 
   always_comb begin
     w_in = '0;
@@ -300,6 +301,7 @@ module fxn_hif_wr
     if (!rst_n) begin
       w_beat   <= '0;
       aw_ahead <= '0;
+      aw_any   <= 1'b0;
     end else begin
       if (order_pop) begin
         w_beat <= '0;
@@ -307,6 +309,7 @@ module fxn_hif_wr
         w_beat <= w_beat + 1'b1;
       end
       aw_ahead <= aw_ahead + 4'(aw_fire) - 4'(order_pop);
+      aw_any   <= (aw_ahead + 4'(aw_fire) - 4'(order_pop)) != '0;
     end
   end
 
