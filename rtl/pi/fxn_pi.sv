@@ -176,43 +176,6 @@ module fxn_pi
   assign check_hold = check_valid && check_insert && check_beat.ctl.guard32 &&
       check_pi_head && !(final_valid && final_beat.last);
 
-  // Take beats through a skid, so that out_ready never reaches in_ready
-  typedef struct packed {
-    logic [HDATA_W-1:0] data;
-    logic [META_W-1:0] meta;
-    logic first;
-    logic last;
-    CTL_T ctl;
-    USER_T user;
-  } in_beat_t;
-
-  logic entry_valid;
-  logic entry_ready;
-  in_beat_t entry_in;
-  in_beat_t entry;
-
-  assign entry_in = '{
-          data: in_data,
-          meta: in_meta,
-          first: in_first,
-          last: in_last,
-          ctl: in_ctl,
-          user: in_user
-      };
-
-  fxn_lib_skid #(
-      .T(in_beat_t)
-  ) u_in (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(in_valid),
-      .in_ready(in_ready),
-      .in_data(entry_in),
-      .out_valid(entry_valid),
-      .out_ready(entry_ready),
-      .out_data(entry)
-  );
-
   // Move each stage when the one ahead is free
   assign out_free = !out_valid_q || out_ready;
   assign check_free = !check_valid || (out_free && !check_hold);
@@ -220,9 +183,9 @@ module fxn_pi
   assign sum_free = !sum_valid || final_free;
   assign term_free = !term_valid || sum_free;
   assign capture_free = !capture_valid || term_free;
-  assign entry_ready = running && capture_free;
+  assign in_ready = running && capture_free;
 
-  assign capture_load = entry_valid && entry_ready;
+  assign capture_load = in_valid && in_ready;
   assign term_load = capture_valid && term_free;
   assign sum_load = term_valid && sum_free;
   assign final_load = sum_valid && final_free;
@@ -238,7 +201,7 @@ module fxn_pi
       check_valid <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
-      if (capture_free) capture_valid <= entry_valid && running;
+      if (capture_free) capture_valid <= in_valid && running;
       if (term_free) term_valid <= capture_valid;
       if (sum_free) sum_valid <= term_valid;
       if (final_free) final_valid <= sum_valid;
@@ -252,19 +215,19 @@ module fxn_pi
     if (!rst_n) begin
       next_index <= '0;
     end else if (capture_load) begin
-      next_index <= entry.last ? '0 : next_index + 1'b1;
+      next_index <= in_last ? '0 : next_index + 1'b1;
     end
   end
 
   // Capture the input beat
   always_ff @(posedge clk) begin
     if (capture_load) begin
-      capture_beat.data <= entry.data;
-      capture_beat.meta <= entry.meta;
-      capture_beat.first <= entry.first;
-      capture_beat.last <= entry.last;
-      capture_beat.ctl <= entry.ctl;
-      capture_beat.user <= entry.user;
+      capture_beat.data <= in_data;
+      capture_beat.meta <= in_meta;
+      capture_beat.first <= in_first;
+      capture_beat.last <= in_last;
+      capture_beat.ctl <= in_ctl;
+      capture_beat.user <= in_user;
       capture_index <= next_index;
     end
   end
@@ -439,8 +402,8 @@ module fxn_pi
     end
   end
 
-  assign in_last_index = entry.ctl.lba_4k ? INDEX_W'(BEATS_4K - 1) : INDEX_W'(BEATS_512 - 1);
-  assign in_pi_bytes   = entry.ctl.guard32 ? COUNT_W'(PI_BYTES_32) : COUNT_W'(PI_BYTES_16);
+  assign in_last_index = in_ctl.lba_4k ? INDEX_W'(BEATS_4K - 1) : INDEX_W'(BEATS_512 - 1);
+  assign in_pi_bytes   = in_ctl.guard32 ? COUNT_W'(PI_BYTES_32) : COUNT_W'(PI_BYTES_16);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid && !in_ready |=> in_valid && $stable(
@@ -453,17 +416,17 @@ module fxn_pi
   ))
   else $error("fxn_pi: output beat changed under backpressure");
   assert property (@(posedge clk) disable iff (!rst_n)
-      entry_valid && entry_ready |-> (entry.first == (next_index == '0)) &&
-      (entry.last == (next_index == in_last_index)))
+      in_valid && in_ready |-> (in_first == (next_index == '0)) &&
+      (in_last == (next_index == in_last_index)))
   else $error("fxn_pi: input first or last out of step with the block length");
   assert property (@(posedge clk) disable iff (!rst_n)
-      entry_valid && entry_ready && (next_index != '0) |-> (entry.ctl == capture_beat.ctl) &&
-      (entry.user == capture_beat.user))
+      in_valid && in_ready && (next_index != '0) |-> (in_ctl == capture_beat.ctl) &&
+      (in_user == capture_beat.user))
   else $error("fxn_pi: control changed inside a block");
   assert property (@(posedge clk) disable iff (!rst_n)
-      entry_valid && entry_ready && (entry.ctl.mode != PI_PASS) |-> (entry.ctl.md_bytes[2:0] == '0) &&
-      (COUNT_W'(entry.ctl.md_bytes) <= COUNT_W'(MD_MAX)) &&
-      (COUNT_W'(entry.ctl.md_bytes) >= in_pi_bytes))
+      in_valid && in_ready && (in_ctl.mode != PI_PASS) |-> (in_ctl.md_bytes[2:0] == '0) &&
+      (COUNT_W'(in_ctl.md_bytes) <= COUNT_W'(MD_MAX)) &&
+      (COUNT_W'(in_ctl.md_bytes) >= in_pi_bytes))
   else $error("fxn_pi: metadata size can't hold the PI");
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> (out_first == (out_index == '0)))

@@ -1,5 +1,4 @@
 rtl/pkg/fxn_pkg.sv
-rtl/lib/fxn_lib_skid.sv
 dv/tb/fxn_tb_pi_ref.sv
 -f rtl/pi/fxn_pi.f
 dv/tb/fxn_tb_watchdog.sv
