@@ -2457,7 +2457,9 @@ set, after the write response of the last CQE that it covers. The block register
 ``msix_enable`` and ``msix_function_mask`` on entry, so a change of either takes
 effect one cycle after it is seen at the port. While a message can't be
 sent, the vector's PBA bit is set, and it is sent when the masks clear. Messages
-due on one vector while one is pending merge into it.
+due on one vector while one is pending merge into it. The PBA bits, and the check
+of outstanding messages for a shutdown, see a change of the masks one cycle after
+the sender does.
 
 Admission and isolation
 -----------------------

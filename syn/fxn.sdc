@@ -2,10 +2,15 @@
 
 # Liberty time unit is 1 ps
 set clock_period 2222
-set input_delay_max 650
 set input_delay_min 40
-set output_delay_max 650
 set output_delay_min -40
+
+# Budget between units. A unit's output may take 2222 - 1611 - 50 = 561 ps from the clock and
+# the next unit's input 2222 - 711 - 50 = 1461 ps to its flop, which leaves 150 ps of the
+# 2172 ps that the whole block allows for the wire and at most one gate of glue between them.
+# The output share is small because every unit output leaves from a flop.
+set input_delay_max 711
+set output_delay_max 1611
 
 create_clock -name clk -period $clock_period [get_ports clk]
 # Hold takes a smaller uncertainty than setup because it is checked on one clock

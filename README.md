@@ -153,9 +153,9 @@ cells. The flow, its constraints and its results are described in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.42 | `make test TEST=perf_random_read` |
+| 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.40 | `make test TEST=perf_random_read` |
 | 128 KiB sequential Reads, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 100.0% | `make test TEST=perf_seq_4k` |
-| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.9% (96.7% at the lowest of five seeds, 502, 1502, 2502, 3502 and 4502, before the media lists were merged) | `make test TEST=perf_seq_4k` |
+| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.7% with the registered unit edges (96.9% before them, and 96.7% at the lowest of five seeds, 502, 1502, 2502, 3502 and 4502, before the media lists were merged) | `make test TEST=perf_seq_4k` |
 | 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 95.1% | `make test TEST=perf_seq_512` |
 | 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.8% (94.5% at the lowest of five seeds, 503, 1503, 2503, 3503 and 4503, before the media lists were merged) | `make test TEST=perf_seq_512` |
 | Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, 0.17%, -0.12% | `make test TEST=hard_bytes` |
@@ -595,3 +595,24 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     higher than a two-core machine would give, but how much was not measured. The
     tests have not been shortened, and `hard_bytes` and `hard_commands` still drain
     their queues after each window (issue 28).
+45. The budget between units (`doc/implementation.rst`, Budget between units)
+    is not yet met by every unit. Synthesized alone with `make synth-unit`,
+    `fxn_track` misses by 468 ps (from `u_split.select_ns` to `piece_gnt_ready`)
+    and `fxn_cvs` by 580 ps (from a RAM read enable to `list_req`), because
+    neither has been changed. The file lists of `fxn_dmov` and `fxn_media` leave
+    out the protection engine, so `make synth-unit` and `make pnr` can't take
+    them, and `fxn_cvs_space` has no file list of its own. Those three are
+    synthesized alone from the whole design's list with `make synth TOP=name`
+    (results in `doc/implementation.rst`), but none of them is laid out.
+46. No run checks the 150 ps that the budget leaves between units for the route,
+    one gate of glue and the clock skew between units laid out apart, because the
+    block is not laid out whole. Nets with three or more ends (`rate_abort`,
+    `ctrl_idle`, `media_pi`, the host read beats and the context broadcast) are
+    the most likely to need it all.
+47. The protection engine laid out alone can't meet the budget's constraints on
+    its ready chain from `out_ready` to `in_ready` (-102 ps alone), which is a path
+    inside the media port and the data mover in the block. `make pnr UNIT=fxn_pi`
+    will fail setup until that chain is cut.
+48. The unit layouts in `doc/implementation.rst` and in the results table were
+    made with the earlier constraints (650 ps on every port) and have not been
+    repeated with the budget.
