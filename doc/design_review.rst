@@ -383,7 +383,7 @@ Review of the timing budget between units
    * - T5
      - Synthesis has no routes, so it can't check the 150 ps between units, and a path across the die passes unseen. The allowance also has to hold the skew between the clock pins of units laid out apart, and hold at the receiving unit depends on that skew.
      - medium
-     - The implementation guide splits the allowance into route, glue and skew and says that no run checks the route or the skew. Nets with three or more ends (``rate_abort``, ``ctrl_idle``, ``media_pi``, host read beats, the context broadcast) are to be registered at the receiving units where a floorplan can't place their ends next to each other.
+     - Not fixed. The implementation guide names the route, one gate of glue and the skew as the parts of the allowance, without a figure for each, and says that no run checks the route or the skew. Nets with three or more ends (``rate_abort``, ``ctrl_idle``, ``media_pi``, host read beats, the context broadcast) are to be registered at the receiving units where a floorplan can't place their ends next to each other.
      - Nothing. A top-level timing run of the placed units is needed.
    * - T6
      - ``fxn_cvs_space`` is a unit of ``fxn_top`` without its own file list, so no unit check times its side of a path, and a path through it between the Copy engine and the data mover would hold two top-level routes.

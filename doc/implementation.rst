@@ -28,6 +28,8 @@ picoseconds, the time unit of the ASAP7 libraries.
      - 711 ps maximum, 40 ps minimum
    * - Output delay on every output
      - 1,611 ps maximum, -40 ps minimum
+   * - Input and output delay on the block's own ports
+     - 650 ps maximum, minimum as above
    * - Input driver
      - ``BUFx2_ASAP7_75t_R``
    * - Output load
@@ -71,8 +73,9 @@ The output share is small because every unit output leaves from a flop, through
 at most a gate or two (an AND with a registered valid, a mux selected by a
 register). The receiving unit keeps the decode, lookups and arbitration behind its
 inputs. A combinational path from an input of a unit to one of its outputs can
-never meet its unit check, so the units of ``fxn_top`` have none. These rules
-hold for every unit of ``fxn_top``:
+never meet its unit check, so a unit must have none. The rules below apply to
+every unit of ``fxn_top``, and the units that don't follow them yet are given
+under Results:
 
 * A ready is a function of the unit's own registers. Where a pipeline's ready
   used to reach an input port, the port takes its data through a skid buffer
@@ -80,8 +83,8 @@ hold for every unit of ``fxn_top``:
 * Where an arbiter's grant used to depend on the valids of other ports, those
   ports take their data through skid buffers, or the grant is taken from
   registered state, as at the host write port.
-* A valid, payload or status output leaves from a register. A FIFO that drives
-  an output keeps its head in a register of its own (``OUT_REG`` of
+* A valid, payload or status output leaves from a register. Where a FIFO drives
+  an output, it keeps its head in a register of its own (``OUT_REG`` of
   ``fxn_lib_fifo``), which changes no cycle of its behaviour.
 * Logic in ``fxn_top`` between units is at most one gate deep: the OR that forms
   ``rate_abort``, the AND that forms ``ctrl_idle`` and the mux that merges the
@@ -93,6 +96,16 @@ to ``in_ready`` is a path inside those units, so the rules are not applied to it
 Laid out alone with these constraints it can't meet the clock on that path. A
 skid buffer on its input met it (34 ps of slack alone), but its registers took the
 media port from 3 ps of slack to -66 ps, so it was taken out again.
+
+The block's own ports (the AXI4-Lite slave, the host AXI4 master, the MSI-X
+writes, ``msix_enable``, ``msix_function_mask``, the media ports and ``fw_irq``)
+face the PCIe controller, host memory and the media backend, not another unit.
+They keep 650 ps of input and output delay, in the block and in the units that
+carry them (``fxn_regs``, ``fxn_hif``, ``fxn_cpl``, ``fxn_media`` and
+``fxn_dmov``). At the top the flops see the clock after a tree of about 300 ps,
+while port delays count from the clock at the port, so an output delay of
+1,611 ps would leave a block output about 250 ps after the clock edge at the
+flop. The SDC finds these ports by name.
 
 The 150 ps covers the route between the pins of neighbouring units, one gate of
 glue and the skew between the clock pins of the two units. No run checks the
@@ -275,18 +288,29 @@ Results
      - Registers
      - RAM macros
      - Slack at 2,222 ps
-   * - 1,196,918
-     - 265,906
-     - 589
-     - 34 ps, by the synthesis estimate
+   * - 1,393,538
+     - 296,897
+     - 633
+     - 43 ps, by the synthesis estimate
 
-The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
-``fakeregfile_128x64``.
+The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 585
+``fakeregfile_128x64``. The latest path runs inside ``fxn_track``, from
+``u_split.select_ns`` back to itself. The run reports only its latest path, so it
+does not list the paths between units, and the rule that such a path within
+222 ps of the clock gets a register could not be applied from it. With 711 ps
+and 1,611 ps on the block's own ports as well, the same synthesis missed the
+clock by 221 ps, on paths to ``med_rsp_ready`` and other block outputs from the
+reset release flop of the skid buffers, which synthesis shares between units.
+That is why those ports keep 650 ps. A second synthesis of that
+version that kept every unit as its own module missed by 220 ps on the same kind
+of path (to ``med_wr_tvalid``), and none of the 300 endpoints it listed as worst before repair lay on
+a path from one unit to another.
 
 Each unit is synthesized alone at the slow corner with ``make synth-unit
 UNIT=name JOBS=2``, which reads the unit's file list with ``syn/fxn.sdc``. The
 first columns are the design before its unit edges were registered, synthesized
-with the same constraints. Slack is the synthesis estimate in ps.
+with 711 ps and 1,611 ps on every port, before the block's own ports got their
+650 ps. Slack is the synthesis estimate in ps.
 
 .. list-table:: Unit synthesis with the budget between units (``make synth-unit``)
    :header-rows: 1
@@ -299,7 +323,7 @@ with the same constraints. Slack is the synthesis estimate in ps.
    * - ``fxn_regs``
      - -193
      - ``qctx_evt_valid`` to ``qctx_evt_ready``
-     - 13
+     - 15
      - ``u_mailbox.count`` to ``admin_ready``
    * - ``fxn_qctx``
      - -80
@@ -314,8 +338,8 @@ with the same constraints. Slack is the synthesis estimate in ps.
    * - ``fxn_hif``
      - -109
      - ``u_rd.u_r_in.main_data`` to ``mbx_rd_beat``
-     - 12
-     - ``u_wr.u_order.count`` to ``hwr_ready``
+     - 3
+     - ``u_wr.u_order.count`` to ``hwr_beat_ready``
    * - ``fxn_decode``
      - -307
      - ``sq_deleting`` to ``sqe_ready``
@@ -344,7 +368,7 @@ with the same constraints. Slack is the synthesis estimate in ps.
    * - ``fxn_cpl``
      - -235
      - ``msix_mask`` to ``msix_idle``
-     - 15
+     - 25
      - ``u_event_fifo`` read pointer to ``evt``
    * - ``fxn_pi``
      - -102
