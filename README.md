@@ -291,16 +291,26 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    data alone.
 9. Line and branch coverage (`make coverage`) is a CI gate, on the tests of
    `dv/verilator/coverage.list` rather than the whole list, to save CPU time (see
-   Coverage in `doc/verification.rst`). A run of 152 tests on Verilator models,
+   Coverage in the verification guide). A run of 152 tests on Verilator models,
    the whole list less 22 long runs, reached 99.0% of the lines and 98.7% of the
-   branches with every cover point hit, and its coverage files give 98.8% and
-   98.2% for the tests of the coverage list alone. The 93 line points and 48
-   branch points that those tests leave unhit have not all been sorted into
-   unreachable and untested ones. The groups that were read (register reads that
-   only `regs_unit` makes, fused pairs whose second command fails a check, two
-   failures merged in one piece, the reserve and admin drops of the fetch quota,
-   the saturating rate costs) look reachable and need stimulus, and no exclusion
-   was added.
+   branches with every cover point hit. The last run of the coverage list left
+   101 line points and 52 branch points unhit, and all of them have been sorted
+   (see Sorting of the unhit points in the verification guide). 10 line points and
+   5 branch points are excluded as unreachable, each with its reason in
+   `dv/verilator/coverage_exclusions.txt`, and these reasons rest on reading the
+   RTL, not on a proof. 17 line points and 1 branch point are function arms that
+   ended in `return`, which the line coverage of Verilator 5.052 does not count.
+   The two functions now assign their result instead, and a run of 12 tests of the
+   coverage list on a model of the changed RTL hits 13 of those line points and the
+   branch point. 19 line and 6 branch points are hit by tests of `dv/tests.list`
+   that are not in the coverage list. The remaining 48 line and 32 branch points
+   are reachable and no test hits them yet, and for another 11 line and 8 branch
+   points the path from the ports was not traced in full. No test was added for
+   them.
+   The normalized cost of a piece in the rate limiter's sharing is clamped to its
+   32-bit register, which the Sharing section of the interface specification does
+   not mention. At which limits the clamp applies was not derived, and no test
+   reaches it.
 10. `make pnr` has been run on eight units (see `doc/implementation.rst`).
     `fxn_hif`, `fxn_decode`, `fxn_pi`, `fxn_rate` and `fxn_qctx` route with every
     net wired, no router violation and no negative setup or hold slack at either
@@ -400,14 +410,17 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     checks that each proof's script is there. Rows m56 and m62 were placed by
     hand on new lines, in the table's format, rather than drawn, and m44 and m60
     left the table with their lines.
-19. `fxn_dmov.sv` holds about 1,100 lines of logic and `fxn_track_split.sv`
-    about 715, most of them port connections and per-namespace state, past the 600
-    lines of logic after which a module is split. Lines of logic here leave out
-    blank lines, comments and simulation checks. `fxn_media`, `fxn_regs` and
-    `fxn_track_event` have been split along their stages, into `fxn_media_land`
-    and `fxn_media_record`, `fxn_regs_write` and `fxn_regs_read`, and
-    `fxn_track_event_take` and `fxn_track_event_out`, and now hold 310, 531 and
-    421 lines of logic.
+19. `fxn_dmov.sv` still holds 578 lines of logic, all of them ports, instances
+    and the wiring between them, close to the 600 lines of logic after which a
+    module is split. Lines of logic here leave out blank lines, comments and
+    simulation checks. It has been split along its stages into `fxn_dmov_grant`
+    (365 lines of logic), `fxn_dmov_land` (304), `fxn_dmov_drain` (501) and
+    `fxn_dmov_evt` (75). `fxn_media`, `fxn_regs`, `fxn_track_event` and
+    `fxn_track_split` have been split the same way, into `fxn_media_land` and
+    `fxn_media_record`, `fxn_regs_write` and `fxn_regs_read`,
+    `fxn_track_event_take` and `fxn_track_event_out`, and
+    `fxn_track_split_request` (287) and `fxn_track_split_step` (500), and now hold
+    310, 531, 421 and 188 lines of logic.
 20. Copy reads the sources of one destination piece one read at a time, each after
     the response of the one before, and a Copy's next piece reads only after the
     last read of the piece before it, so a Copy of 128 one-block ranges makes 128
@@ -595,7 +608,20 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     higher than a two-core machine would give, but how much was not measured. The
     tests have not been shortened, and `hard_bytes` and `hard_commands` still drain
     their queues after each window (issue 28).
-45. The budget between units (`doc/implementation.rst`, Budget between units)
+45. `track_unit` fails on its Verilator model (`make test-verilator
+    TEST=track_unit`), though it passes in the simulator, because the testbench
+    draws other random commands and namespace settings there. In the first phase
+    the drain's limit of 200,000 cycles runs out with 7 of 1,500 commands
+    unfinished and 170,496 granted bytes still out of the window (cycle
+    277,392). All seven are of namespace 1, whose commands split into one-block
+    pieces that all map to one lock bucket. That bucket passes one piece at a
+    time, about one grant every 63 cycles (3,174 grants after cycle 77,000), and
+    333 landed pieces still wait for it when the limit runs out. They complete
+    during the next phase, so the run shows slow progress through one bucket
+    (issue 7) rather than a hang. The tree before `fxn_track_split` was split
+    fails the same way at the same cycle. The test's drain limit has not been
+    changed.
+46. The budget between units (`doc/implementation.rst`, Budget between units)
     is not yet met by every unit. Synthesized alone with `make synth-unit`,
     `fxn_track` misses by 468 ps (from `u_split.select_ns` to `piece_gnt_ready`)
     and `fxn_cvs` by 580 ps (from a RAM read enable to `list_req`), because
@@ -604,15 +630,15 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     them, and `fxn_cvs_space` has no file list of its own. Those three are
     synthesized alone from the whole design's list with `make synth TOP=name`
     (results in `doc/implementation.rst`), but none of them is laid out.
-46. No run checks the 150 ps that the budget leaves between units for the route,
+47. No run checks the 150 ps that the budget leaves between units for the route,
     one gate of glue and the clock skew between units laid out apart, because the
     block is not laid out whole. Nets with three or more ends (`rate_abort`,
     `ctrl_idle`, `media_pi`, the host read beats and the context broadcast) are
     the most likely to need it all.
-47. The protection engine laid out alone can't meet the budget's constraints on
+48. The protection engine laid out alone can't meet the budget's constraints on
     its ready chain from `out_ready` to `in_ready` (-102 ps alone), which is a path
     inside the media port and the data mover in the block. `make pnr UNIT=fxn_pi`
     will fail setup until that chain is cut.
-48. The unit layouts in `doc/implementation.rst` and in the results table were
+49. The unit layouts in `doc/implementation.rst` and in the results table were
     made with the earlier constraints (650 ps on every port) and have not been
     repeated with the budget.
