@@ -376,6 +376,27 @@ with 711 ps and 1,611 ps on every port, before the block's own ports got their
      - -102
      - unchanged
 
+The file lists of ``fxn_media`` and ``fxn_dmov`` leave out the protection
+engine, and ``fxn_cvs_space`` has none of its own, so these three are synthesized
+alone from the whole design's list with ``make synth TOP=name JOBS=2``. None of
+them was changed for the budget.
+
+.. list-table:: Synthesis alone from the whole design's list (``make synth TOP=name``)
+   :header-rows: 1
+
+   * - Unit
+     - Slack
+     - Latest path
+   * - ``fxn_media``
+     - 1
+     - ``u_go`` read pointer to ``wr_go_tag``
+   * - ``fxn_dmov``
+     - -611
+     - read enable of the RAM ``u_drain.u_cmp.u_landed`` to ``wr_go_ready``
+   * - ``fxn_cvs_space``
+     - -451
+     - ``list_landed`` to ``list_landed_ready``, a path through the unit
+
 The unit layouts below were made with the earlier constraints, which gave every
 port 650 ps of input and output delay. None has been laid out with the budget
 between units yet.

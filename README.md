@@ -627,9 +627,12 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     and `fxn_cvs` by 580 ps (from a RAM read enable to `list_req`), because
     neither has been changed. The file lists of `fxn_dmov` and `fxn_media` leave
     out the protection engine, so `make synth-unit` and `make pnr` can't take
-    them, and `fxn_cvs_space` has no file list of its own. Those three are
-    synthesized alone from the whole design's list with `make synth TOP=name`
-    (results in `doc/implementation.rst`), but none of them is laid out.
+    them, and `fxn_cvs_space` has no file list of its own. Synthesized alone from
+    the whole design's list with `make synth TOP=name`, `fxn_media` meets the
+    clock by 1 ps, while `fxn_dmov` misses by 611 ps (from a RAM read enable to
+    `wr_go_ready`) and `fxn_cvs_space` by 451 ps (from `list_landed` to
+    `list_landed_ready`, a path straight through the unit, which the budget can't
+    meet).
 47. No run checks the 150 ps that the budget leaves between units for the route,
     one gate of glue and the clock skew between units laid out apart, because the
     block is not laid out whole. Nets with three or more ends (`rate_abort`,
