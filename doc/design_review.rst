@@ -363,8 +363,8 @@ Review of the timing budget between units
    * - T1
      - A register on the tracker's credit report makes five pushes possible after the read lock queue showed room, where the room threshold allows four. With four entries waiting behind releases and five tenants each granted a read piece, the last shared lock request is lost, its media read is never sent, and any stop or SQ deletion that waits for it hangs.
      - high
-     - The credit report and its room signal keep their latency. A stage added to a channel paced by a room signal (credit report, Copy pieces, write go, media command queue) lowers that threshold by one, and the queue keeps its overflow assertion. The tracker is not changed yet.
-     - Nothing yet, because the tracker keeps its present ports.
+     - The credit report and its room signal keep their latency. A stage added to a channel paced by a room signal (credit report, Copy pieces, write go, media command queue) lowers that threshold by one, and the queue keeps its overflow assertion. The tracker is not changed yet. The Copy engine's ``piece_room``, registered because the whole-design synthesis timed it within 5 ps of the clock on its way into the data mover, keeps three entries free instead of two.
+     - Nothing for the tracker, which keeps its present ports. For ``piece_room``, the overflow assertion of the Copy engine's start queue runs in ``copy_128``, ``copy_128_f1``, ``copy_isolation``, ``copy_sources``, ``copy_small_cap`` and ``copy_fail_pi``.
    * - T2
      - A register on one input of the top-level mux that merges ``pi_set`` and ``copy_pi`` moves the data mover's write into the cycle that the settings stage left free for the space engine. The Verify or Copy setting is lost, and the tag's media read is checked with the settings of its previous user.
      - high

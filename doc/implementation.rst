@@ -167,6 +167,10 @@ the shutdown's check of outstanding messages see a mask change one cycle later.
      - registered turn
      - a doorbell is taken from the cycle after it is offered, and its pipeline
        is kept from fetch and CQ requests while it waits
+   * - ``fxn_cvs``
+     - ``piece_room``
+     - registered, with one entry more kept free
+     - the data mover's credit stage sees the Copy engine's room one cycle later
    * - ``fxn_qctx``
      - ``qcmd``
      - ready no longer follows ``ctrl_clear``
@@ -288,23 +292,27 @@ Results
      - Registers
      - RAM macros
      - Slack at 2,222 ps
-   * - 1,393,538
-     - 296,897
-     - 633
-     - 43 ps, by the synthesis estimate
+   * - 1,366,757
+     - 288,229
+     - 635
+     - 57 ps, by the synthesis estimate
 
-The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 585
+The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 587
 ``fakeregfile_128x64``. The latest path runs inside ``fxn_track``, from
-``u_split.select_ns`` back to itself. The run reports only its latest path, so it
-does not list the paths between units, and the rule that such a path within
-222 ps of the clock gets a register could not be applied from it. With 711 ps
-and 1,611 ps on the block's own ports as well, the same synthesis missed the
-clock by 221 ps, on paths to ``med_rsp_ready`` and other block outputs from the
-reset release flop of the skid buffers, which synthesis shares between units.
-That is why those ports keep 650 ps. A second synthesis of that
-version that kept every unit as its own module missed by 220 ps on the same kind
-of path (to ``med_wr_tvalid``), and none of the 300 endpoints it listed as worst before repair lay on
-a path from one unit to another.
+``u_split.u_step.select_ns`` back to itself. The run before it met the clock by
+5 ps on a path between units, from the start queue count of the Copy engine's
+walk (``u_cvs.u_walk.u_start.count``) through ``piece_room`` to the credit fit of
+the data mover (``u_dmov.u_grant.u_alloc.u_credit.fit``), so ``piece_room`` is now
+registered. A run reports only its latest path, so the other paths between units
+within 222 ps of the clock are not known.
+
+With 711 ps and 1,611 ps on the block's own ports as well, the synthesis missed
+the clock by 221 ps, on paths to ``med_rsp_ready`` and other block outputs from
+the reset release flop of the skid buffers, which synthesis shares between units.
+That is why those ports keep 650 ps. A second synthesis of that version that kept
+every unit as its own module missed by 220 ps on the same kind of path (to
+``med_wr_tvalid``), and none of the 300 endpoints it listed as worst before repair
+lay on a path from one unit to another.
 
 Each unit is synthesized alone at the slow corner with ``make synth-unit
 UNIT=name JOBS=2``, which reads the unit's file list with ``syn/fxn.sdc``. The
@@ -353,8 +361,9 @@ with 711 ps and 1,611 ps on every port, before the block's own ports got their
    * - ``fxn_track``
      - -468
      - ``u_split.select_ns`` to ``piece_gnt_ready``
-     - -468
-     - unchanged
+     - -495
+     - unchanged, ``u_split.u_step.select_ns`` to ``piece_gnt_ready`` after the
+       splitter was split in two files
    * - ``fxn_walk``
      - -116
      - RAM read data of ``u_ctx_ram`` to ``seg_req_ready``
@@ -363,8 +372,8 @@ with 711 ps and 1,611 ps on every port, before the block's own ports got their
    * - ``fxn_cvs``
      - -580
      - read enable of ``u_ctx`` to ``list_req``
-     - -580
-     - unchanged
+     - -619
+     - read row of ``u_ctx`` to ``list_req``, with only ``piece_room`` registered
    * - ``fxn_cpl``
      - -235
      - ``msix_mask`` to ``msix_idle``

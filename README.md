@@ -184,7 +184,7 @@ cells. The flow, its constraints and its results are described in
 | Line and branch coverage of the tests of the coverage list, merged | 90% | 98.8% of lines and 98.1% of branches, every unit at 95.6% or more, every cover point hit | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 90,025 cells, 18,564 registers, 2,222 ps met with 20 ps to spare by the synthesis estimate, with the free admission of stopped commands | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
-| Full design synthesis at the slow corner | 450 MHz | 1,393,538 cells, 296,897 registers, 2,222 ps met with 43 ps to spare by the synthesis estimate, with the budget between units in the constraints | `make synth` |
+| Full design synthesis at the slow corner | 450 MHz | 1,366,757 cells, 288,229 registers, 2,222 ps met with 57 ps to spare by the synthesis estimate, with the budget between units in the constraints | `make synth` |
 | `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 180.8 and 539.4 ps, hold 54.2 and 13.2 ps, none, none, proved (54,930 cells routed) | `make pnr UNIT=fxn_hif JOBS=3` |
 | `fxn_decode` laid out, the same figures | the same | setup 189.2 and 550.9 ps, hold 48.6 and 10.0 ps, none, none, proved (38,717 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
 | `fxn_pi` laid out, the same figures | the same | setup 446.5 and 675.1 ps, hold 50.5 and 12.0 ps, none, none, proved (29,393 cells routed) | `make pnr UNIT=fxn_pi JOBS=3` |
@@ -623,9 +623,10 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     changed.
 46. The budget between units (`doc/implementation.rst`, Budget between units)
     is not yet met by every unit. Synthesized alone with `make synth-unit`,
-    `fxn_track` misses by 468 ps (from `u_split.select_ns` to `piece_gnt_ready`)
-    and `fxn_cvs` by 580 ps (from a RAM read enable to `list_req`), because
-    neither has been changed. The file lists of `fxn_dmov` and `fxn_media` leave
+    `fxn_track` misses by 495 ps (from `u_split.u_step.select_ns` to
+    `piece_gnt_ready`)
+    and `fxn_cvs` by 619 ps (from a RAM read to `list_req`), because neither
+    has been changed beyond the register on `piece_room` of `fxn_cvs`. The file lists of `fxn_dmov` and `fxn_media` leave
     out the protection engine, so `make synth-unit` and `make pnr` can't take
     them, and `fxn_cvs_space` has no file list of its own. Synthesized alone from
     the whole design's list with `make synth TOP=name`, `fxn_media` meets the
@@ -637,7 +638,9 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     one gate of glue and the clock skew between units laid out apart, because the
     block is not laid out whole. Nets with three or more ends (`rate_abort`,
     `ctrl_idle`, `media_pi`, the host read beats and the context broadcast) are
-    the most likely to need it all.
+    the most likely to need it all. `make synth` reports only its latest path, so
+    the paths between units that it times within 222 ps of the clock, which are
+    to get a register, are known only when one of them is the latest.
 48. The protection engine laid out alone can't meet the budget's constraints on
     its ready chain from `out_ready` to `in_ready` (-102 ps alone), which is a path
     inside the media port and the data mover in the block. `make pnr UNIT=fxn_pi`
