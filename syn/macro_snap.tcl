@@ -96,6 +96,7 @@ proc block_pin_vias { } {
         set pin_layer [[lindex [$mpin getGeometry] 0] getTechLayer]
         set pins_left [$box xMin]
         set pins_right [$box xMax]
+        set pin_y [expr { ([$box yMin] + [$box yMax]) / 2 }]
       } else {
         set pins_left [expr { min($pins_left, [$box xMin]) }]
         set pins_right [expr { max($pins_right, [$box xMax]) }]
@@ -104,6 +105,16 @@ proc block_pin_vias { } {
     if { $pin_layer eq "" } {
       continue
     }
+
+    # Leave the vias open where the pins are off their own layer's tracks, because
+    # a wire from outside could then not reach them on a track
+    set rows [[$block findTrackGrid $pin_layer] getGridY]
+    set row_pitch [expr { [lindex $rows 1] - [lindex $rows 0] }]
+    if { ($pin_y - [lindex $rows 0]) % $row_pitch != 0 } {
+      puts "macro_snap: warning: [$inst getName] has its pins off the [$pin_layer getName] tracks, vias left open"
+      continue
+    }
+
     set via_layer [$pin_layer getUpperLayer]
     if { $via_layer eq "NULL" } {
       continue
