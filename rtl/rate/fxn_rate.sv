@@ -185,6 +185,7 @@ module fxn_rate
   logic tight;
   logic [1:0] recent;
   logic [NUM_NS-1:0] fits;
+  bytes_t admit_window;
   logic unused_io_cfg;
 
   assign unused_io_cfg = ^{io_cfg.mdts, io_cfg.read_cap, io_cfg.coal_tick};
@@ -538,7 +539,17 @@ module fxn_rate
 
   // Track bytes of pieces in progress
   assign sum_after_release = win_release_valid ? window_sum - SUM_W'(win_release_bytes) : window_sum;
-  assign room_next = (SUM_W + 2)'(io_cfg.admit_window) - (SUM_W + 2)'(window_sum);
+  assign room_next = (SUM_W + 2)'(admit_window) - (SUM_W + 2)'(window_sum);
+
+  // Register the window size at the edge. Its path through the room adder missed the clock in
+  // the unit's layout, and a firmware change of the window may take effect a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_window <= '0;
+    end else begin
+      admit_window <= io_cfg.admit_window;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -655,7 +666,7 @@ module fxn_rate
   else $error("fxn_rate: grant pushed into a full FIFO");
   assert property (@(posedge clk) disable iff (!rst_n)
       charge_live && (window_sum != '0) |->
-      SUM_W'(window_sum) + SUM_W'(charge_entry.bytes) <= SUM_W'(io_cfg.admit_window))
+      SUM_W'(window_sum) + SUM_W'(charge_entry.bytes) <= SUM_W'(admit_window))
   else $error("fxn_rate: window exceeded");
   assert property (@(posedge clk) disable iff (!rst_n)
       win_release_valid |-> window_sum >= SUM_W'(win_release_bytes))
