@@ -670,7 +670,7 @@ Offsets are from 0x1_0000.
      - ADMIT_WINDOW
      - RW
      - 0010_0000h
-     - data bytes of pieces admitted and not yet finished, at most. A write applies to admissions from the second cycle after it lands
+     - data bytes of pieces admitted and not yet finished, at most. A write applies to the admissions made from the fourth cycle after its write response on
    * - 0x001C
      - READ_CAP
      - RW
