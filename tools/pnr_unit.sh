@@ -33,6 +33,12 @@ logs=$(read_var LOG_DIR)
 rm -rf "$dir"
 mkdir -p "$dir/synth" "$results" "$logs" "$reports"
 
+# Record each step's outcome for the layout report, one line a step
+steps="$dir/steps.txt"
+step() {
+  echo "$*" >> "$steps"
+}
+
 lib_args=()
 for lib in $libs; do lib_args+=(--lib "$lib"); done
 
@@ -44,9 +50,12 @@ gatesyn --top "$unit" "${lib_args[@]}" --sdc "$sdc" --reset rst_n --same-polarit
   -o "$dir/synth/$unit.v" $files > "$dir/synth/synth.log" 2>&1 || {
   grep -E '^(ERROR|Error)' "$dir/synth/synth.log" >&2
   echo "pnr: $unit FAILED in synthesis, see $dir/synth/synth.log" >&2
+  step "synthesis fail"
   exit 1
 }
 grep -E '\[FLOW-040\]' "$dir/synth/synth.log" || true
+synth_cells=$(awk '$NF == "cells" { print $1; exit }' "$dir/synth/cells.txt" 2>/dev/null || true)
+step "synthesis pass ${synth_cells:-unknown}"
 
 # Hand the netlist to the flow as its synthesis result, and keep make from rebuilding it
 cp "$dir/synth/$unit.v" "$results/1_2_yosys.v"
@@ -60,8 +69,10 @@ grep -E '^(Elapsed|\[ERROR)' "$dir/flow.log" | tail -40 || true
 if [ $status -ne 0 ] || [ ! -f "$results/6_final.v" ]; then
   grep -h -E 'DRT-0199|unrouted nets' "$logs/5_2_route.log" 2>/dev/null | tail -2 || true
   echo "pnr: $unit FAILED in layout (exit $status), see $dir/flow.log" >&2
+  step "layout fail"
   exit 1
 fi
+step "layout pass"
 
 # Check routing and slack at both corners on the final layout
 note "checks"
@@ -74,6 +85,7 @@ else
   echo "pnr: error: the layout checks wrote no result, see $dir/checks.log" >&2
   status=1
 fi
+if [ $status -eq 0 ]; then step "checks pass"; else step "checks fail"; fi
 
 # Prove the routed netlist equal to the RTL
 note "equivalence"
@@ -103,8 +115,10 @@ eq_status=0
 tail -5 "$work/eqcheck.log"
 if [ $eq_status -eq 0 ]; then
   echo "equivalence pass"
+  step "equivalence pass"
 else
   echo "equivalence fail (exit $eq_status)"
+  step "equivalence fail"
   status=1
 fi
 
