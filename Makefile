@@ -33,7 +33,7 @@ GATE_NETLIST ?= $(if $(UNIT),$(BUILD)/pnr/$(UNIT)/synth/$(UNIT).v,$(BUILD)/synth
 include tools/tools.mk
 
 .PHONY: ci ci-targets lint lint-verilator lint-slang test test-verilator test-verilator-all verilator-models coverage-models coverage elab mutants \
-  formal model synth pnr gate-reset gate-test clean check-design check-tools
+  formal model synth pnr pnr-report gate-reset gate-test clean check-design check-tools
 
 # CI runs these in order, and .ci/run times each of them
 CI_TARGETS := lint test elab coverage formal mutants
@@ -233,6 +233,10 @@ synth: check-design
 pnr: check-design
 	@test -n "$(UNIT)" || { echo "error: give a unit, for example make pnr UNIT=fxn_rate" >&2; exit 1; }
 	@$(PNR_UNIT)
+
+# One line a unit from the layouts under build/pnr
+pnr-report:
+	@python3 syn/pnr_report.py --rtl rtl --pnr $(BUILD)/pnr
 
 # A synthesized netlist from unknown state through reset, UNIT=name or the whole block
 gate-reset:
