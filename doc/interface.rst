@@ -2455,7 +2455,8 @@ is sent when
 ``msix_enable`` is set and neither ``msix_function_mask`` nor the vector's mask is
 set, after the write response of the last CQE that it covers. The block registers
 ``msix_enable`` and ``msix_function_mask`` on entry, so a change of either takes
-effect one cycle after it is seen at the port. While a message can't be
+effect one cycle after it is seen at the port. A write to a vector's mask bit or to
+COAL_TICK likewise takes effect one cycle after the register changes. While a message can't be
 sent, the vector's PBA bit is set, and it is sent when the masks clear. Messages
 due on one vector while one is pending merge into it.
 

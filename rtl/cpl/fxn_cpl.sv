@@ -137,6 +137,8 @@ module fxn_cpl
 
   logic msix_enable_q;
   logic msix_function_mask_q;
+  logic [CFG.num_qp-1:0] msix_mask_q;
+  logic [19:0] coal_tick_q;
 
   // Unused inputs
   logic unused_inputs;
@@ -593,6 +595,19 @@ module fxn_cpl
     end
   end
 
+  // Register the vector masks and the tick period at the edge, because each of them fans
+  // out to every vector's coalescing state and the message pick. A zero period in the
+  // first cycle after reset only restarts the idle prescaler, since no vector is armed yet.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msix_mask_q <= '1;
+      coal_tick_q <= '0;
+    end else begin
+      msix_mask_q <= msix_mask;
+      coal_tick_q <= io_cfg.coal_tick;
+    end
+  end
+
   fxn_cpl_msix #(
       .NUM_VEC(CFG.num_qp)
   ) u_msix (
@@ -600,12 +615,12 @@ module fxn_cpl
       .rst_n(rst_n),
       .ctrl_en(ctrl_en),
       .vec_cfg(vec_cfg),
-      .coal_tick(io_cfg.coal_tick),
+      .coal_tick(coal_tick_q),
       .post_valid(post_valid),
       .post_vector(post_info.vector),
       .msix_enable(msix_enable_q),
       .msix_function_mask(msix_function_mask_q),
-      .msix_mask(msix_mask),
+      .msix_mask(msix_mask_q),
       .msix_rd_valid(msix_rd_valid),
       .msix_rd_vector(msix_rd_vector),
       .msix_rd_entry(msix_rd_entry),
