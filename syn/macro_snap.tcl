@@ -6,8 +6,16 @@
 # inner edge, lets the router drop a via whose landing reaches the ends of the
 # macro's own M4 power straps. The next track inward then lies within 4 nm of
 # those ends, where no via fits.
+#
+# Then mirror every macro whose pins face left, and step it by whole upper
+# pitches until a track of the layer below the pins runs as close as possible
+# outside their outer edge (1 nm on M3). In the layout of fxn_cvs, 14 of the 15
+# macros with that gap had 5 or fewer router faults at their pins, and 43 of the
+# other 45 had 74 to 130. Pins on the left edge can't get the gap while the M5
+# rule holds, since the M3 and M5 tracks repeat together only every 144 nm.
 proc snap_macro_pins { } {
   set block [ord::get_db_block]
+  set core [$block getCoreArea]
 
   foreach inst [$block getInsts] {
     set master [$inst getMaster]
@@ -15,8 +23,8 @@ proc snap_macro_pins { } {
       continue
     }
 
-    # Find the first signal pin and the routing layer above it
-    set pin_box ""
+    # Find the first signal pin and its layers
+    set iterm_pin ""
     set pin_layer ""
     foreach iterm [$inst getITerms] {
       if { [[$iterm getMTerm] getSigType] ne "SIGNAL" } {
@@ -29,46 +37,110 @@ proc snap_macro_pins { } {
         }
         break
       }
-      set pin_box [$iterm getBBox]
+      set iterm_pin $iterm
       break
     }
-    if { $pin_box eq "" || $pin_layer eq "" } {
+    if { $iterm_pin eq "" || $pin_layer eq "" } {
       continue
     }
-    set via_layer [$pin_layer getUpperLayer]
-    if { $via_layer eq "NULL" } {
+    set upper_via [$pin_layer getUpperLayer]
+    set lower_via [$pin_layer getLowerLayer]
+    if { $upper_via eq "NULL" || $lower_via eq "NULL" } {
       continue
     }
-    set upper_layer [$via_layer getUpperLayer]
+    set upper_layer [$upper_via getUpperLayer]
+    set lower_layer [$lower_via getLowerLayer]
     if { $upper_layer eq "NULL" || [$upper_layer getDirection] ne "VERTICAL" } {
       continue
     }
-    set grid [$block findTrackGrid $upper_layer]
-    if { $grid eq "NULL" } {
+    if { $lower_layer eq "NULL" || [$lower_layer getDirection] ne "VERTICAL" } {
+      continue
+    }
+    set upper_grid [$block findTrackGrid $upper_layer]
+    set lower_grid [$block findTrackGrid $lower_layer]
+    if { $upper_grid eq "NULL" || $lower_grid eq "NULL" } {
       continue
     }
 
-    # Place a track a third of a pitch outside the pin centre
-    set tracks [$grid getGridX]
+    set status [$inst getPlacementStatus]
+    $inst setPlacementStatus PLACED
+
+    # Mirror a macro with its pins on the left edge about its vertical axis
+    set pin_box [$iterm_pin getBBox]
+    set macro_box [$inst getBBox]
+    set turned ""
+    if { [$pin_box xMin] + [$pin_box xMax] < [$macro_box xMin] + [$macro_box xMax] } {
+      set mirror [dict create R0 MY MY R0 MX R180 R180 MX]
+      set orient [$inst getOrient]
+      if { [dict exists $mirror $orient] } {
+        set left [$macro_box xMin]
+        set bottom [$macro_box yMin]
+        $inst setOrient [dict get $mirror $orient]
+        set moved_box [$inst getBBox]
+        lassign [$inst getLocation] x y
+        $inst setLocation [expr { $x + $left - [$moved_box xMin] }] [expr { $y + $bottom - [$moved_box yMin] }]
+        set turned " from $orient"
+        set pin_box [$iterm_pin getBBox]
+        set macro_box [$inst getBBox]
+      }
+    }
+
+    # Place an upper track a third of a pitch outside the pin centre
+    set tracks [$upper_grid getGridX]
     set origin [lindex $tracks 0]
     set pitch [expr { [lindex $tracks 1] - $origin }]
     set centre [expr { ([$pin_box xMin] + [$pin_box xMax]) / 2 }]
-    set macro_box [$inst getBBox]
-    if { 2 * $centre < [$macro_box xMin] + [$macro_box xMax] } {
-      set target [expr { $centre - $pitch / 3 }]
-    } else {
+    set right_side [expr { 2 * $centre >= [$macro_box xMin] + [$macro_box xMax] }]
+    if { $right_side } {
       set target [expr { $centre + $pitch / 3 }]
+      set outer [$pin_box xMax]
+    } else {
+      set target [expr { $centre - $pitch / 3 }]
+      set outer [$pin_box xMin]
     }
     set shift [expr { ($target - $origin) % $pitch }]
 
-    # Step the macro left by the shift, keeping its status
-    set status [$inst getPlacementStatus]
+    # Step by upper pitches to the smallest gap to a lower track outside the pins
+    set lower_tracks [$lower_grid getGridX]
+    set lower_origin [lindex $lower_tracks 0]
+    set lower_pitch [expr { [lindex $lower_tracks 1] - $lower_origin }]
+    set best_shift $shift
+    set best_gap $lower_pitch
+    set steps [expr { $lower_pitch / [gcd $pitch $lower_pitch] }]
+    for { set step 0 } { $step < $steps } { incr step } {
+      set candidate [expr { $shift + $step * $pitch }]
+      set edge [expr { $outer - $candidate }]
+      if { $right_side } {
+        set gap [expr { ($lower_origin - $edge) % $lower_pitch }]
+      } else {
+        set gap [expr { ($edge - $lower_origin) % $lower_pitch }]
+      }
+      if { $gap < $best_gap } {
+        set best_gap $gap
+        set best_shift $candidate
+      }
+    }
+
+    # Step the macro left, or right by the common period at the core edge
+    set period [expr { $pitch * $lower_pitch / [gcd $pitch $lower_pitch] }]
+    set shift [expr { $best_shift % $period }]
     lassign [$inst getLocation] x y
-    $inst setPlacementStatus PLACED
+    if { [$macro_box xMin] - $shift < [$core xMin] } {
+      set shift [expr { $shift - $period }]
+    }
     $inst setLocation [expr { $x - $shift }] $y
     $inst setPlacementStatus $status
-    puts "macro_snap: [$inst getName] [$inst getOrient] x [expr { $x / 1000.0 }] moved [expr { -$shift }] dbu on [$upper_layer getName] pitch $pitch"
+    puts "macro_snap: [$inst getName] [$inst getOrient]$turned x [expr { $x / 1000.0 }] moved [expr { -$shift }] dbu on [$upper_layer getName] pitch $pitch, [$lower_layer getName] gap $best_gap"
   }
+}
+
+proc gcd { a b } {
+  while { $b != 0 } {
+    set t [expr { $a % $b }]
+    set a $b
+    set b $t
+  }
+  return $a
 }
 
 snap_macro_pins
