@@ -13,35 +13,6 @@
 # macros with that gap had 5 or fewer router faults at their pins, and 43 of the
 # other 45 had 74 to 130. Pins on the left edge can't get the gap while the M5
 # rule holds, since the M3 and M5 tracks repeat together only every 144 nm.
-# A macro placed back to back with another keeps its pins facing out, because
-# mirrored pins 0.28 um from the neighbour left 63 faults that did not clear.
-# Give the room beside a macro on one side, to the next macro level with it or
-# the core edge
-proc side_room { block inst side } {
-  set box [$inst getBBox]
-  set core [$block getCoreArea]
-  if { $side eq "right" } {
-    set room [expr { [$core xMax] - [$box xMax] }]
-  } else {
-    set room [expr { [$box xMin] - [$core xMin] }]
-  }
-  foreach other [$block getInsts] {
-    if { $other eq $inst || ![[$other getMaster] isBlock] } {
-      continue
-    }
-    set other_box [$other getBBox]
-    if { [$other_box yMax] <= [$box yMin] || [$other_box yMin] >= [$box yMax] } {
-      continue
-    }
-    if { $side eq "right" && [$other_box xMin] >= [$box xMax] } {
-      set room [expr { min($room, [$other_box xMin] - [$box xMax]) }]
-    } elseif { $side eq "left" && [$other_box xMax] <= [$box xMin] } {
-      set room [expr { min($room, [$box xMin] - [$other_box xMax]) }]
-    }
-  }
-  return $room
-}
-
 proc snap_macro_pins { } {
   set block [ord::get_db_block]
   set core [$block getCoreArea]
@@ -94,13 +65,11 @@ proc snap_macro_pins { } {
     set status [$inst getPlacementStatus]
     $inst setPlacementStatus PLACED
 
-    # Mirror a macro with its pins on the left edge about its vertical axis,
-    # unless that turns them towards a nearer neighbour
+    # Mirror a macro with its pins on the left edge about its vertical axis
     set pin_box [$iterm_pin getBBox]
     set macro_box [$inst getBBox]
     set turned ""
-    if { [$pin_box xMin] + [$pin_box xMax] < [$macro_box xMin] + [$macro_box xMax]
-         && [side_room $block $inst right] >= [side_room $block $inst left] } {
+    if { [$pin_box xMin] + [$pin_box xMax] < [$macro_box xMin] + [$macro_box xMax] } {
       set mirror [dict create R0 MY MY R0 MX R180 R180 MX]
       set orient [$inst getOrient]
       if { [dict exists $mirror $orient] } {
