@@ -13,6 +13,36 @@
 # macros with that gap had 5 or fewer router faults at their pins, and 43 of the
 # other 45 had 74 to 130. Pins on the left edge can't get the gap while the M5
 # rule holds, since the M3 and M5 tracks repeat together only every 144 nm.
+# A macro whose pins now face a neighbour nearer than the one behind it is moved
+# to the middle of the gap, because pins 0.28 um from the back of another macro
+# kept 188 router faults.
+# Give the room beside a macro on one side, to the next macro level with it or
+# the core edge
+proc side_room { block inst side } {
+  set box [$inst getBBox]
+  set core [$block getCoreArea]
+  if { $side eq "right" } {
+    set room [expr { [$core xMax] - [$box xMax] }]
+  } else {
+    set room [expr { [$box xMin] - [$core xMin] }]
+  }
+  foreach other [$block getInsts] {
+    if { $other eq $inst || ![[$other getMaster] isBlock] } {
+      continue
+    }
+    set other_box [$other getBBox]
+    if { [$other_box yMax] <= [$box yMin] || [$other_box yMin] >= [$box yMax] } {
+      continue
+    }
+    if { $side eq "right" && [$other_box xMin] >= [$box xMax] } {
+      set room [expr { min($room, [$other_box xMin] - [$box xMax]) }]
+    } elseif { $side eq "left" && [$other_box xMax] <= [$box xMin] } {
+      set room [expr { min($room, [$box xMin] - [$other_box xMax]) }]
+    }
+  }
+  return $room
+}
+
 proc snap_macro_pins { } {
   set block [ord::get_db_block]
   set core [$block getCoreArea]
@@ -121,9 +151,19 @@ proc snap_macro_pins { } {
       }
     }
 
-    # Step the macro left, or right by the common period at the core edge
+    # Centre a macro whose right-facing pins are nearer a neighbour than its back
     set period [expr { $pitch * $lower_pitch / [gcd $pitch $lower_pitch] }]
     set shift [expr { $best_shift % $period }]
+    if { $right_side } {
+      set room_right [side_room $block $inst right]
+      set room_left [side_room $block $inst left]
+      if { $room_right < $room_left } {
+        set centring [expr { ($room_left - $room_right) / 2 / $period * $period }]
+        set shift [expr { $shift + $centring }]
+      }
+    }
+
+    # Step the macro left, or right by the common period at the core edge
     lassign [$inst getLocation] x y
     if { [$macro_box xMin] - $shift < [$core xMin] } {
       set shift [expr { $shift - $period }]
