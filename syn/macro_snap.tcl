@@ -16,6 +16,7 @@
 # A macro whose pins now face a neighbour nearer than the one behind it is moved
 # to the middle of the gap, because pins 0.28 um from the back of another macro
 # kept 188 router faults.
+
 # Give the room beside a macro on one side, to the next macro level with it or
 # the core edge
 proc side_room { block inst side } {
