@@ -48,6 +48,10 @@ export TNS_END_PERCENT = 100
 # layout left register loops about 5 ps short at the fast corner
 export HOLD_SLACK_MARGIN = 10
 
+# Keep 20 ps of setup slack in repair, including hold repair, because the final
+# wires left an input path of fxn_cpl 5 ps short of the estimate made there
+export SETUP_SLACK_MARGIN = 20
+
 # Pins on two layer pairs and every track, because the units carry up to
 # several thousand port bits on a die sized by their cells
 export IO_PLACER_H = M4 M6
