@@ -35,6 +35,12 @@ rm -rf "$dir"
 mkdir -p "$dir/synth"
 [ "$mode" = synth ] || mkdir -p "$results" "$logs" "$reports"
 
+# Record each step's outcome for the layout report, one line a step
+steps="$dir/steps.txt"
+step() {
+  echo "$*" >> "$steps"
+}
+
 lib_args=()
 for lib in $libs; do lib_args+=(--lib "$lib"); done
 
@@ -46,9 +52,12 @@ gatesyn --top "$unit" "${lib_args[@]}" --sdc "$sdc" --reset rst_n --same-polarit
   -o "$dir/synth/$unit.v" $files > "$dir/synth/synth.log" 2>&1 || {
   grep -E '^(ERROR|Error)' "$dir/synth/synth.log" >&2
   echo "pnr: $unit FAILED in synthesis, see $dir/synth/synth.log" >&2
+  step "synthesis fail"
   exit 1
 }
 grep -E '\[FLOW-040\]' "$dir/synth/synth.log" || true
+synth_cells=$(awk '$NF == "cells" { print $1; exit }' "$dir/synth/cells.txt" 2>/dev/null || true)
+step "synthesis pass ${synth_cells:-unknown}"
 
 # Stop after synthesis with the slack estimate and the latest path
 if [ "$mode" = synth ]; then
@@ -77,8 +86,10 @@ grep -E '^(Elapsed|\[ERROR)' "$dir/flow.log" | tail -40 || true
 if [ $status -ne 0 ] || [ ! -f "$results/6_final.v" ]; then
   grep -h -E 'DRT-0199|unrouted nets' "$logs/5_2_route.log" 2>/dev/null | tail -2 || true
   echo "pnr: $unit FAILED in layout (exit $status), see $dir/flow.log" >&2
+  step "layout fail"
   exit 1
 fi
+step "layout pass"
 
 # Check routing and slack at both corners on the final layout
 note "checks"
@@ -91,6 +102,7 @@ else
   echo "pnr: error: the layout checks wrote no result, see $dir/checks.log" >&2
   status=1
 fi
+if [ $status -eq 0 ]; then step "checks pass"; else step "checks fail"; fi
 
 # Prove the routed netlist equal to the RTL
 note "equivalence"
@@ -120,8 +132,10 @@ eq_status=0
 tail -5 "$work/eqcheck.log"
 if [ $eq_status -eq 0 ]; then
   echo "equivalence pass"
+  step "equivalence pass"
 else
   echo "equivalence fail (exit $eq_status)"
+  step "equivalence fail"
   status=1
 fi
 
