@@ -15,6 +15,11 @@ REDUCED_TOP := fxn_top_reduced
 REDUCED_SV := rtl/top/fxn_top_reduced.sv
 LINT_WAIVERS := rtl/lint.vlt
 
+# The design lists flattened, each file once, for tools that refuse a file named twice
+FILE_LISTS := $(shell find rtl -name '*.f')
+DESIGN_FLAT := $(BUILD)/lists/fxn.f
+SYNTH_FLAT := $(BUILD)/lists/fxn_synth.f
+
 # Tests
 TEST_LIST := dv/tests.list
 TEST_TIMES := dv/test_times.list
@@ -67,24 +72,29 @@ check-design:
 	done; \
 	exit $$missing
 
+$(BUILD)/lists/%.f: rtl/%.f $(FILE_LISTS) rtl/flatten_list.sh
+	@mkdir -p $(@D)
+	@rtl/flatten_list.sh $< > $@.new
+	@mv $@.new $@
+
 # Lint both shipped builds
 LINT_REDUCED_EXTRA = $(if $(shell grep -s -F '$(REDUCED_SV)' $(DESIGN_F)),,$(REDUCED_SV))
 
 lint: lint-verilator lint-slang
 
-lint-verilator: check-design
+lint-verilator: check-design $(DESIGN_FLAT)
 	@test -f $(REDUCED_SV) || { echo "error: $(REDUCED_SV) is missing" >&2; exit 1; }
 	@echo "lint: verilator, $(TOP)"
-	@verilator --lint-only -Wall $(wildcard $(LINT_WAIVERS)) -f $(DESIGN_F) --top-module $(TOP)
+	@verilator --lint-only -Wall $(wildcard $(LINT_WAIVERS)) -f $(DESIGN_FLAT) --top-module $(TOP)
 	@echo "lint: verilator, $(REDUCED_TOP)"
-	@verilator --lint-only -Wall $(wildcard $(LINT_WAIVERS)) rtl/lint_reduced.vlt -f $(DESIGN_F) $(LINT_REDUCED_EXTRA) --top-module $(REDUCED_TOP)
+	@verilator --lint-only -Wall $(wildcard $(LINT_WAIVERS)) rtl/lint_reduced.vlt -f $(DESIGN_FLAT) $(LINT_REDUCED_EXTRA) --top-module $(REDUCED_TOP)
 
-lint-slang: check-design
+lint-slang: check-design $(DESIGN_FLAT)
 	@test -f $(REDUCED_SV) || { echo "error: $(REDUCED_SV) is missing" >&2; exit 1; }
 	@echo "lint: slang, $(TOP)"
-	@slang --quiet -f $(DESIGN_F) --top $(TOP)
+	@slang --quiet -f $(DESIGN_FLAT) --top $(TOP)
 	@echo "lint: slang, $(REDUCED_TOP)"
-	@slang --quiet -f $(DESIGN_F) $(LINT_REDUCED_EXTRA) --top $(REDUCED_TOP)
+	@slang --quiet -f $(DESIGN_FLAT) $(LINT_REDUCED_EXTRA) --top $(REDUCED_TOP)
 
 # Simulate every listed test, the longest first, or TEST=name
 test:
@@ -205,7 +215,7 @@ coverage: $(VERILATOR_KNOWN_FAILING) $(COVERAGE_TEST_LIST)
 	exit $$status
 
 # Structural checks of the whole design in the synthesis front end
-elab: check-design
+elab: check-design $(DESIGN_FLAT)
 	@mkdir -p $(BUILD)/elab
 	@echo "elab: $(TOP)"
 	@$(ELAB_LINT) > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
@@ -225,7 +235,7 @@ model:
 	@model/run.sh $(BUILD)/model
 
 # Full design synthesis
-synth: check-design
+synth: check-design $(SYNTH_FLAT)
 	@mkdir -p $(BUILD)/synth
 	@$(SYNTH_FULL)
 

@@ -11,8 +11,8 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
-# Package and library first, then the files of the unit list
-UNIT_FILES = $(shell test -f $(UNIT_LIST) && grep -v -E '^[[:space:]]*(\#|//|-|\+|$$)' $(UNIT_LIST))
+# Package and library first, then the files of the unit list and of the unit lists it names
+UNIT_FILES = $(shell test -f $(UNIT_LIST) && cd $(FXN_ROOT) && rtl/flatten_list.sh $(UNIT_LIST) | grep -v -E '^[-+]')
 export VERILOG_FILES = $(FXN_ROOT)/rtl/pkg/fxn_pkg.sv \
                        $(sort $(wildcard $(FXN_ROOT)/rtl/lib/fxn_lib_*.sv)) \
                        $(addprefix $(FXN_ROOT)/,$(filter-out rtl/pkg/% rtl/lib/%,$(UNIT_FILES)))
