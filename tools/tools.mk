@@ -26,7 +26,7 @@ SIM_ELAB := poppy elab
 TEST_RUNNER := tools/run_tests.sh
 
 # Structural lint in the synthesis front end
-ELAB_LINT = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(DESIGN_F)
+ELAB_LINT = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(DESIGN_FLAT)
 
 # Full design synthesis at the slow corner
 SYNTH_FULL = $(FLOW_CHECK); gatesyn --top $(TOP) \
@@ -34,7 +34,7 @@ SYNTH_FULL = $(FLOW_CHECK); gatesyn --top $(TOP) \
   $(foreach cell,$(ASAP7_DONT_USE),--dont-use $(cell)) \
   --sdc syn/fxn.sdc --reset rst_n --same-polarity --threads $(JOBS) \
   --stat $(BUILD)/synth/cells.txt \
-  -o $(BUILD)/synth/$(TOP).v -f rtl/fxn_synth.f 2>&1 | tee $(BUILD)/synth/synth.log
+  -o $(BUILD)/synth/$(TOP).v -f $(SYNTH_FLAT) 2>&1 | tee $(BUILD)/synth/synth.log
 
 # Unit layout: synthesis from the flow variables, the router in the stock flow, then equivalence
 PNR_DIR = $(abspath $(BUILD))/pnr/$(UNIT)
