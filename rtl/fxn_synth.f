@@ -13,7 +13,6 @@ rtl/lib/fxn_lib_rst_sync.sv
 -f rtl/rate/fxn_rate.f
 -f rtl/track/fxn_track.f
 -f rtl/walk/fxn_walk.f
--f rtl/pi/fxn_pi.f
 -f rtl/dmov/fxn_dmov.f
 -f rtl/media/fxn_media.f
 -f rtl/cvs/fxn_cvs.f

@@ -1,3 +1,4 @@
+-f rtl/pi/fxn_pi.f
 rtl/dmov/fxn_dmov_pkg.sv
 rtl/dmov/fxn_dmov_bank.sv
 rtl/dmov/fxn_dmov_buf.sv

@@ -1,3 +1,4 @@
+-f rtl/pi/fxn_pi.f
 rtl/media/fxn_media_pkg.sv
 rtl/media/fxn_media_land.sv
 rtl/media/fxn_media_record.sv

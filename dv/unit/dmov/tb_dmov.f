@@ -5,7 +5,6 @@ rtl/lib/fxn_lib_ram_sp.sv
 rtl/lib/fxn_lib_rr_arb.sv
 rtl/lib/fxn_lib_skid.sv
 -f rtl/lib/macro/macro_models.f
--f rtl/pi/fxn_pi.f
 -f rtl/dmov/fxn_dmov.f
 dv/tb/fxn_tb_pi_ref.sv
 dv/tb/fxn_tb_watchdog.sv

@@ -4,7 +4,6 @@ rtl/lib/fxn_lib_skid.sv
 rtl/lib/fxn_lib_rr_arb.sv
 rtl/lib/fxn_lib_ram_1r1w.sv
 -f rtl/lib/macro/macro_models.f
--f rtl/pi/fxn_pi.f
 -f rtl/media/fxn_media.f
 dv/tb/fxn_tb_watchdog.sv
 dv/unit/media/tb_media.sv
