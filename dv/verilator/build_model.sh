@@ -20,9 +20,12 @@ mkdir -p "$dir"
 start=$(date +%s)
 echo "verilator: building $bench ($top)"
 
+# Flatten the list, because a shared unit is named by more than one unit list
+rtl/flatten_list.sh "$filelist" > "$dir/files.f" || { echo "verilator: $bench has a list that cannot be read" >&2; exit 1; }
+
 # Translate
 if ! /usr/bin/time -f '%e %U %S' -o "$dir/translate.time" \
-  verilator "$@" -f "$filelist" --top-module "$top" --Mdir "$dir" > "$log" 2>&1; then
+  verilator "$@" -f "$dir/files.f" --top-module "$top" --Mdir "$dir" > "$log" 2>&1; then
   tail -40 "$log"
   echo "verilator: $bench failed to translate, log $log" >&2
   exit 1
