@@ -150,6 +150,15 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 cells. The flow, its constraints and its results are described in
 `doc/implementation.rst`.
 
+Every unit has its own file list, `rtl/UNIT_SHORT/UNIT.f`. A unit that
+instantiates another unit names that unit's list in its own with `-f`, as the
+media port and the data mover name `rtl/pi/fxn_pi.f`, so a unit list is complete
+by itself. The design list then names some files twice, and lint refuses a file
+read twice, so lint, the structural check, synthesis, unit layout and the
+Verilator models read their lists through `rtl/flatten_list.sh`, which expands
+the nested lists and keeps the first naming of each file. The simulator reads
+the lists as they are.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
