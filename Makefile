@@ -38,7 +38,7 @@ GATE_NETLIST ?= $(if $(UNIT),$(BUILD)/pnr/$(UNIT)/synth/$(UNIT).v,$(BUILD)/synth
 include tools/tools.mk
 
 .PHONY: ci ci-targets lint lint-verilator lint-slang test test-verilator test-verilator-all verilator-models coverage-models coverage elab mutants \
-  formal model synth synth-unit pnr pnr-report gate-reset gate-test clean check-design check-tools
+  formal model synth pnr pnr-report gate-reset gate-test clean check-design check-tools
 
 # CI runs these in order, and .ci/run times each of them
 CI_TARGETS := lint test elab coverage formal mutants
@@ -238,11 +238,6 @@ model:
 synth: check-design $(SYNTH_FLAT)
 	@mkdir -p $(BUILD)/synth
 	@$(SYNTH_FULL)
-
-# One unit synthesized alone with the block's constraints, outside CI
-synth-unit: check-design
-	@test -n "$(UNIT)" || { echo "error: give a unit, for example make synth-unit UNIT=fxn_rate" >&2; exit 1; }
-	@$(SYNTH_UNIT)
 
 # One unit through synthesis, layout and equivalence, outside CI
 pnr: check-design

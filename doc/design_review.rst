@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed twice and its later changes five times more, each time from the specification and the design guide alone, by working concrete cases through them. Two reviews cover the stages that tenants share (buffer credit, host-in and media issue) and the stop of commands at controller reset, shutdown and SQ deletion, and the last one covers the timing budget between units. Each fault found is listed below with its failing case, its severity, the change made to the design, and the test or run that covers it. Where the covering test is not written yet, the table says so. Identifiers such as D1 and R21 are used only to refer to a row, and Q marks a question of a review.
+The architecture was reviewed twice and its later changes four times more, each time from the specification and the design guide alone, by working concrete cases through them. The last two reviews cover the stages that tenants share (buffer credit, host-in and media issue) and the stop of commands at controller reset, shutdown and SQ deletion. Each fault found is listed below with its failing case, its severity, the change made to the design, and the test or run that covers it. Where the covering test is not written yet, the table says so. Identifiers such as D1 and R21 are used only to refer to a row, and Q marks a question of a review.
 
 First review
 ------------
@@ -347,51 +347,3 @@ Review of controller stop and SQ deletion under load
      - low
      - No design change was needed. The mark is cleared when the scrub takes the namespace, so a mark set during the rotation causes a second one. The design guide now says so.
      - Unit test ``track_unit_delete`` takes 51 commands out of their queues and checks that the 526 commands loaded from the namespace queues keep their arrival order, but does not aim at a deletion during a rotation.
-
-Review of the timing budget between units
------------------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 4 30 7 33 26
-
-   * - Id
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - T1
-     - A register on the tracker's credit report makes five pushes possible after the read lock queue showed room, where the room threshold allows four. With four entries waiting behind releases and five tenants each granted a read piece, the last shared lock request is lost, its media read is never sent, and any stop or SQ deletion that waits for it hangs.
-     - high
-     - The credit report and its room signal keep their latency. A stage added to a channel paced by a room signal (credit report, Copy pieces, write go, media command queue) lowers that threshold by one, and the queue keeps its overflow assertion. The tracker is not changed yet. The Copy engine's ``piece_room``, registered because the whole-design synthesis timed it within 5 ps of the clock on its way into the data mover, keeps three entries free instead of two.
-     - Nothing for the tracker, which keeps its present ports. For ``piece_room``, the overflow assertion of the Copy engine's start queue runs in ``copy_128``, ``copy_128_f1``, ``copy_isolation``, ``copy_sources``, ``copy_small_cap`` and ``copy_fail_pi``.
-   * - T2
-     - A register on one input of the top-level mux that merges ``pi_set`` and ``copy_pi`` moves the data mover's write into the cycle that the settings stage left free for the space engine. The Verify or Copy setting is lost, and the tag's media read is checked with the settings of its previous user.
-     - high
-     - Neither input of the mux gets a register. Any register on this path goes after the mux or on both inputs alike. The data mover, the media port and the space engine are not changed yet.
-     - ``verify`` and ``copy_pi`` pass with the landed changes.
-   * - T3
-     - A skid on the register block's event port from the queue context lets QCMD_DONE of an SQ delete reach the event queue ahead of SQ_DELETED, because the queue context answers the command once its event has left.
-     - medium
-     - A queue command's answer is held back from the event arbiter while the queue context's event skid is full, and ``fxn_regs`` asserts that order.
-     - The assertion runs in every test. ``sq_delete``, ``sq_delete_stages`` and ``regs_unit`` pass. No test makes another event take the cycle in which SQ_DELETED leaves the skid.
-   * - T4
-     - A cycle more between admission and the credit list, or in the tenant hold, raises the bound of 14 pieces waiting for credit per tenant to 15.
-     - medium
-     - None of the landed changes touches admission, the tracker's issue or the hold. A change there must keep its latency or restate the bound.
-     - Nothing yet, because those paths are unchanged.
-   * - T5
-     - Synthesis has no routes, so it can't check the 150 ps between units, and a path across the die passes unseen. The allowance also has to hold the skew between the clock pins of units laid out apart, and hold at the receiving unit depends on that skew.
-     - medium
-     - Not fixed. The implementation guide names the route, one gate of glue and the skew as the parts of the allowance, without a figure for each, and says that no run checks the route or the skew. Nets with three or more ends (``rate_abort``, ``ctrl_idle``, ``media_pi``, host read beats, the context broadcast) are to be registered at the receiving units where a floorplan can't place their ends next to each other.
-     - Nothing. A top-level timing run of the placed units is needed.
-   * - T6
-     - ``fxn_cvs_space`` is a unit of ``fxn_top`` without its own file list, so no unit check times its side of a path, and a path through it between the Copy engine and the data mover would hold two top-level routes.
-     - medium
-     - Not fixed. It is only checked by the whole-design synthesis.
-     - Nothing yet.
-   * - T7
-     - A skid buffer at the media read stream or response port raises its ready in the first cycle after reset, where the interface specification requires it low.
-     - medium
-     - The media port is not changed. A skid there must take its ready from the registered drain state.
-     - Nothing yet, because the port is unchanged.

@@ -25,11 +25,9 @@ picoseconds, the time unit of the ASAP7 libraries.
    * - Clock uncertainty
      - 50 ps for setup, 20 ps for hold
    * - Input delay on every data input
-     - 711 ps maximum, 40 ps minimum
+     - 650 ps maximum, 40 ps minimum
    * - Output delay on every output
-     - 1,611 ps maximum, -40 ps minimum
-   * - Input and output delay on the block's own ports
-     - 650 ps maximum, minimum as above
+     - 650 ps maximum, -40 ps minimum
    * - Input driver
      - ``BUFx2_ASAP7_75t_R``
    * - Output load
@@ -44,138 +42,6 @@ a unit laid out alone, ``rst_n`` drives the asynchronous resets directly, so the
 recovery and removal checks from the port are not timed either. Hold has a smaller
 uncertainty than setup because a hold check is made on one clock edge, so period
 jitter does not apply.
-
-Budget between units
---------------------
-
-Because every unit is laid out alone with the same constraints, the port delays
-split each path between two units of ``fxn_top`` into a share for the unit that
-drives it, a share for the unit that receives it, and an allowance for the top
-level. Each unit check subtracts the setup uncertainty, and the whole block
-subtracts it once, so the shares compose when the input and output delays add up
-to at least the period, less the uncertainty, plus the allowance.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Share
-     - Time
-   * - Driving unit, clock to its output pin (2,222 - 1,611 - 50)
-     - 561 ps
-   * - Receiving unit, input pin to its flop (2,222 - 711 - 50)
-     - 1,461 ps
-   * - Top level, wire and glue between the pins (2,172 - 561 - 1,461)
-     - 150 ps
-   * - Input to output of one unit (2,222 - 711 - 1,611 - 50)
-     - -150 ps
-
-The output share is small because every unit output leaves from a flop, through
-at most a gate or two (an AND with a registered valid, a mux selected by a
-register). The receiving unit keeps the decode, lookups and arbitration behind its
-inputs. A combinational path from an input of a unit to one of its outputs can
-never meet its unit check, so a unit must have none. The rules below apply to
-every unit of ``fxn_top``, and the units that don't follow them yet are given
-under Results:
-
-* A ready is a function of the unit's own registers. Where a pipeline's ready
-  used to reach an input port, the port takes its data through a skid buffer
-  (``fxn_lib_skid``), which adds one cycle and keeps one transfer a cycle.
-* Where an arbiter's grant used to depend on the valids of other ports, those
-  ports take their data through skid buffers, or the grant is taken from
-  registered state, as at the host write port.
-* A valid, payload or status output leaves from a register. Where a FIFO drives
-  an output, it keeps its head in a register of its own (``OUT_REG`` of
-  ``fxn_lib_fifo``), which changes no cycle of its behaviour.
-* Logic in ``fxn_top`` between units is at most one gate deep: the OR that forms
-  ``rate_abort``, the AND that forms ``ctrl_idle`` and the mux that merges the
-  protection settings into ``media_pi``. It is counted in the 150 ps.
-
-The protection engine (``fxn_pi``) is not a unit of ``fxn_top``. It is placed
-inside the media port and the data mover, where its ready chain from ``out_ready``
-to ``in_ready`` is a path inside those units, so the rules are not applied to it.
-Laid out alone with these constraints it can't meet the clock on that path. A
-skid buffer on its input met it (34 ps of slack alone), but its registers took the
-media port from 3 ps of slack to -66 ps, so it was taken out again.
-
-The block's own ports (the AXI4-Lite slave, the host AXI4 master, the MSI-X
-writes, ``msix_enable``, ``msix_function_mask``, the media ports and ``fw_irq``)
-face the PCIe controller, host memory and the media backend, not another unit.
-They keep 650 ps of input and output delay, in the block and in the units that
-carry them (``fxn_regs``, ``fxn_hif``, ``fxn_cpl``, ``fxn_media`` and
-``fxn_dmov``). At the top the flops see the clock after a tree of about 300 ps,
-while port delays count from the clock at the port, so an output delay of
-1,611 ps would leave a block output about 250 ps after the clock edge at the
-flop. The SDC finds these ports by name.
-
-The 150 ps covers the route between the pins of neighbouring units, one gate of
-glue and the skew between the clock pins of the two units. No run checks the
-route or the skew, because the block is not laid out whole. The whole-design
-synthesis of ``make synth`` checks the shares and the glue without routes, and
-any path between units that it times within 222 ps of the clock gets a register.
-
-The interfaces below gained a cycle of latency. No cycle count that the interface
-specification gives for the block's ports changes, except that the PBA bits and
-the shutdown's check of outstanding messages see a mask change one cycle later.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Port
-     - Change
-     - Effect
-   * - ``fxn_decode``
-     - ``sqe``
-     - skid buffer on the input
-     - fetched entries reach decode one cycle later
-   * - ``fxn_cpl``
-     - ``dec_cpl``, ``trk_cpl``, ``adm_cpl``
-     - skid buffers on the inputs
-     - completions reserve their CQ entry one cycle later
-   * - ``fxn_cpl``, ``fxn_regs``
-     - ``msix_rd_entry``
-     - registered in the register block
-     - every MSI-X message starts one cycle later
-   * - ``fxn_cpl``
-     - ``msix_idle``, ``msix_pending``, ``cq_parked``
-     - registered
-     - they follow a mask change, or a parked CQ, one cycle later
-   * - ``fxn_regs``
-     - ``qctx_evt``, ``fetch_evt``, ``cpl_evt``
-     - skid buffers on the inputs
-     - their events are queued one cycle later, and a queue command's answer
-       waits until the queue context's event has been queued
-   * - ``fxn_walk``
-     - ``seg_req``, ``ar``
-     - skid buffers on the input and the output
-     - segment requests are taken, and list reads sent, one cycle later
-   * - ``fxn_hif``
-     - ``fetch_ar``, ``walk_ar``
-     - skid buffers on the inputs
-     - SQ fetch and list reads reach the host one cycle later
-   * - ``fxn_hif``
-     - ``fetch_r``, ``walk_r``, ``hrd_beat``, ``mbx_rd_beat``
-     - register after the routing by ID
-     - host read data reaches its client one cycle later, and an ID (with its
-       share of READ_CAP) is freed as its last beat enters the register
-   * - ``fxn_hif``
-     - ``hwr``, ``mbx_wr``, ``cqe_wr``
-     - registered grant
-     - the write port takes one cycle to turn to another client
-   * - ``fxn_qctx``
-     - ``db``, ``fetch_req``, ``cq_req``
-     - registered turn
-     - a doorbell is taken from the cycle after it is offered, and its pipeline
-       is kept from fetch and CQ requests while it waits
-   * - ``fxn_cvs``
-     - ``piece_room``
-     - registered, with one entry more kept free
-     - the data mover's credit stage sees the Copy engine's room one cycle later
-   * - ``fxn_qctx``
-     - ``qcmd``
-     - ready no longer follows ``ctrl_clear``
-     - a queue command taken in the cycle that the clear arrives runs first, and
-       its queue is then deleted with the others
 
 Whole-design synthesis
 ----------------------
@@ -292,123 +158,13 @@ Results
      - Registers
      - RAM macros
      - Slack at 2,222 ps
-   * - 1,366,757
-     - 288,229
-     - 635
-     - 57 ps, by the synthesis estimate
+   * - 1,196,918
+     - 265,906
+     - 589
+     - 34 ps, by the synthesis estimate
 
-The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 587
-``fakeregfile_128x64``. The latest path runs inside ``fxn_track``, from
-``u_split.u_step.select_ns`` back to itself. The run before it met the clock by
-5 ps on a path between units, from the start queue count of the Copy engine's
-walk (``u_cvs.u_walk.u_start.count``) through ``piece_room`` to the credit fit of
-the data mover (``u_dmov.u_grant.u_alloc.u_credit.fit``), so ``piece_room`` is now
-registered. A run reports only its latest path, so the other paths between units
-within 222 ps of the clock are not known.
-
-With 711 ps and 1,611 ps on the block's own ports as well, the synthesis missed
-the clock by 221 ps, on paths to ``med_rsp_ready`` and other block outputs from
-the reset release flop of the skid buffers, which synthesis shares between units.
-That is why those ports keep 650 ps. A second synthesis of that version that kept
-every unit as its own module missed by 220 ps on the same kind of path (to
-``med_wr_tvalid``), and none of the 300 endpoints it listed as worst before repair
-lay on a path from one unit to another.
-
-Each unit is synthesized alone at the slow corner with ``make synth-unit
-UNIT=name JOBS=2``, which reads the unit's file list with ``syn/fxn.sdc``. The
-first columns are the design before its unit edges were registered, synthesized
-with 711 ps and 1,611 ps on every port, before the block's own ports got their
-650 ps. Slack is the synthesis estimate in ps.
-
-.. list-table:: Unit synthesis with the budget between units (``make synth-unit``)
-   :header-rows: 1
-
-   * - Unit
-     - Slack before
-     - Latest path before
-     - Slack after
-     - Latest path after
-   * - ``fxn_regs``
-     - -193
-     - ``qctx_evt_valid`` to ``qctx_evt_ready``
-     - 15
-     - ``u_mailbox.count`` to ``admin_ready``
-   * - ``fxn_qctx``
-     - -80
-     - ``db_valid`` to ``fetch_req_ready``
-     - 15
-     - ``state`` to ``db_ready``
-   * - ``fxn_fetch``
-     - -87
-     - ``u_ar`` read pointer to ``ar``
-     - 58
-     - ``sq_tenant`` to ``u_arb.cand_fused``
-   * - ``fxn_hif``
-     - -109
-     - ``u_rd.u_r_in.main_data`` to ``mbx_rd_beat``
-     - 3
-     - ``u_wr.u_order.count`` to ``hwr_beat_ready``
-   * - ``fxn_decode``
-     - -307
-     - ``sq_deleting`` to ``sqe_ready``
-     - 63
-     - ``ctrl_en`` to ``u_route.u_slot_ram``
-   * - ``fxn_rate``
-     - 15
-     - ``u_cost.charge_recip`` to ``u_cost.multiply_piece``
-     - 15
-     - unchanged
-   * - ``fxn_track``
-     - -468
-     - ``u_split.select_ns`` to ``piece_gnt_ready``
-     - -495
-     - unchanged, ``u_split.u_step.select_ns`` to ``piece_gnt_ready`` after the
-       splitter was split in two files
-   * - ``fxn_walk``
-     - -116
-     - RAM read data of ``u_ctx_ram`` to ``seg_req_ready``
-     - 38
-     - ``u_ar_out.accepting`` to ``seg_req_ready``
-   * - ``fxn_cvs``
-     - -580
-     - read enable of ``u_ctx`` to ``list_req``
-     - -619
-     - read row of ``u_ctx`` to ``list_req``, with only ``piece_room`` registered
-   * - ``fxn_cpl``
-     - -235
-     - ``msix_mask`` to ``msix_idle``
-     - 25
-     - ``u_event_fifo`` read pointer to ``evt``
-   * - ``fxn_pi``
-     - -102
-     - ``out_ready`` to ``in_ready``
-     - -102
-     - unchanged
-
-The file lists of ``fxn_media`` and ``fxn_dmov`` leave out the protection
-engine, and ``fxn_cvs_space`` has none of its own, so these three are synthesized
-alone from the whole design's list with ``make synth TOP=name JOBS=2``. None of
-them was changed for the budget.
-
-.. list-table:: Synthesis alone from the whole design's list (``make synth TOP=name``)
-   :header-rows: 1
-
-   * - Unit
-     - Slack
-     - Latest path
-   * - ``fxn_media``
-     - 1
-     - ``u_go`` read pointer to ``wr_go_tag``
-   * - ``fxn_dmov``
-     - -611
-     - read enable of the RAM ``u_drain.u_cmp.u_landed`` to ``wr_go_ready``
-   * - ``fxn_cvs_space``
-     - -451
-     - ``list_landed`` to ``list_landed_ready``, a path through the unit
-
-The unit layouts below were made with the earlier constraints, which gave every
-port 650 ps of input and output delay. None has been laid out with the budget
-between units yet.
+The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
+``fakeregfile_128x64``.
 
 .. list-table:: Unit layouts (``make pnr UNIT=name JOBS=3``), slack in ps
    :header-rows: 1

@@ -2460,9 +2460,7 @@ set, after the write response of the last CQE that it covers. The block register
 effect one cycle after it is seen at the port. A write to a vector's mask bit or to
 COAL_TICK likewise takes effect one cycle after the register changes. While a message can't be
 sent, the vector's PBA bit is set, and it is sent when the masks clear. Messages
-due on one vector while one is pending merge into it. The PBA bits, and the check
-of outstanding messages for a shutdown, see a change of the masks one cycle after
-the sender does.
+due on one vector while one is pending merge into it.
 
 Admission and isolation
 -----------------------

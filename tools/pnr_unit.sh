@@ -6,7 +6,6 @@ unit=$1
 dir=$2
 flow=$3
 threads=${4:-2}
-mode=${5:-layout}
 start=$(date +%s)
 
 # Print a step with the time since the start
@@ -32,8 +31,7 @@ logs=$(read_var LOG_DIR)
 
 # Start from empty folders, so that no result of an earlier run is read
 rm -rf "$dir"
-mkdir -p "$dir/synth"
-[ "$mode" = synth ] || mkdir -p "$results" "$logs" "$reports"
+mkdir -p "$dir/synth" "$results" "$logs" "$reports"
 
 # Record each step's outcome for the layout report, one line a step
 steps="$dir/steps.txt"
@@ -58,21 +56,6 @@ gatesyn --top "$unit" "${lib_args[@]}" --sdc "$sdc" --reset rst_n --same-polarit
 grep -E '\[FLOW-040\]' "$dir/synth/synth.log" || true
 synth_cells=$(awk '$NF == "cells" { print $1; exit }' "$dir/synth/cells.txt" 2>/dev/null || true)
 step "synthesis pass ${synth_cells:-unknown}"
-
-# Stop after synthesis with the slack estimate and the latest path
-if [ "$mode" = synth ]; then
-  estimate=$(grep -E '\[FLOW-040\]' "$dir/synth/synth.log" | head -1)
-  grep -E '\[FLOW-046\]' "$dir/synth/synth.log" | head -1 || true
-  if [[ $estimate =~ met\ with\ ([0-9]+)\ ps ]]; then
-    echo "synth-unit: $unit slack ${BASH_REMATCH[1]} ps"
-    exit 0
-  elif [[ $estimate =~ missed\ by\ ([0-9]+)\ ps ]]; then
-    echo "synth-unit: $unit slack -${BASH_REMATCH[1]} ps, FAILED"
-    exit 1
-  fi
-  echo "synth-unit: error: no slack estimate in $dir/synth/synth.log" >&2
-  exit 1
-fi
 
 # Hand the netlist to the flow as its synthesis result, and keep make from rebuilding it
 cp "$dir/synth/$unit.v" "$results/1_2_yosys.v"

@@ -42,8 +42,6 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$(UNIT) FXN_ROOT=$(CURDIR) \
   WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(JOBS)
 PNR_UNIT = $(FLOW_CHECK); tools/pnr_unit.sh $(UNIT) $(PNR_DIR) '$(PNR_FLOW)' $(JOBS)
-SYNTH_UNIT = $(FLOW_CHECK); tools/pnr_unit.sh $(UNIT) $(abspath $(BUILD))/synth-unit/$(UNIT) \
-  '$(PNR_FLOW)' $(JOBS) synth
 
 # Netlist through reset from unknown state
 GATE_RESET = $(FLOW_CHECK); tools/gate_reset.sh $(GATE_TOP) $(GATE_NETLIST) $(BUILD)/gate/$(GATE_TOP)

@@ -148,61 +148,14 @@ module fxn_cpl
                            ctx.cdw15, ctx.data_bytes, ctx.meta_bytes, io_cfg.mdts,
                            io_cfg.admit_window, io_cfg.read_cap, cq_gnt.sqid};
 
-  // Register the three completion ports
+  // Take one request per cycle from the three sources
   logic [2:0] source_request;
   logic [2:0] source_grant;
-  logic dec_valid;
-  logic trk_valid;
-  logic adm_valid;
-  CPL_T dec_entry;
-  CPL_T trk_entry;
-  CPL_T adm_entry;
-
-  fxn_lib_skid #(
-      .T(CPL_T)
-  ) u_dec_in (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(dec_cpl_valid),
-      .in_ready(dec_cpl_ready),
-      .in_data(dec_cpl),
-      .out_valid(dec_valid),
-      .out_ready(source_grant[0]),
-      .out_data(dec_entry)
-  );
-
-  fxn_lib_skid #(
-      .T(CPL_T)
-  ) u_trk_in (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(trk_cpl_valid),
-      .in_ready(trk_cpl_ready),
-      .in_data(trk_cpl),
-      .out_valid(trk_valid),
-      .out_ready(source_grant[1]),
-      .out_data(trk_entry)
-  );
-
-  fxn_lib_skid #(
-      .T(CPL_T)
-  ) u_adm_in (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(adm_cpl_valid),
-      .in_ready(adm_cpl_ready),
-      .in_data(adm_cpl),
-      .out_valid(adm_valid),
-      .out_ready(source_grant[2]),
-      .out_data(adm_entry)
-  );
-
-  // Take one request per cycle from the three sources
   logic [1:0] source_index;
   logic source_valid;
   CPL_T accepted;
 
-  assign source_request = {adm_valid, trk_valid, dec_valid};
+  assign source_request = {adm_cpl_valid, trk_cpl_valid, dec_cpl_valid};
 
   fxn_lib_rr_arb #(
       .N(3)
@@ -216,11 +169,15 @@ module fxn_cpl
       .grant_valid(source_valid)
   );
 
+  assign dec_cpl_ready = source_grant[0];
+  assign trk_cpl_ready = source_grant[1];
+  assign adm_cpl_ready = source_grant[2];
+
   always_comb begin
     case (source_index)
-      2'd1: accepted = trk_entry;
-      2'd2: accepted = adm_entry;
-      default: accepted = dec_entry;
+      2'd1: accepted = trk_cpl;
+      2'd2: accepted = adm_cpl;
+      default: accepted = dec_cpl;
     endcase
   end
 
@@ -361,18 +318,10 @@ module fxn_cpl
   assign l1_status = (slot_err[SLOT_AW'(l1_slot)] && pend_info.status == STATUS_SUCCESS) ?
       STATUS_XFER_ERROR : pend_info.status;
   assign parked_wide = (2 ** CQ_AW)'(parked);
+  assign cq_parked = (parked != '0);
   assign l1_discard = !ctrl_en;
   assign l1_park = ctrl_en && !l1_retry && parked_wide[CQ_AW'(slot_info.cqid)];
   assign l1_reserve = ctrl_en && !l1_park;
-
-  // Register the parked flag, which only pauses the stop and queue command age counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cq_parked <= 1'b0;
-    end else begin
-      cq_parked <= (parked != '0);
-    end
-  end
 
   // Reservation request and grants in flight
   logic req_valid;

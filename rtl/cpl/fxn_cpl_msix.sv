@@ -138,23 +138,7 @@ module fxn_cpl_msix
     end
   end
 
-  // Report pending bits and idle from last cycle's mask, so that no path runs from the mask
-  // inputs to an output. The sender itself follows the live mask. The idle flag also counts
-  // the vectors that fall due this cycle, because they are owed from the next.
-  logic [NUM_VEC-1:0] sendable_q;
-  logic none_owed_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sendable_q  <= '0;
-      none_owed_q <= 1'b1;
-    end else begin
-      sendable_q  <= sendable;
-      none_owed_q <= ((owed & sendable) == '0) && (due == '0);
-    end
-  end
-
-  assign msix_pending = owed & ~sendable_q;
+  assign msix_pending = owed & ~sendable;
 
   // Pick an owed vector that can be sent
   logic [VEC_AW-1:0] pick_index;
@@ -177,7 +161,6 @@ module fxn_cpl_msix
   typedef enum logic [2:0] {
     MS_IDLE,
     MS_READ,
-    MS_WAIT,
     MS_ENTRY,
     MS_SEND,
     MS_RESP,
@@ -206,7 +189,7 @@ module fxn_cpl_msix
   assign msix_bready = (state == MS_RESP);
   assign error_valid = (state == MS_ERROR);
   assign error_vector = vector;
-  assign idle = (state == MS_IDLE) && !post_q && none_owed_q;
+  assign idle = (state == MS_IDLE) && !post_q && ((owed & sendable) == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,9 +206,6 @@ module fxn_cpl_msix
           end
         end
         MS_READ: begin
-          state <= MS_WAIT;
-        end
-        MS_WAIT: begin
           state <= MS_ENTRY;
         end
         MS_ENTRY: begin

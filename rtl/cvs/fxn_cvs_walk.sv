@@ -223,15 +223,8 @@ module fxn_cvs_walk
       .count(start_count)
   );
 
-  // Keep room for three pieces that the count doesn't show yet. The flag is registered for the
-  // data mover's credit stage, so it is a cycle old when a piece is granted on it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      piece_room <= 1'b0;
-    end else begin
-      piece_room <= (start_count <= ($clog2(START_DEPTH + 1))'(START_DEPTH - 3));
-    end
-  end
+  // Keep room for a piece granted in this cycle and one in the next, before the count shows them
+  assign piece_room = (start_count <= ($clog2(START_DEPTH + 1))'(START_DEPTH - 2));
 
   // Take one event a cycle while every output queue has room for all events in flight
   assign room = (desc_count <= OUT_COUNT_W'(OUT_DEPTH - IN_FLIGHT)) &&

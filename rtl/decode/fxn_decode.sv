@@ -113,9 +113,6 @@ module fxn_decode
 
   // Stage 1, fields and namespace lookup
   logic field_valid;
-  logic entry_valid;
-  logic entry_ready;
-  SQE_T entry;
   SQE_T field_entry;
   logic field_free;
   logic [7:0] field_opcode;
@@ -208,20 +205,6 @@ module fxn_decode
     status_checks.acwu_fail
   };
 
-  // Take entries through a skid, so that no ready of the pipeline reaches sqe_ready
-  fxn_lib_skid #(
-      .T(SQE_T)
-  ) u_entry (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(sqe_valid),
-      .in_ready(sqe_ready),
-      .in_data(sqe),
-      .out_valid(entry_valid),
-      .out_ready(entry_ready),
-      .out_data(entry)
-  );
-
   // Hold ready low through reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,7 +219,7 @@ module fxn_decode
   assign range_free = !range_valid || status_free;
   assign sum_free = !sum_valid || range_free;
   assign field_free = !field_valid || sum_free;
-  assign entry_ready = running && field_free;
+  assign sqe_ready = running && field_free;
   assign advance = status_valid && route_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -246,7 +229,7 @@ module fxn_decode
       range_valid <= 1'b0;
       status_valid <= 1'b0;
     end else begin
-      if (field_free) field_valid <= entry_valid && entry_ready;
+      if (field_free) field_valid <= sqe_valid && sqe_ready;
       if (sum_free) sum_valid <= field_valid;
       if (range_free) range_valid <= sum_valid;
       if (status_free) status_valid <= range_valid;
@@ -255,8 +238,8 @@ module fxn_decode
 
   // Stage 1
   always_ff @(posedge clk) begin
-    if (entry_valid && entry_ready) begin
-      field_entry <= entry;
+    if (sqe_valid && sqe_ready) begin
+      field_entry <= sqe;
     end
   end
 

@@ -416,8 +416,7 @@ module fxn_decode_route
 
   fxn_lib_fifo #(
       .T(CPL_T),
-      .DEPTH(CPL_DEPTH),
-      .OUT_REG(1'b1)
+      .DEPTH(CPL_DEPTH)
   ) u_cpl_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -438,8 +437,7 @@ module fxn_decode_route
 
   fxn_lib_fifo #(
       .T(ADMIN_T),
-      .DEPTH(OUT_DEPTH),
-      .OUT_REG(1'b1)
+      .DEPTH(OUT_DEPTH)
   ) u_admin_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -454,8 +452,7 @@ module fxn_decode_route
 
   fxn_lib_fifo #(
       .T(ADM_REQ_T),
-      .DEPTH(OUT_DEPTH),
-      .OUT_REG(1'b1)
+      .DEPTH(OUT_DEPTH)
   ) u_adm_fifo (
       .clk(clk),
       .rst_n(rst_n),

@@ -326,8 +326,7 @@ module fxn_fetch
   // Queue read addresses toward the host port
   fxn_lib_fifo #(
       .T(AR_T),
-      .DEPTH(NB),
-      .OUT_REG(1'b1)
+      .DEPTH(NB)
   ) u_ar (
       .clk(clk),
       .rst_n(rst_n),

@@ -186,8 +186,7 @@ module fxn_fetch_deliver
 
   fxn_lib_fifo #(
       .T(SQE_T),
-      .DEPTH(OUT_DEPTH),
-      .OUT_REG(1'b1)
+      .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),

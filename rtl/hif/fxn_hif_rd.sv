@@ -77,14 +77,6 @@ module fxn_hif_rd
     logic last;
   } r_beat_t;
 
-  typedef struct packed {
-    logic to_fetch;
-    logic to_walk;
-    logic to_mbx;
-    logic [AXI_ID_W-1:0] id;
-    HRD_BEAT_T beat;
-  } routed_beat_t;
-
   // Data read ID pool and byte caps
   logic [NUM_ID-1:0] id_busy;
   logic [NUM_ID-1:0] id_mbx;
@@ -145,24 +137,13 @@ module fxn_hif_rd
   logic route_data;
   logic route_mbx;
   logic [IDX_W-1:0] r_index;
-  logic routed_in_ready;
-  routed_beat_t routed_in;
-  logic routed_valid;
-  logic routed_ready;
-  routed_beat_t routed;
   logic data_beat_fire;
   logic data_release;
   logic release_mbx;
-  logic fetch_stage_valid;
-  logic fetch_stage_ready;
-  AR_T fetch_stage;
-  logic walk_stage_valid;
-  logic walk_stage_ready;
-  AR_T walk_stage;
   logic [TIDX_W-1:0] release_tenant;
   logic [BURST_BYTES_W-1:0] release_bytes;
 
-  // Register the read requests of every client
+  // Register data requests
   fxn_lib_skid #(
       .T(HRD_REQ_T)
   ) u_hrd_stage (
@@ -187,32 +168,6 @@ module fxn_hif_rd
       .out_valid(mbx_valid),
       .out_ready(mbx_ready),
       .out_data(mbx_req)
-  );
-
-  fxn_lib_skid #(
-      .T(AR_T)
-  ) u_fetch_stage (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(fetch_ar_valid),
-      .in_ready(fetch_ar_ready),
-      .in_data(fetch_ar),
-      .out_valid(fetch_stage_valid),
-      .out_ready(fetch_stage_ready),
-      .out_data(fetch_stage)
-  );
-
-  fxn_lib_skid #(
-      .T(AR_T)
-  ) u_walk_stage (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(walk_ar_valid),
-      .in_ready(walk_ar_ready),
-      .in_data(walk_ar),
-      .out_valid(walk_stage_valid),
-      .out_ready(walk_stage_ready),
-      .out_data(walk_stage)
   );
 
   // Leave the tenant of mailbox reads unused
@@ -251,16 +206,16 @@ module fxn_hif_rd
     ar_in = '0;
     ar_in_valid = 1'b0;
     data_issue = 1'b0;
-    if (fetch_stage_valid) begin
+    if (fetch_ar_valid) begin
       ar_in_valid = 1'b1;
-      ar_in.id = fetch_stage.id;
-      ar_in.addr = fetch_stage.addr;
-      ar_in.len = fetch_stage.len;
-    end else if (walk_stage_valid) begin
+      ar_in.id = fetch_ar.id;
+      ar_in.addr = fetch_ar.addr;
+      ar_in.len = fetch_ar.len;
+    end else if (walk_ar_valid) begin
       ar_in_valid = 1'b1;
-      ar_in.id = walk_stage.id;
-      ar_in.addr = walk_stage.addr;
-      ar_in.len = walk_stage.len;
+      ar_in.id = walk_ar.id;
+      ar_in.addr = walk_ar.addr;
+      ar_in.len = walk_ar.len;
     end else if ((dmov_ok || mbx_ok) && id_any) begin
       ar_in_valid = 1'b1;
       data_issue = ar_in_ready;
@@ -270,8 +225,8 @@ module fxn_hif_rd
     end
   end
 
-  assign fetch_stage_ready = ar_in_ready;
-  assign walk_stage_ready = ar_in_ready && !fetch_stage_valid;
+  assign fetch_ar_ready = ar_in_ready;
+  assign walk_ar_ready = ar_in_ready && !fetch_ar_valid;
   assign data_ready = data_issue && !pick_mbx;
   assign mbx_ready = data_issue && pick_mbx;
 
@@ -351,64 +306,39 @@ module fxn_hif_rd
     route_data = !route_fetch && !route_walk;
     r_index = IDX_W'(r_out.id - AXI_ID_W'(AXI_ID_DATA_BASE));
     route_mbx = route_data && id_mbx_span[r_index];
-    r_out_ready = routed_in_ready;
+    r_out_ready = route_fetch ? fetch_r_ready : route_walk ? walk_r_ready :
+        route_mbx ? mbx_beat_ready : hrd_beat_ready;
 
-    routed_in = '0;
-    routed_in.to_fetch = route_fetch;
-    routed_in.to_walk = route_walk;
-    routed_in.to_mbx = route_mbx;
-    routed_in.id = r_out.id;
-    routed_in.beat.ctag = id_ctag_span[r_index];
-    routed_in.beat.beat = id_beat_span[r_index];
-    routed_in.beat.data = r_out.data;
-    routed_in.beat.resp = r_out.resp;
-    routed_in.beat.last = r_out.last;
+    fetch_r_valid = r_out_valid && route_fetch;
+    fetch_r = '0;
+    fetch_r.id = r_out.id;
+    fetch_r.data = r_out.data;
+    fetch_r.resp = r_out.resp;
+    fetch_r.last = r_out.last;
 
-    data_beat_fire = r_out_valid && routed_in_ready && route_data;
+    walk_r_valid = r_out_valid && route_walk;
+    walk_r = '0;
+    walk_r.id = r_out.id;
+    walk_r.data = r_out.data;
+    walk_r.resp = r_out.resp;
+    walk_r.last = r_out.last;
+
+    hrd_beat_valid = r_out_valid && route_data && !route_mbx;
+    hrd_beat = '0;
+    hrd_beat.ctag = id_ctag_span[r_index];
+    hrd_beat.beat = id_beat_span[r_index];
+    hrd_beat.data = r_out.data;
+    hrd_beat.resp = r_out.resp;
+    hrd_beat.last = r_out.last;
+
+    mbx_beat_valid = r_out_valid && route_mbx;
+    mbx_beat = hrd_beat;
+
+    data_beat_fire = (hrd_beat_valid && hrd_beat_ready) || (mbx_beat_valid && mbx_beat_ready);
     data_release = data_beat_fire && r_out.last;
     release_mbx = route_mbx;
     release_tenant = id_tenant_span[r_index][TIDX_W-1:0];
     release_bytes = id_bytes_span[r_index];
-  end
-
-  // Register routed beats, so that every read data output leaves from a flop. The beat count
-  // and the ID release move as a beat enters this stage.
-  fxn_lib_skid #(
-      .T(routed_beat_t)
-  ) u_routed (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(r_out_valid),
-      .in_ready(routed_in_ready),
-      .in_data(routed_in),
-      .out_valid(routed_valid),
-      .out_ready(routed_ready),
-      .out_data(routed)
-  );
-
-  always_comb begin
-    routed_ready = routed.to_fetch ? fetch_r_ready : routed.to_walk ? walk_r_ready :
-        routed.to_mbx ? mbx_beat_ready : hrd_beat_ready;
-
-    fetch_r_valid = routed_valid && routed.to_fetch;
-    fetch_r = '0;
-    fetch_r.id = routed.id;
-    fetch_r.data = routed.beat.data;
-    fetch_r.resp = routed.beat.resp;
-    fetch_r.last = routed.beat.last;
-
-    walk_r_valid = routed_valid && routed.to_walk;
-    walk_r = '0;
-    walk_r.id = routed.id;
-    walk_r.data = routed.beat.data;
-    walk_r.resp = routed.beat.resp;
-    walk_r.last = routed.beat.last;
-
-    hrd_beat_valid = routed_valid && !routed.to_fetch && !routed.to_walk && !routed.to_mbx;
-    hrd_beat = routed.beat;
-
-    mbx_beat_valid = routed_valid && routed.to_mbx;
-    mbx_beat = routed.beat;
   end
 
   // Track data read IDs
@@ -503,8 +433,7 @@ module fxn_hif_rd
       mbx_rd
   ))
   else $error("fxn_hif_rd: mailbox read request changed under backpressure");
-  assert property (@(posedge clk) disable iff (!rst_n) r_out_valid && route_data && !route_mbx |->
-                   32'(r_index) < NUM_ID)
+  assert property (@(posedge clk) disable iff (!rst_n) hrd_beat_valid |-> 32'(r_index) < NUM_ID)
   else $error("fxn_hif_rd: data beat on an ID past the last data ID");
   assert property (@(posedge clk) disable iff (!rst_n) data_beat_fire |-> id_busy_span[r_index])
   else $error("fxn_hif_rd: data beat on a free ID");

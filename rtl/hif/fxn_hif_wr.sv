@@ -99,6 +99,7 @@ module fxn_hif_wr
   logic room;
   logic hwr_fire;
   logic cqe_fire;
+  logic data_valid;
   logic data_fire;
   logic pick_mbx;
   logic mbx_first;
@@ -113,7 +114,6 @@ module fxn_hif_wr
   order_t order_head;
   logic [$clog2(ORDER_DEPTH+1)-1:0] order_count;
   logic [3:0] aw_ahead;
-  logic aw_any;
   logic w_allowed;
   logic [AXI_LEN_W-1:0] w_beat;
 
@@ -135,60 +135,24 @@ module fxn_hif_wr
   b_beat_t b_in;
   b_beat_t b_out;
 
-  // Grant the next burst from registered state, so that no client's valid reaches a ready. The
-  // grant goes to a client still waiting, alternating data and CQEs and then the data mover and
-  // the mailbox when both wait, and otherwise stays with the last client, which keeps one client
-  // alone at full rate.
-  logic grant_cqe;
-  logic grant_mbx;
-  logic wait_hwr;
-  logic wait_mbx;
-  logic wait_cqe;
-  logic wait_data;
-  logic next_cqe;
-  logic next_mbx;
-
-  assign hwr_ready = room && !grant_cqe && !grant_mbx;
-  assign mbx_wr_ready = room && !grant_cqe && grant_mbx;
-  assign cqe_wr_ready = room && grant_cqe;
-  assign pick_cqe = grant_cqe;
-  assign pick_mbx = grant_mbx;
+  // Pick a data burst from the data mover or the mailbox, alternating when both wait
+  assign data_valid = hwr_valid || mbx_wr_valid;
+  assign pick_mbx = mbx_wr_valid && (!hwr_valid || mbx_first);
   assign data_req = pick_mbx ? mbx_wr : hwr;
 
+  // Arbitrate per burst between data and CQEs, alternating when both wait
   // The response queue is checked against bursts still waiting in the address stage, because they
   // are pushed only at their handshake.
   assign room = aw_in_ready && order_in_ready && (32'(rsp_count) + 32'(aw_queued) + 1 < RSP_DEPTH);
-  assign hwr_fire = hwr_valid && hwr_ready;
-  assign mbx_fire = mbx_wr_valid && mbx_wr_ready;
-  assign cqe_fire = cqe_wr_valid && cqe_wr_ready;
-  assign data_fire = hwr_fire || mbx_fire;
+  assign pick_cqe = cqe_wr_valid && (!data_valid || cqe_first);
+  assign data_fire = room && data_valid && !pick_cqe;
+  assign hwr_fire = data_fire && !pick_mbx;
+  assign mbx_fire = data_fire && pick_mbx;
+  assign cqe_fire = room && pick_cqe;
+  assign hwr_ready = room && !pick_cqe && !pick_mbx;
+  assign mbx_wr_ready = room && !pick_cqe && pick_mbx;
+  assign cqe_wr_ready = room && (cqe_first || !data_valid);
   assign aw_in_valid = data_fire || cqe_fire;
-
-  always_comb begin
-    wait_hwr = hwr_valid && !hwr_fire;
-    wait_mbx = mbx_wr_valid && !mbx_fire;
-    wait_cqe = cqe_wr_valid && !cqe_fire;
-    wait_data = wait_hwr || wait_mbx;
-    next_cqe = grant_cqe;
-    next_mbx = grant_mbx;
-    if (wait_cqe && (!wait_data || (cqe_first && !cqe_fire) || data_fire)) begin
-      next_cqe = 1'b1;
-      next_mbx = 1'b0;
-    end else if (wait_data) begin
-      next_cqe = 1'b0;
-      next_mbx = wait_mbx && (!wait_hwr || (mbx_first && !mbx_fire) || hwr_fire);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_cqe <= 1'b0;
-      grant_mbx <= 1'b0;
-    end else begin
-      grant_cqe <= next_cqe;
-      grant_mbx <= next_mbx;
-    end
-  end
 
   always_comb begin
     aw_in.addr = pick_cqe ? cqe_wr.addr : data_req.addr;
@@ -253,8 +217,7 @@ module fxn_hif_wr
   // Queue bursts for the data channel in address order
   fxn_lib_fifo #(
       .T(order_t),
-      .DEPTH(ORDER_DEPTH),
-      .OUT_REG(1'b1)
+      .DEPTH(ORDER_DEPTH)
   ) u_order (
       .clk(clk),
       .rst_n(rst_n),
@@ -268,7 +231,7 @@ module fxn_hif_wr
   );
 
   // Send data only for bursts whose address has been accepted
-  assign w_allowed = order_valid && aw_any;
+  assign w_allowed = order_valid && aw_ahead != '0;
 
   always_comb begin
     w_in = '0;
@@ -301,7 +264,6 @@ module fxn_hif_wr
     if (!rst_n) begin
       w_beat   <= '0;
       aw_ahead <= '0;
-      aw_any   <= 1'b0;
     end else begin
       if (order_pop) begin
         w_beat <= '0;
@@ -309,7 +271,6 @@ module fxn_hif_wr
         w_beat <= w_beat + 1'b1;
       end
       aw_ahead <= aw_ahead + 4'(aw_fire) - 4'(order_pop);
-      aw_any   <= (aw_ahead + 4'(aw_fire) - 4'(order_pop)) != '0;
     end
   end
 

@@ -2,8 +2,7 @@
 
 module fxn_lib_fifo #(
     parameter type T = logic [7:0],
-    parameter int unsigned DEPTH = 4,
-    parameter bit OUT_REG = 1'b0
+    parameter int unsigned DEPTH = 4
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -65,10 +64,8 @@ module fxn_lib_fifo #(
       end
     end
 
-    logic [PTR_W-1:0] read_next;
-
     assign out_valid = (count != '0);
-    assign read_next = !pop ? read_ptr : (read_ptr == PTR_W'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
+    assign out_data = readable[read_ptr];
 
     // Advance pointers
     always_ff @(posedge clk or negedge rst_n) begin
@@ -79,21 +76,10 @@ module fxn_lib_fifo #(
         if (push) begin
           write_ptr <= (write_ptr == PTR_W'(DEPTH - 1)) ? '0 : write_ptr + 1'b1;
         end
-        read_ptr <= read_next;
+        if (pop) begin
+          read_ptr <= (read_ptr == PTR_W'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
+        end
       end
-    end
-
-    // Hold the head in a register of its own where the output must leave from a flop
-    if (OUT_REG) begin : g_head
-      T head;
-
-      always_ff @(posedge clk) begin
-        head <= (push && (write_ptr == read_next)) ? in_data : readable[read_next];
-      end
-
-      assign out_data = head;
-    end else begin : g_mux
-      assign out_data = readable[read_ptr];
     end
 
     // Store entries

@@ -140,9 +140,6 @@ module fxn_qctx
   logic [1:0] sq_doorbells;
   logic [1:0] cq_doorbells;
   logic sq_busy;
-  logic db_open;
-  logic db_turn;
-  logic db_turn_cq;
   logic cq_busy;
   logic full_valid;
   qid_t full_qid;
@@ -175,29 +172,14 @@ module fxn_qctx
   // Arbitrate the pipelines
   assign event_claims = (EVENT_COUNT_W + 2)'(event_count) + (EVENT_COUNT_W + 2)'(sq_doorbells) +
       (EVENT_COUNT_W + 2)'(cq_doorbells) + (EVENT_COUNT_W + 2)'(state == ST_DELETE_EVENT);
-  // A doorbell is taken from the cycle after it was first offered, and its pipeline is kept
-  // from fetch or CQ requests while it waits. The turn comes from registers, so that no valid
-  // of one port reaches the ready of another.
-  assign db_open = alive && (state != ST_CREATE) &&
-      (event_claims < (EVENT_COUNT_W + 2)'(EVENT_DEPTH));
-  assign db_ready = db_open && db_turn;
+  assign db_ready = alive && (state != ST_CREATE) && (event_claims < (EVENT_COUNT_W + 2)'(EVENT_DEPTH));
   assign doorbell_take = db_valid && db_ready;
   assign sq_doorbell_take = doorbell_take && !db.is_cq;
   assign cq_doorbell_take = doorbell_take && db.is_cq;
   assign create_sq = (state == ST_CREATE) && (command.op == QCMD_CREATE_SQ);
   assign create_cq = (state == ST_CREATE) && (command.op == QCMD_CREATE_CQ);
-  assign fetch_req_ready = alive && !create_sq && !(db_turn && !db_turn_cq);
-  assign cq_req_ready = alive && !create_cq && !(db_turn && db_turn_cq);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      db_turn <= 1'b0;
-      db_turn_cq <= 1'b0;
-    end else begin
-      db_turn <= db_valid && !db_ready;
-      db_turn_cq <= db.is_cq;
-    end
-  end
+  assign fetch_req_ready = alive && !create_sq && !sq_doorbell_take;
+  assign cq_req_ready = alive && !create_cq && !cq_doorbell_take;
   assign sq_op_valid = create_sq || sq_doorbell_take || (fetch_req_valid && fetch_req_ready);
   assign cq_op_valid = create_cq || cq_doorbell_take || (cq_req_valid && cq_req_ready);
 
@@ -386,9 +368,7 @@ module fxn_qctx
   end
 
   // Sequence queue commands and the controller clear
-  // A command taken in the cycle that the clear arrives runs before the clear, which waits for
-  // the idle state. Its queue is then deleted with the others.
-  assign qcmd_ready = alive && (state == ST_IDLE) && !clear_pending;
+  assign qcmd_ready = alive && (state == ST_IDLE) && !clear_pending && !ctrl_clear;
   assign command_take = qcmd_valid && qcmd_ready;
   assign mark_deleting = (state == ST_CHECK) && (command_status == QST_OK) &&
       (command.op == QCMD_DELETE_SQ);

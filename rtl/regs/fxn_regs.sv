@@ -383,70 +383,24 @@ module fxn_regs
       .ctrl_event(ctrl_event)
   );
 
-  // Register the event ports of other units
-  logic   qctx_event_valid;
-  logic   fetch_event_valid;
-  logic   cpl_event_valid;
-  EVENT_T qctx_event;
-  EVENT_T fetch_event;
-  EVENT_T cpl_event;
-
-  fxn_lib_skid #(
-      .T(EVENT_T)
-  ) u_qctx_event (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(qctx_evt_valid),
-      .in_ready(qctx_evt_ready),
-      .in_data(qctx_evt),
-      .out_valid(qctx_event_valid),
-      .out_ready(source_ready[0]),
-      .out_data(qctx_event)
-  );
-
-  fxn_lib_skid #(
-      .T(EVENT_T)
-  ) u_fetch_event (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(fetch_evt_valid),
-      .in_ready(fetch_evt_ready),
-      .in_data(fetch_evt),
-      .out_valid(fetch_event_valid),
-      .out_ready(source_ready[1]),
-      .out_data(fetch_event)
-  );
-
-  fxn_lib_skid #(
-      .T(EVENT_T)
-  ) u_cpl_event (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(cpl_evt_valid),
-      .in_ready(cpl_evt_ready),
-      .in_data(cpl_evt),
-      .out_valid(cpl_event_valid),
-      .out_ready(source_ready[2]),
-      .out_data(cpl_event)
-  );
-
   // Queue firmware events
-  // A queue command's answer waits while the queue context's skid holds an event, because the
-  // qctx answers an SQ delete once its SQ_DELETED has left, and QCMD_DONE must come after it.
   assign source_valid = {
     ctrl_event_valid,
-    qcmd_event_valid && !qctx_event_valid,
+    qcmd_event_valid,
     doorbell_event_valid,
-    cpl_event_valid,
-    fetch_event_valid,
-    qctx_event_valid
+    cpl_evt_valid,
+    fetch_evt_valid,
+    qctx_evt_valid
   };
-  assign source_event[0] = qctx_event;
-  assign source_event[1] = fetch_event;
-  assign source_event[2] = cpl_event;
+  assign source_event[0] = qctx_evt;
+  assign source_event[1] = fetch_evt;
+  assign source_event[2] = cpl_evt;
   assign source_event[3] = doorbell_event;
   assign source_event[4] = qcmd_event;
   assign source_event[5] = ctrl_event;
+  assign qctx_evt_ready = source_ready[0];
+  assign fetch_evt_ready = source_ready[1];
+  assign cpl_evt_ready = source_ready[2];
 
   fxn_regs_events #(
       .SOURCES(EVENT_SOURCES),
@@ -627,10 +581,5 @@ module fxn_regs
 
   logic unused_targets;
   assign unused_targets = ^{read_target, read_stage_target};
-
-`ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) source_ready[4] |-> !qctx_event_valid)
-  else $error("fxn_regs: queue command answer queued ahead of a queue context event");
-`endif
 
 endmodule

@@ -99,8 +99,7 @@ module fxn_regs_move_out
 
   fxn_lib_fifo #(
       .T(HWR_BEAT_T),
-      .DEPTH(DEPTH),
-      .OUT_REG(1'b1)
+      .DEPTH(DEPTH)
   ) u_beats (
       .clk(clk),
       .rst_n(rst_n),

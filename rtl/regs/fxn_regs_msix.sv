@@ -94,12 +94,8 @@ module fxn_regs_msix
   assign read_words[0] = read_written ? lane_data[31:0] : '0;
   assign read_words[1] = read_written ? lane_data[63:32] : '0;
   assign read_words[2] = read_written ? lane_data[95:64] : '0;
-
-  // Register the entry for the completion unit, which takes it two cycles after its read
-  always_ff @(posedge clk) begin
-    entry.addr <= {read_words[1], read_words[0]};
-    entry.data <= read_words[2];
-  end
+  assign entry.addr = {read_words[1], read_words[0]};
+  assign entry.data = read_words[2];
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) entry_read_valid |-> entry_vector_ok)

@@ -151,9 +151,6 @@ module fxn_walk
   logic iter_cache_valid;
   slot_t iter_cache_slot;
   list_cache_t iter_cache_data;
-  logic seg_in_valid;
-  logic seg_in_ready;
-  SEG_REQ_T seg_in;
   logic seg_req_take;
 
   assign ctx_word.prp1 = ctx.prp1;
@@ -172,7 +169,7 @@ module fxn_walk
       .write_addr(SLOT_AW'(ctx.slot)),
       .write_data(ctx_word),
       .read_en(seg_req_take),
-      .read_addr(SLOT_AW'(seg_in.slot)),
+      .read_addr(SLOT_AW'(seg_req.slot)),
       .read_data(ctx_rd)
   );
 
@@ -192,7 +189,7 @@ module fxn_walk
       .write_addr(cache_wr_slot),
       .write_data(cache_wr_data),
       .read_en(seg_req_take),
-      .read_addr(SLOT_AW'(seg_in.slot)),
+      .read_addr(SLOT_AW'(seg_req.slot)),
       .read_data(cache_rd)
   );
 
@@ -266,39 +263,25 @@ module fxn_walk
   assign c_advance = !d_valid || d_advance;
   assign b_advance = !c_valid || c_advance;
   assign a_advance = order_in_ready && (a_sgl ? sgl_in_ready : (!b_valid || b_advance));
-  // Take segment requests through a skid, so that no ready of the stages reaches seg_req_ready
-  fxn_lib_skid #(
-      .T(SEG_REQ_T)
-  ) u_seg_in (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(seg_req_valid),
-      .in_ready(seg_req_ready),
-      .in_data(seg_req),
-      .out_valid(seg_in_valid),
-      .out_ready(seg_in_ready),
-      .out_data(seg_in)
-  );
-
-  assign seg_in_ready = !a_valid || a_advance;
-  assign seg_req_take = seg_in_valid && seg_in_ready;
+  assign seg_req_ready = !a_valid || a_advance;
+  assign seg_req_take = seg_req_valid && seg_req_ready;
 
   // Stage a: accept the request, tables are read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_valid <= 1'b0;
-    end else if (seg_in_ready) begin
-      a_valid <= seg_in_valid;
+    end else if (seg_req_ready) begin
+      a_valid <= seg_req_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (seg_req_take) begin
-      a_tag <= seg_in.tag;
-      a_slot <= seg_in.slot;
-      a_meta <= seg_in.is_meta;
-      a_offset <= seg_in.offset;
-      a_length <= seg_in.length;
+      a_tag <= seg_req.tag;
+      a_slot <= seg_req.slot;
+      a_meta <= seg_req.is_meta;
+      a_offset <= seg_req.offset;
+      a_length <= seg_req.length;
     end
   end
 
@@ -748,9 +731,6 @@ module fxn_walk
   logic ar_pick_sgl;
   logic ar_held;
   logic ar_last_sgl;
-  logic list_ar_valid;
-  logic list_ar_ready;
-  AR_T  list_ar;
 
   always_comb begin
     if (ar_held) begin
@@ -762,34 +742,20 @@ module fxn_walk
     end
   end
 
-  assign list_ar_valid = ar_pick_sgl ? sgl_ar_valid : prp_ar_valid;
-  assign list_ar = ar_pick_sgl ? sgl_ar : prp_ar;
-  assign prp_ar_ready = list_ar_ready && !ar_pick_sgl;
-  assign sgl_ar_ready = list_ar_ready && ar_pick_sgl;
+  assign ar_valid = ar_pick_sgl ? sgl_ar_valid : prp_ar_valid;
+  assign ar = ar_pick_sgl ? sgl_ar : prp_ar;
+  assign prp_ar_ready = ar_ready && !ar_pick_sgl;
+  assign sgl_ar_ready = ar_ready && ar_pick_sgl;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_held <= 1'b0;
       ar_last_sgl <= 1'b0;
-    end else if (list_ar_valid) begin
-      ar_held <= !list_ar_ready;
+    end else if (ar_valid) begin
+      ar_held <= !ar_ready;
       ar_last_sgl <= ar_pick_sgl;
     end
   end
-
-  // Register the read address port
-  fxn_lib_skid #(
-      .T(AR_T)
-  ) u_ar_out (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(list_ar_valid),
-      .in_ready(list_ar_ready),
-      .in_data(list_ar),
-      .out_valid(ar_valid),
-      .out_ready(ar_ready),
-      .out_data(ar)
-  );
 
 `ifndef SYNTHESIS
   // Segment and list read handshakes

@@ -1,6 +1,5 @@
 rtl/pkg/fxn_pkg.sv
 rtl/lib/fxn_lib_fifo.sv
-rtl/lib/fxn_lib_skid.sv
 rtl/lib/fxn_lib_ram_1r1w.sv
 rtl/lib/macro/fakeregfile_128x64.sv
 rtl/lib/fxn_lib_rr_arb.sv

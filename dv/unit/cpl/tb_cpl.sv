@@ -396,7 +396,6 @@ module tb_cpl;
   int unsigned posts[int];
   bit msix_error_next;
   vec_t table_vector;
-  bit table_read;
 
   initial begin
     msix_rd_entry = '0;
@@ -406,14 +405,9 @@ module tb_cpl;
     msix_bresp = AXI_RESP_OKAY;
     forever begin
       @(posedge clk);
-      // Answer a table read two cycles after it, as the register block does
-      if (table_read) begin
-        msix_rd_entry.addr <= 64'hFEE0_0000 + 64'(16 * table_vector);
-        msix_rd_entry.data <= 32'hA000 + 32'(table_vector);
-      end
-      table_read <= msix_rd_valid;
       if (msix_rd_valid) begin
-        table_vector <= msix_rd_vector;
+        msix_rd_entry.addr <= 64'hFEE0_0000 + 64'(16 * msix_rd_vector);
+        msix_rd_entry.data <= 32'hA000 + 32'(msix_rd_vector);
       end
       // A message may start only in the few cycles a pick takes after the controller stops
       if (msix_awvalid && !awvalid_before && !ctrl_en && cycle > last_enabled + 4) begin

@@ -1,7 +1,6 @@
 -f rtl/lib/macro/macro_models.f
 rtl/pkg/fxn_pkg.sv
 rtl/lib/fxn_lib_fifo.sv
-rtl/lib/fxn_lib_skid.sv
 rtl/lib/fxn_lib_ram_1r1w.sv
 -f rtl/decode/fxn_decode.f
 dv/tb/fxn_tb_watchdog.sv

@@ -26,12 +26,6 @@ module tb_fifo;
   logic [$clog2(SMALL_DEPTH+1)-1:0] small_count;
   narrow_t small_model[$];
 
-  logic head_in_ready;
-  logic head_out_valid;
-  narrow_t head_out_data;
-  logic [$clog2(SMALL_DEPTH+1)-1:0] head_count;
-  int head_checked = 0;
-
   logic large_in_valid;
   logic large_in_ready;
   wide_t large_in_data;
@@ -59,23 +53,6 @@ module tb_fifo;
       .out_ready(small_out_ready),
       .out_data(small_out_data),
       .count(small_count)
-  );
-
-  // Same traffic as the small FIFO, with the head in a register of its own
-  fxn_lib_fifo #(
-      .T(narrow_t),
-      .DEPTH(SMALL_DEPTH),
-      .OUT_REG(1'b1)
-  ) u_head (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(small_in_valid),
-      .in_ready(head_in_ready),
-      .in_data(small_in_data),
-      .out_valid(head_out_valid),
-      .out_ready(small_out_ready),
-      .out_data(head_out_data),
-      .count(head_count)
   );
 
   fxn_lib_fifo #(
@@ -171,19 +148,6 @@ module tb_fifo;
         $error("tb_fifo: small count %0d, model %0d", small_count, small_model.size());
         errors++;
       end
-      if ((head_count != small_model.size()) || (head_in_ready != small_in_ready) ||
-          (head_out_valid != (small_model.size() != 0))) begin
-        $error("tb_fifo: registered-head count %0d, model %0d", head_count, small_model.size());
-        errors++;
-      end
-      if (head_out_valid) begin
-        if (head_out_data !== small_model[0]) begin
-          $error("tb_fifo: registered-head FIFO shows %h, expected %h", head_out_data,
-                 small_model[0]);
-          errors++;
-        end
-        head_checked++;
-      end
       if (large_count != large_model.size()) begin
         $error("tb_fifo: large count %0d, model %0d", large_count, large_model.size());
         errors++;
@@ -210,7 +174,6 @@ module tb_fifo;
 
     $display("tb_fifo: moved %0d small and %0d large entries, large FIFO full %0d cycles",
              small_moved, large_moved, large_full_cycles);
-    $display("tb_fifo: registered head checked on %0d cycles", head_checked);
     if (large_model.size() != 0) begin
       $error("tb_fifo: %0d large entries left after the drain", large_model.size());
       errors++;

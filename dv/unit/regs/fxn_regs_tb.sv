@@ -353,7 +353,6 @@ module fxn_regs_tb;
     msix_rd_vector = 5;
     @(negedge clk);
     msix_rd_valid = 0;
-    @(negedge clk);
     if (msix_rd_entry.addr != 64'h0000_BEEF_0000_0000 || msix_rd_entry.data != 32'h1234_5678) begin
       $error("MSI-X entry read %h %h", msix_rd_entry.addr, msix_rd_entry.data);
       errors++;
@@ -545,7 +544,6 @@ module fxn_regs_tb;
     msix_rd_vector = 5;
     @(negedge clk);
     msix_rd_valid = 0;
-    @(negedge clk);
     if (msix_rd_entry.addr != 64'h0 || msix_rd_entry.data != 32'h0) begin
       $error("MSI-X entry 5 after reset and a mask write: %h %h", msix_rd_entry.addr,
              msix_rd_entry.data);

@@ -139,7 +139,6 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | `make formal` | property proofs of single units at small sizes with SymbiYosys, one line a task with its depth or unbounded and its CPU time. A task without a verdict, past its limit of 1,800 s, or without its tools fails |
 | `make model` | the Murphi models of the lock protocol (outside CI, needs rumur) |
 | `make synth` | synthesis of the full design at the slow corner (outside CI) |
-| `make synth-unit UNIT=fxn_rate JOBS=2` | one unit synthesized alone at the slow corner with the block's constraints, printing its slack estimate and latest path, failing on a negative slack (outside CI) |
 | `make pnr UNIT=fxn_rate JOBS=3` | one unit through synthesis, the router, the routed checks at both corners and equivalence (outside CI) |
 | `make pnr-report` | one line a unit from the layouts in `build/pnr`: cells after synthesis and routed, nets without wire, router violations, the four slacks, equivalence and the result. A unit without a layout is `not run`, and a missing or unreadable report fails it. It exits 1 unless every unit passes (outside CI) |
 | `make gate-reset UNIT=fxn_hif` | a unit's synthesized netlist, or without `UNIT` the whole block's, from unknown state through reset, failing if a control output stays unknown (outside CI) |
@@ -163,9 +162,9 @@ the lists as they are.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.40 | `make test TEST=perf_random_read` |
+| 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.42 | `make test TEST=perf_random_read` |
 | 128 KiB sequential Reads, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 100.0% | `make test TEST=perf_seq_4k` |
-| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.7% with the registered unit edges (96.9% before them, and 96.7% at the lowest of five seeds, 502, 1502, 2502, 3502 and 4502, before the media lists were merged) | `make test TEST=perf_seq_4k` |
+| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.9% (96.7% at the lowest of five seeds, 502, 1502, 2502, 3502 and 4502, before the media lists were merged) | `make test TEST=perf_seq_4k` |
 | 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 95.1% | `make test TEST=perf_seq_512` |
 | 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.8% (94.5% at the lowest of five seeds, 503, 1503, 2503, 3503 and 4503, before the media lists were merged) | `make test TEST=perf_seq_512` |
 | Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, 0.17%, -0.12% | `make test TEST=hard_bytes` |
@@ -194,7 +193,7 @@ the lists as they are.
 | Line and branch coverage of the tests of the coverage list, merged | 90% | 98.8% of lines and 98.1% of branches, every unit at 95.6% or more, every cover point hit | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 90,025 cells, 18,564 registers, 2,222 ps met with 20 ps to spare by the synthesis estimate, with the free admission of stopped commands | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
-| Full design synthesis at the slow corner | 450 MHz | 1,366,757 cells, 288,229 registers, 2,222 ps met with 57 ps to spare by the synthesis estimate, with the budget between units in the constraints | `make synth` |
+| Full design synthesis at the slow corner | 450 MHz | 1,254,737 cells, 276,833 registers, 2,222 ps met with 13 ps to spare by the synthesis estimate, measured before the Copy engine's event stage fix | `make synth` |
 | `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 180.8 and 539.4 ps, hold 54.2 and 13.2 ps, none, none, proved (54,930 cells routed) | `make pnr UNIT=fxn_hif JOBS=3` |
 | `fxn_decode` laid out, the same figures | the same | setup 189.2 and 550.9 ps, hold 48.6 and 10.0 ps, none, none, proved (38,717 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
 | `fxn_pi` laid out, the same figures | the same | setup 446.5 and 675.1 ps, hold 50.5 and 12.0 ps, none, none, proved (29,393 cells routed) | `make pnr UNIT=fxn_pi JOBS=3` |
@@ -666,30 +665,3 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     namespaces at such limits may not share a backend shortage in proportion to
     their limits. No test runs there, because a sharing run at such limits takes
     millions of cycles.
-51. The budget between units (`doc/implementation.rst`, Budget between units)
-    is not yet met by every unit. Synthesized alone with `make synth-unit`,
-    `fxn_track` misses by 495 ps (from `u_split.u_step.select_ns` to
-    `piece_gnt_ready`)
-    and `fxn_cvs` by 619 ps (from a RAM read to `list_req`), because neither
-    has been changed beyond the register on `piece_room` of `fxn_cvs`. The file lists of `fxn_dmov` and `fxn_media` leave
-    out the protection engine, so `make synth-unit` and `make pnr` can't take
-    them, and `fxn_cvs_space` has no file list of its own. Synthesized alone from
-    the whole design's list with `make synth TOP=name`, `fxn_media` meets the
-    clock by 1 ps, while `fxn_dmov` misses by 611 ps (from a RAM read enable to
-    `wr_go_ready`) and `fxn_cvs_space` by 451 ps (from `list_landed` to
-    `list_landed_ready`, a path straight through the unit, which the budget can't
-    meet).
-52. No run checks the 150 ps that the budget leaves between units for the route,
-    one gate of glue and the clock skew between units laid out apart, because the
-    block is not laid out whole. Nets with three or more ends (`rate_abort`,
-    `ctrl_idle`, `media_pi`, the host read beats and the context broadcast) are
-    the most likely to need it all. `make synth` reports only its latest path, so
-    the paths between units that it times within 222 ps of the clock, which are
-    to get a register, are known only when one of them is the latest.
-53. The protection engine laid out alone can't meet the budget's constraints on
-    its ready chain from `out_ready` to `in_ready` (-102 ps alone), which is a path
-    inside the media port and the data mover in the block. `make pnr UNIT=fxn_pi`
-    will fail setup until that chain is cut.
-54. The unit layouts in `doc/implementation.rst` and in the results table were
-    made with the earlier constraints (650 ps on every port) and have not been
-    repeated with the budget.
