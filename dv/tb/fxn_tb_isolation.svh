@@ -11,6 +11,9 @@
       "victim_write_flood_64k_caps": budget = 1200000;
       "victim_write_beside_2k_writes": budget = 1200000;
       "victim_write_beside_512_capped": budget = 1200000;
+      "victim_write_beside_sgl_blocks": budget = 1200000;
+      "victim_write_beside_three_floods": budget = 1200000;
+      "victim_write_beside_packing": budget = 1200000;
       default: return 0;
     endcase
     return 1;
@@ -40,6 +43,15 @@
       join
       "victim_write_beside_512_capped": fork
         test_victim_write_beside_512_capped();
+      join
+      "victim_write_beside_sgl_blocks": fork
+        test_victim_write_beside_sgl_blocks();
+      join
+      "victim_write_beside_three_floods": fork
+        test_victim_write_beside_three_floods();
+      join
+      "victim_write_beside_packing": fork
+        test_victim_write_beside_packing();
       join
       default: found = 0;
     endcase
@@ -430,12 +442,18 @@
   localparam int SmallWriteBlocks = 4;
   localparam int SmallGlobalReadCap = 12288;
 
+  // Shapes of the flood Writes of small_write_flood
+  localparam int ShapePrp = 0;
+  localparam int ShapeSglBlocks = 1;
+  localparam int ShapeSglOffset = 2;
+
   // A Write of a few 512-byte blocks on a host page the caller owns
-  function automatic fxn_tb_cmd small_write_on_page(int unsigned sqid, addr_t page, int unsigned blocks);
+  function automatic fxn_tb_cmd small_write_on_page(int unsigned sqid, addr_t page, int unsigned blocks,
+                                                    int unsigned nsid = 2);
     fxn_tb_cmd cmd = new();
     cmd.sqid = sqid;
     cmd.opcode = OpWrite;
-    cmd.nsid = 2;
+    cmd.nsid = nsid;
     cmd.slba = blocks * $urandom_range(0, 1023);
     cmd.nlb = blocks - 1;
     cmd.block_bytes = 512;
@@ -447,18 +465,24 @@
   endfunction
 
   // Keep four small Writes waiting in each flood SQ until flood_on clears
-  task automatic small_write_flood(int unsigned blocks);
+  // Each SQ's Writes go to the namespace of its tenant, namespace index equal to the tenant.
+  task automatic small_write_flood(int unsigned blocks, int shape = ShapePrp);
     /*verilator no_inline_task*/
     while (flood_on) begin
       for (int q = 0; q < FloodQueues && flood_on; q++) begin
         fxn_tb_sq sq = env.sqs[2+q];
         int in_queue = (sq.tail + sq.entries - sq.head) % sq.entries;
+        int unsigned nsid = 1 + sq.tenant;
         if (in_queue >= 4) continue;
         for (int k = 0; k < 4; k++) begin
           fxn_tb_cmd cmd;
           while (flood_owner[flood_next] != null && !flood_owner[flood_next].done)
             flood_next = (flood_next + 1) % FloodPages;
-          cmd = small_write_on_page(2 + q, flood_page[flood_next], blocks);
+          case (shape)
+            ShapeSglBlocks: cmd = sgl_blocks_write_on_page(2 + q, flood_page[flood_next], nsid);
+            ShapeSglOffset: cmd = sgl_offset_write_on_page(2 + q, flood_page[flood_next], nsid);
+            default: cmd = small_write_on_page(2 + q, flood_page[flood_next], blocks, nsid);
+          endcase
           flood_owner[flood_next] = cmd;
           flood_next = (flood_next + 1) % FloodPages;
           submit(cmd, k == 3);
@@ -544,5 +568,150 @@
 
     // Drain at the reset caps, since 4 KiB of host reads at a time moves the waiting Writes slowly
     set_tenant(1, SlotFloodQuota);
+    wait_idle(400000);
+  endtask
+
+  // Queue-depth-1 4 KiB Writes beside floods of one-block 512-byte Writes of other shapes
+
+  // SGL flood: four Data Blocks to a one-block piece, so each piece takes four landing slots
+  localparam int SglBlockCount = 4;
+  localparam int SglBlockBytes = 128;
+  localparam int SglSegmentOffset = 2048;
+
+  // Three flood tenants at READ_CAP 4 KiB, whose waiting pieces together outnumber the landing slots
+  localparam int ThreeFloodTenants = 3;
+  localparam int ThreeFloodQuota = 160;
+  localparam int CommandSlots = 512;
+
+  // Fill host bytes with random data, one dword at a time
+  function automatic void fill_host(addr_t address, int unsigned bytes);
+    for (int unsigned offset = 0; offset < bytes; offset += 4) env.host_write_dword(address + offset, $urandom);
+  endfunction
+
+  // A one-block SGL Write, its data and descriptors not yet placed
+  function automatic fxn_tb_cmd one_block_write(int unsigned sqid, int unsigned nsid);
+    fxn_tb_cmd cmd = new();
+    cmd.sqid = sqid;
+    cmd.opcode = OpWrite;
+    cmd.nsid = nsid;
+    cmd.slba = $urandom_range(0, 1023);
+    cmd.nlb = 0;
+    cmd.block_bytes = 512;
+    cmd.psdt = 2'b01;
+    return cmd;
+  endfunction
+
+  // A one-block Write whose data lies in four 128-byte Data Blocks on line boundaries, one to three
+  // lines apart, behind a last segment on the same page
+  function automatic fxn_tb_cmd sgl_blocks_write_on_page(int unsigned sqid, addr_t page, int unsigned nsid);
+    fxn_tb_cmd cmd = one_block_write(sqid, nsid);
+    addr_t segment = page + SglSegmentOffset;
+    addr_t address = page + 64 * $urandom_range(0, 3);
+    for (int b = 0; b < SglBlockCount; b++) begin
+      if (b > 0) address += 64 * $urandom_range(1, 3);
+      fill_host(address, SglBlockBytes);
+      sgl_write_desc(segment + fxn_tb_sgl_pkg::SglDescBytes * b,
+                     fxn_tb_sgl_pkg::sgl_pack(fxn_tb_sgl_pkg::SglDataBlock, address, SglBlockBytes));
+      address += SglBlockBytes;
+    end
+    sgl_set_first(cmd, fxn_tb_sgl_pkg::sgl_pack(fxn_tb_sgl_pkg::SglLastSegment, segment,
+                                                fxn_tb_sgl_pkg::SglDescBytes * SglBlockCount));
+    return cmd;
+  endfunction
+
+  // A one-block Write whose one Data Block in SGL1 starts 4 bytes into a 64-byte line
+  function automatic fxn_tb_cmd sgl_offset_write_on_page(int unsigned sqid, addr_t page, int unsigned nsid);
+    fxn_tb_cmd cmd = one_block_write(sqid, nsid);
+    addr_t address = page + 64 * $urandom_range(0, 55) + 4;
+    fill_host(address, 512);
+    sgl_set_first(cmd, fxn_tb_sgl_pkg::sgl_pack(fxn_tb_sgl_pkg::SglDataBlock, address, 512));
+    return cmd;
+  endfunction
+
+  // Time the victim's Writes alone, then beside the flood of one-block Writes of one shape
+  task automatic victim_writes_beside(int shape, string what);
+    /*verilator no_inline_task*/
+    longint unsigned solo[$];
+    longint unsigned flood_start;
+    int flood_done;
+    int samples = isolation_samples();
+    int solo_samples = isolation_solo_samples();
+
+    $display("[%0d] victim alone: %0d queue-depth-1 4 KiB Writes", env.cycle, solo_samples);
+    victim_writes_timed(solo_samples);
+    solo = latencies;
+    $display("[%0d] victim alone: mean %0.0f cycles before its media write", env.cycle, mean_of(to_media));
+
+    $display("[%0d] flood of %s over %0d SQs", env.cycle, what, FloodQueues);
+    flood_on = 1;
+    fork
+      small_write_flood(1, shape);
+    join_none
+    repeat (IsolationWarmup) @(posedge clk);
+    report_flood_outstanding();
+    flood_start = env.cycle;
+    flood_done = env.completions;
+    victim_writes_timed(samples);
+    $display("[%0d] victim under the flood: mean %0.0f cycles before its media write, flood at %0.1f bytes a cycle",
+             env.cycle, mean_of(to_media),
+             512.0 * real'(env.completions - flood_done - samples) / real'(env.cycle - flood_start));
+    flood_on = 0;
+    victim_verdict(solo, latencies);
+  endtask
+
+  // Show how many flood Writes of each namespace are submitted and not yet complete
+  task automatic report_flood_outstanding();
+    /*verilator no_inline_task*/
+    int open_writes[int unsigned];
+    foreach (flood_owner[i])
+    if (flood_owner[i] != null && !flood_owner[i].done) begin
+      if (!open_writes.exists(flood_owner[i].nsid)) open_writes[flood_owner[i].nsid] = 0;
+      open_writes[flood_owner[i].nsid]++;
+    end
+    foreach (open_writes[nsid])
+    $display("[%0d] flood Writes outstanding in namespace %0d: %0d", env.cycle, nsid, open_writes[nsid]);
+  endtask
+
+  task automatic test_victim_write_beside_sgl_blocks();
+    /*verilator no_inline_task*/
+    victim_setup();
+    set_namespace(1, 0, 0, 0, 1, 1 << 16);
+    set_tenant(1, SlotFloodQuota, 512, SlotFloodReadCap);
+    victim_writes_beside(ShapeSglBlocks, $sformatf("one-block Writes of four %0d-byte Data Blocks, %0d slots and %0d bytes of host reads",
+                                                   SglBlockBytes, SlotFloodQuota, SlotFloodReadCap));
+
+    // Drain at the reset caps
+    set_tenant(1, SlotFloodQuota);
+    wait_idle(400000);
+  endtask
+
+  task automatic test_victim_write_beside_three_floods();
+    /*verilator no_inline_task*/
+    int unsigned held = 0;
+    victim_setup(ThreeFloodTenants);
+    for (int t = 1; t <= ThreeFloodTenants; t++) begin
+      set_namespace(t, 0, 0, 0, t, 1 << 16);
+      set_tenant(t, ThreeFloodQuota, 512, SlotFloodReadCap);
+    end
+
+    // Check that every tenant with SQs can fill its quota, with its reserve slot, at once
+    for (int t = 0; t <= ThreeFloodTenants; t++) held += env.slot_quota[t] + 1;
+    $display("[%0d] slot quotas and reserve slots of tenants 0 to %0d: %0d of %0d command slots", env.cycle,
+             ThreeFloodTenants, held, CommandSlots);
+    if (held > CommandSlots) env.fail($sformatf("slot quotas take %0d of %0d command slots", held, CommandSlots));
+
+    victim_writes_beside(ShapePrp, $sformatf("aligned one-block 512-byte Writes of tenants 1 to %0d, %0d slots and %0d bytes of host reads each",
+                                             ThreeFloodTenants, ThreeFloodQuota, SlotFloodReadCap));
+
+    // Drain at the reset caps
+    for (int t = 1; t <= ThreeFloodTenants; t++) set_tenant(t, ThreeFloodQuota);
+    wait_idle(400000);
+  endtask
+
+  task automatic test_victim_write_beside_packing();
+    /*verilator no_inline_task*/
+    victim_setup();
+    set_namespace(1, 0, 0, 0, 1, 1 << 16);
+    victim_writes_beside(ShapeSglOffset, "one-block Writes of one Data Block 4 bytes into a line, at the reset caps");
     wait_idle(400000);
   endtask

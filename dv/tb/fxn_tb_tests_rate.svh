@@ -234,8 +234,8 @@
   endfunction
 
   // Place the victim (tenant 0) on namespace 1 and SQ 1, and the flood (tenant 1) on namespace 2
-  // and SQs 2 to 65
-  task automatic victim_setup();
+  // and SQs 2 to 65. With several flood tenants the SQs are dealt out among tenants 1 and up in turn.
+  task automatic victim_setup(int unsigned flood_tenants = 1);
     /*verilator no_inline_task*/
     env.verbosity = 0;
     set_vector(1, 64'hFEE0_1000, 32'h101);
@@ -260,7 +260,7 @@
     create_cq(1, 64, 1, 1);
     create_sq(1, 16, 1, 0);
     for (int c = 0; c < FloodCqs; c++) create_cq(2 + c, 256, 0, 0);
-    for (int q = 0; q < FloodQueues; q++) create_sq(2 + q, 16, 2 + q % FloodCqs, 1);
+    for (int q = 0; q < FloodQueues; q++) create_sq(2 + q, 16, 2 + q % FloodCqs, 1 + q % flood_tenants);
     foreach (flood_page[i]) flood_page[i] = env.alloc_pages(1);
   endtask
 
