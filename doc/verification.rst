@@ -277,8 +277,9 @@ the table says otherwise, so every piece is 4 KiB. Once its figures are taken, a
 test waits for every command to complete, and nothing is measured in that drain.
 In ``hard_caw`` the Hard limit is lifted for the drain after each window. In
 ``victim_write_flood_caps``, ``victim_write_flood_64k_caps``,
-``victim_write_flood_64k_small_caps`` and ``victim_write_beside_512_capped`` the
-flood tenant gets its reset caps back for the drain, which its lowered caps
+``victim_write_flood_64k_small_caps``, ``victim_write_beside_512_capped``,
+``victim_write_beside_sgl_blocks`` and ``victim_write_beside_three_floods`` the
+flood tenants get their reset caps back for the drain, which their lowered caps
 would otherwise pace.
 
 .. list-table::
@@ -318,6 +319,12 @@ would otherwise pace.
      - The victim's 4 KiB Writes beside tenant 1's Writes of four 512-byte blocks (one 2 KiB host read each), four waiting in each of the 64 SQs, with the global READ_CAP lowered to 12 KiB, so that six flood reads fill it (review row R36). Same figures and target, 30 samples beside the flood.
    * - ``victim_write_beside_512_capped``
      - The victim's 4 KiB Writes beside tenant 1's aligned one-block 512-byte Writes, four waiting in each of the 64 SQs, with tenant 1 at 400 slots, the reset CREDIT_CAP and READ_CAP 4 KiB, so that it can hold more waiting one-chunk pieces than host-in has landing slots (review row R37). Same figures and target, 15 samples beside the flood.
+   * - ``victim_write_beside_sgl_blocks``
+     - The victim's 4 KiB Writes beside tenant 1's one-block 512-byte Writes, four waiting in each of the 64 SQs, with tenant 1 at 400 slots, the reset CREDIT_CAP and READ_CAP 4 KiB. Each flood Write's data is an SGL of four 128-byte Data Blocks behind a Last Segment descriptor. The blocks start on 64-byte line boundaries with one to three unused lines before each, so no two blocks share a host line, and every piece makes four host reads, each with a landing slot of its own. Same figures and target, 30 samples beside the flood.
+   * - ``victim_write_beside_three_floods``
+     - The victim's 4 KiB Writes beside aligned one-block 512-byte PRP Writes of tenants 1, 2 and 3, each on a namespace of its own, with the 64 flood SQs dealt out among them in turn (22, 21 and 21) and four Writes waiting in each. Each flood tenant has 160 slots, the reset CREDIT_CAP and READ_CAP 4 KiB. The test fails unless the four tenants' slot quotas, with one reserve slot each, fit in the 512 command slots (500 here). Same figures and target, 30 samples beside the flood.
+   * - ``victim_write_beside_packing``
+     - The victim's 4 KiB Writes beside tenant 1's one-block 512-byte Writes at the reset caps, four waiting in each of the 64 SQs. Each flood Write's data is one Data Block in SGL1 that starts 4 bytes into a 64-byte host line, so every flood read is a packed read that takes three of the 15 packing entries. Same figures and target, 30 samples beside the flood.
    * - ``victim_64k_beside_4k_oldest``
      - ``victim_64k_beside_4k_flood`` with the media model serving ready reads oldest first (``+media_order=oldest``), the order that the media issue bound assumes.
    * - ``verify_big_shortage``, ``copy_big_shortage``
@@ -1165,6 +1172,10 @@ that still grants in the tracker's order, and ``victim_write_beside_2k_writes`` 
 case of row R36 on a host-in that still issues its reads in grant order.
 ``victim_write_beside_512_capped`` gives one tenant more waiting reads than there
 are landing slots (review rows R30 and R37) on the same host-in.
+``victim_write_beside_sgl_blocks``, ``victim_write_beside_three_floods`` and
+``victim_write_beside_packing`` run the same victim where one tenant's small Data
+Blocks, several tenants together, or one tenant's packed reads could take the
+landing slots or packing entries that the victim's read needs.
 
 In the data mover's unit testbench (``dmov_unit``) the media returns the host
 compare data of a Compare or Compare-and-Write piece in media format, with one

@@ -183,6 +183,9 @@ the lists as they are.
 | Queue-depth-1 4 KiB Read victim beside a flood of one-block fused Compare-and-Write pairs over 64 queues | under 2 times | 2,793 against 2,504 cycles, 1.12 times, 1,220 pairs in 161,948 cycles | `make test TEST=victim_caw_flood` |
 | Queue-depth-1 4 KiB Read victim beside Copies of 128 one-block ranges, one outstanding in each of four namespaces | under 2 times | 2,557 against 2,504 cycles, 1.02 times (each Copy takes about 115,000 cycles, so none of the four completed within the 52,134 cycles of the window) | `make test TEST=victim_copy_flood` |
 | Queue-depth-1 4 KiB Write victim beside 400 waiting one-chunk Writes of a tenant at READ_CAP 4 KiB (review row R37) | under 2 times | 3,545 against 2,080 cycles, 1.70 times | `make test TEST=victim_write_beside_512_capped` |
+| Queue-depth-1 4 KiB Write victim beside one-block Writes of a tenant at 400 slots and READ_CAP 4 KiB, each with an SGL of four 128-byte Data Blocks on separate host lines | under 2 times | 31,620 against 2,080 cycles, 15.20 times, with the flood at 4.3 bytes a cycle, missed (known issue 51) | `make test TEST=victim_write_beside_sgl_blocks` |
+| Queue-depth-1 4 KiB Write victim beside aligned one-block 512-byte Writes of three tenants, each at 160 slots and READ_CAP 4 KiB | under 2 times | 3,108 against 2,080 cycles, 1.49 times, with the floods at 26.3 bytes a cycle together | `make test TEST=victim_write_beside_three_floods` |
+| Queue-depth-1 4 KiB Write victim beside one-block Writes at the reset caps, each with one Data Block 4 bytes into a host line | under 2 times | 2,324 against 2,080 cycles, 1.12 times, with the flood at 26.1 bytes a cycle | `make test TEST=victim_write_beside_packing` |
 | Queue-depth-1 4 KiB Write victim beside Writes of 2 KiB under a global READ_CAP of 12 KiB (review row R36) | under 2 times | 7,557 against 2,080 cycles, 3.63 times, missed (known issue 37) | `make test TEST=victim_write_beside_2k_writes` |
 | Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo, media model serving ready reads in random order | under 2 times | 13,938 against 4,473 cycles, 3.12 times, missed (known issue 5) | `make test TEST=victim_64k_beside_4k_flood` |
 | The same with the media model serving ready reads oldest first, as the wait bound of Media issue assumes | under 2 times | 7,526 against 4,456 cycles, 1.69 times | `make test TEST=victim_64k_beside_4k_oldest` |
@@ -665,3 +668,12 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     namespaces at such limits may not share a backend shortage in proportion to
     their limits. No test runs there, because a sharing run at such limits takes
     millions of cycles.
+51. A victim of 4 KiB Writes at queue depth 1 misses the target of 2 times beside
+    a tenant at 400 slots and READ_CAP 4 KiB whose one-block Writes each carry an
+    SGL of four 128-byte Data Blocks on separate host lines
+    (`victim_write_beside_sgl_blocks`, 31,620 against 2,080 cycles, 15.20 times).
+    The victim waits 30,272 cycles on average before its media write (1,076
+    alone), and the flood moves 4.3 bytes a cycle. Each flood piece makes four
+    host reads, each with a landing slot of its own, so the flood tenant can hold
+    every landing slot (issue 4) while its READ_CAP lets 4 KiB of its reads out at
+    a time. How many slots it held was not measured.
