@@ -160,6 +160,8 @@ module fxn_regs
   logic qcmd_op_valid;
   logic adm_pop_write;
   logic msix_write;
+  logic msix_held;
+  logic msix_wait;
   logic evt_status_write;
   logic move_ctrl_write;
   logic move_status_write;
@@ -274,6 +276,7 @@ module fxn_regs
       .qcmd_op_valid(qcmd_op_valid),
       .adm_pop_write(adm_pop_write),
       .evt_status_write(evt_status_write),
+      .msix_wait(msix_wait),
       .msix_write(msix_write),
       .move_ctrl_write(move_ctrl_write),
       .move_status_write(move_status_write),
@@ -492,11 +495,15 @@ module fxn_regs
       .wr_rsp_err(mbx_wr_rsp_err)
   );
 
+  assign msix_held = aw_held && w_held && (write_target.region == REGION_MSIX);
+
   fxn_regs_msix #(
       .VECTORS(NUM_QP)
   ) u_msix (
       .clk(clk),
       .rst_n(rst_n),
+      .write_held(msix_held),
+      .write_wait(msix_wait),
       .write_en(msix_write),
       .write_vector(write_target.index[VSEL_W-1:0]),
       .write_word(write_target.word[1:0]),

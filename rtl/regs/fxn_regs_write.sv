@@ -25,6 +25,7 @@ module fxn_regs_write
     input  logic                                 csts_rdy,
     input  logic                                 qcmd_event_valid,
     input  logic                                 move_busy,
+    input  logic                                 msix_wait,
     // Write actions taken elsewhere
     output logic                                 qcmd_op_write,
     output logic        [                   2:0] qcmd_op_value,
@@ -138,6 +139,9 @@ module fxn_regs_write
       write_stall = 1'b1;
     end
     if (data_write && move_busy) begin
+      write_stall = 1'b1;
+    end
+    if ((write_target.region == REGION_MSIX) && msix_wait) begin
       write_stall = 1'b1;
     end
   end

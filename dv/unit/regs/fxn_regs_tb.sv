@@ -342,6 +342,10 @@ module fxn_regs_tb;
     expect_read(17'h2000 + 16 * 5 + 4, 32'h0000_BEEF);
     expect_read(17'h2000 + 16 * 5, 32'h0);
     write(17'h2000 + 16 * 5 + 8, 32'h1234_5678);
+    write(17'h2000 + 16 * 5 + 8, 32'hAB00_0000, 4'b1000);
+    write(17'h2000 + 16 * 5 + 8, 32'h1234_5678, 4'b0111);
+    expect_read(17'h2000 + 16 * 5 + 8, 32'hAB34_5678);
+    write(17'h2000 + 16 * 5 + 8, 32'h1234_5678, 4'b1000);
     write(17'h2000 + 16 * 5 + 12, 32'h0);
     expect_read(17'h2000 + 16 * 5 + 12, 32'h0);
     if (msix_mask[5] || !msix_mask[4]) begin
