@@ -154,17 +154,26 @@ Results
 .. list-table:: Whole-design synthesis at the slow corner (``make synth``)
    :header-rows: 1
 
-   * - Cells
+   * - Design
+     - Cells
      - Registers
      - RAM macros
      - Slack at 2,222 ps
-   * - 1,196,918
-     - 265,906
-     - 589
-     - 34 ps, by the synthesis estimate
+   * - Before the MSI-X table and write counters moved into RAM
+     - 1,355,340
+     - 283,457
+     - 635
+     - 6 ps, by the synthesis estimate
+   * - After
+     - 1,281,202
+     - 267,232
+     - 651
+     - 35 ps, by the synthesis estimate
 
-The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
-``fakeregfile_128x64``.
+The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 603
+``fakeregfile_128x64`` (587 before). The latest path runs from the host read
+port's input register to the host landing packing stage before, and inside the
+buffer credit stage of ``fxn_dmov`` after.
 
 .. list-table:: Unit layouts (``make pnr UNIT=name JOBS=3``), slack in ps
    :header-rows: 1
@@ -338,6 +347,184 @@ that cross units are timed only by the whole-design synthesis estimate.
      - 5
      - none of 3
      - 1 of 2
+   * - ``fxn_regs``, with the MSI-X table in RAM
+     - 32
+     - none of 17
+     - 6 of 19
+   * - ``fxn_cpl``, with the write counters in RAM
+     - 20
+     - 1 of 13
+     - 4 of 11
+
+The unknown control output of ``fxn_cpl`` is ``cq_req``, the payload beside
+``cq_req_valid``, which the bench takes for a control output by its name. The
+netlist of ``fxn_cpl`` from before the write counters moved gives the same
+result, so ``make gate-reset UNIT=fxn_cpl`` fails on both.
 
 ``smoke`` passes on the whole block's synthesized netlist (``make gate-test
 TEST=smoke``) in 155 s of simulation.
+
+Registers by unit
+-----------------
+
+You can synthesize one unit alone at the slow corner with ``make synth
+TOP=name``, which writes the netlist, ``cells.txt`` and ``synth.log`` into
+``build/synth/``. The last note of the log gives the cells, the registers and the
+slack. The table gives each unit before and after the MSI-X table of
+``fxn_regs`` and the write counters of ``fxn_cpl`` were moved into RAM. The
+other units did not change, so their figures are the same in both runs.
+``fxn_cvs_space`` sits in ``fxn_top`` beside the other units, and its files are
+in the list of ``fxn_cvs``.
+
+.. list-table:: Units synthesized alone at the slow corner (``make synth TOP=name``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells before
+     - Registers before
+     - Cells after
+     - Registers after
+     - Slack after
+   * - ``fxn_dmov``
+     - 512,644
+     - 102,136
+     - 512,644
+     - 102,136
+     - 25 ps
+   * - ``fxn_regs``
+     - 137,184
+     - 32,424
+     - 85,163
+     - 19,946
+     - 144 ps
+   * - ``fxn_track``
+     - 107,545
+     - 21,663
+     - 107,545
+     - 21,663
+     - 19 ps
+   * - ``fxn_walk``
+     - 88,811
+     - 20,589
+     - 88,811
+     - 20,589
+     - 80 ps
+   * - ``fxn_rate``
+     - 91,806
+     - 18,628
+     - 91,806
+     - 18,628
+     - 15 ps
+   * - ``fxn_media``
+     - 75,703
+     - 16,074
+     - 75,703
+     - 16,074
+     - 40 ps
+   * - ``fxn_cvs_space``
+     - 83,787
+     - 16,022
+     - 83,787
+     - 16,022
+     - 71 ps
+   * - ``fxn_cvs``
+     - 54,261
+     - 14,498
+     - 54,261
+     - 14,498
+     - 33 ps
+   * - ``fxn_cpl``
+     - 68,292
+     - 12,851
+     - 43,985
+     - 9,331
+     - 34 ps
+   * - ``fxn_hif``
+     - 35,701
+     - 8,514
+     - 35,701
+     - 8,514
+     - 12 ps
+   * - ``fxn_fetch``
+     - 61,373
+     - 8,135
+     - 61,373
+     - 8,135
+     - 62 ps
+   * - ``fxn_qctx``
+     - 33,367
+     - 7,520
+     - 33,367
+     - 7,520
+     - 20 ps
+   * - ``fxn_decode``
+     - 26,063
+     - 6,800
+     - 26,063
+     - 6,800
+     - 5 ps
+   * - ``fxn_pi``
+     - 20,842
+     - 4,424
+     - 20,842
+     - 4,424
+     - 142 ps
+
+The MSI-X table holds 129 entries of 96 bits. It was twelve RAMs of one byte
+lane each, every one under the wrapper's limit of 4,096 bits, so the whole table
+was built as flops. It is now one RAM of whole entries on four
+``fakeregfile_128x64`` macros. Because the RAM wrapper has no write mask, a
+table write first reads its entry through the table's read port, where the
+completion unit's read goes first, and writes the entry back with the bytes of
+its strobes replaced. The write is held for the cycle of that read, so its
+response comes at least one cycle later than before.
+
+The completion unit counted the outstanding data writes of each of its 512 slots
+in ten-bit flops, each with its own adder. A write issue and a write response
+can change two slots in one cycle, so each slot now has a count of writes issued
+and a count of writes answered, each written by one of the two. The issued
+count is kept in two RAMs, one read at the issuing slot and one at the answered
+slot, and the answered count in a third, on 12 macros in all. A count is read in
+the cycle of its event and written back incremented in the next, and the write
+of the cycle before is forwarded to a read of the same slot. A slot is busy from
+its issue until the two counts are equal again, which clears the flag one
+cycle after the last response rather than with it. Because the RAMs are not
+reset, a flag per slot and count marks a word that has not been written since
+reset, and such a word counts as zero. The cell area of ``fxn_cpl`` went from
+14,718 to 14,568 square micrometres by the synthesis estimate.
+
+A table can move into RAM when each of its parts is written at one entry a cycle
+and read at one or two, and it only saves registers when it is larger than 4,096
+bits. The large tables below stay in flops for these reasons.
+
+.. list-table:: Tables that stay in flops
+   :header-rows: 1
+
+   * - Table
+     - Bits
+     - Reason
+   * - Namespace, tenant and vector words (``fxn_regs_tables``)
+     - 9,312, 1,952 and 2,193
+     - Every entry drives configuration to other units in every cycle.
+   * - Token buckets by namespace (``fxn_rate_bucket``)
+     - 4,864
+     - Read at three namespaces a cycle (refill sizing, refill and charge) and
+       written at two.
+   * - Split state by namespace (``fxn_track_split_step``, ``fxn_track_split_request``)
+     - about 10,000 in 19 arrays
+     - Most fields are read for every namespace each cycle or written at the loaded
+       and the stepped namespace in one cycle. The start LBA and the second slot are
+       read at one namespace and written at one, and hold 2,336 bits together.
+   * - Barrier contexts by namespace (``fxn_cvs_space_barrier``)
+     - about 5,500 in 10 arrays
+     - Every namespace's context is updated in parallel.
+   * - Host-in ring fields (``fxn_dmov_hin``)
+     - 19,456 in 11 arrays of 256 entries
+     - Read at up to four entries a cycle (the landing beat, the first entry of its
+       read, the unpacked side word and the retired entry), and the landed count of
+       every entry is compared in parallel. Moving the beat fields would add a
+       stage on the 512-bit host read data.
+   * - Open lines of the host read packer (``fxn_dmov_hpack``)
+     - 8,192
+     - Written by entry so that it is built as registers (see Whole-design
+       synthesis).

@@ -162,11 +162,11 @@ the lists as they are.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.42 | `make test TEST=perf_random_read` |
+| 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.49 | `make test TEST=perf_random_read` |
 | 128 KiB sequential Reads, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 100.0% | `make test TEST=perf_seq_4k` |
-| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.9% (96.7% at the lowest of five seeds, 502, 1502, 2502, 3502 and 4502, before the media lists were merged) | `make test TEST=perf_seq_4k` |
+| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.8% (96.7% at the lowest of five seeds, 502, 1502, 2502, 3502 and 4502, before the media lists were merged) | `make test TEST=perf_seq_4k` |
 | 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 95.1% | `make test TEST=perf_seq_512` |
-| 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.8% (94.5% at the lowest of five seeds, 503, 1503, 2503, 3503 and 4503, before the media lists were merged) | `make test TEST=perf_seq_512` |
+| 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.1% (94.5% at the lowest of five seeds, 503, 1503, 2503, 3503 and 4503, before the media lists were merged) | `make test TEST=perf_seq_512` |
 | Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, 0.17%, -0.12% | `make test TEST=hard_bytes` |
 | Hard command limit, error of the charged commands over 200,000 cycles (1 GB/s 4 KiB mix, 8 GB/s 4 KiB Writes, 8 GB/s 128 KiB Reads, WRIOPSR 2) | within 3% | 0.43%, -0.00%, 0.03% | `make test TEST=hard_commands` |
 | Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.08%, -1.08%, -1.07% | `make test TEST=soft_share_bytes` |
@@ -193,7 +193,7 @@ the lists as they are.
 | Line and branch coverage of the tests of the coverage list, merged | 90% | 98.8% of lines and 98.1% of branches, every unit at 95.6% or more, every cover point hit | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 90,025 cells, 18,564 registers, 2,222 ps met with 20 ps to spare by the synthesis estimate, with the free admission of stopped commands | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
-| Full design synthesis at the slow corner | 450 MHz | 1,254,737 cells, 276,833 registers, 2,222 ps met with 13 ps to spare by the synthesis estimate, measured before the Copy engine's event stage fix | `make synth` |
+| Full design synthesis at the slow corner | 450 MHz | 1,281,202 cells, 267,232 registers, 2,222 ps met with 35 ps to spare by the synthesis estimate (1,355,340 cells and 283,457 registers before the MSI-X table and the completion unit's write counters moved into RAM) | `make synth` |
 | `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 180.8 and 539.4 ps, hold 54.2 and 13.2 ps, none, none, proved (54,930 cells routed) | `make pnr UNIT=fxn_hif JOBS=3` |
 | `fxn_decode` laid out, the same figures | the same | setup 189.2 and 550.9 ps, hold 48.6 and 10.0 ps, none, none, proved (38,717 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
 | `fxn_pi` laid out, the same figures | the same | setup 446.5 and 675.1 ps, hold 50.5 and 12.0 ps, none, none, proved (29,393 cells routed) | `make pnr UNIT=fxn_pi JOBS=3` |
@@ -213,7 +213,12 @@ on a namespace with one-block lock granules that holds all 1024 lock buckets
 sequential figure counts host beats between the completions of the second and the
 eleventh of twelve commands, so it moves by a few points with how much landed
 data the buffer holds when that window opens. The figures of the simulation runs
-above are from the `.ci/run` of the final RTL. The five-seed figures were taken
+above are from the `.ci/run` of the final RTL, but for those of
+`perf_random_read`, `perf_seq_4k` and `perf_seq_512`, which are from `make test`
+after the completion unit's write counters moved into RAM. A slot's busy flag
+now clears one cycle after its last write response, and on the tree before, the
+same runs gave 15.42 cycles, 96.86% for the 4 KiB Writes and 96.80% for the
+512 B Writes, with the Read figures unchanged. The five-seed figures were taken
 with host reads by tenant and the credit lists, before the media lists were
 merged (the Read figures of `perf_seq_512` ranged from 92.8% to 96.6% over those
 seeds, and those of `perf_seq_4k` were 100.0% on each).
@@ -398,7 +403,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 17. The lock table's testbench does not see when a two-bucket piece's second
     request reaches its bucket, so it does not check FIFO order for that request
     except in `track_second_bucket_order`.
-18. `make mutants` runs all 70 rows of `dv/mutants/mutants.tsv`, m66 to m75 drawn
+18. `make mutants` runs all 70 rows of `dv/mutants/mutants.tsv`, m66 to m74 drawn
     by `dv/mutants/draw.sh` in the units that the per-tenant stages and the
     controller stop changed. In the `.ci/run` of the final RTL, 59 rows were
     caught, 9 proved equivalent and 2 waived, and none survived. Row m45 weakens one of the output room checks of the Copy
@@ -416,9 +421,12 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     Row m72 is caught by `barrier_order` rather than by `smoke`, which the drawing
     script named because the Copy and space engine has no unit testbench. The
     proofs of the equivalent rows run by hand, not in `make mutants`, which only
-    checks that each proof's script is there. Rows m56 and m76 were placed by
-    hand on new lines, in the table's format, rather than drawn, and m44 and m60
-    left the table with their lines.
+    checks that each proof's script is there. Rows m56, m76, m77 and m78 were
+    placed by hand on new lines, in the table's format, rather than drawn, and m9,
+    m44, m60 and m75 left the table with their lines. Row m77 puts the fault of
+    m9 on the write enable of the MSI-X table RAM, and m78 weakens the forwarding
+    of the issued count in the completion unit's write counters. Each was caught
+    by its unit test when run alone.
 19. `fxn_dmov.sv` still holds 578 lines of logic, all of them ports, instances
     and the wiring between them, close to the 600 lines of logic after which a
     module is split. Lines of logic here leave out blank lines, comments and
@@ -445,10 +453,12 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     chunks of its largest piece. No test fills the buffer with lists.
 22. PRINFOW checks of a Copy are made as the sources land and again on the write
     stream, and the second check can't fail for blocks that passed the first.
-23. The full design meets the 2,222 ps clock with 13 ps to spare by the synthesis
-    estimate, on the tree before the Copy engine's event stage fix, and that is
-    the only timing of paths between units. Its latest path runs from the host
-    read port's input register to the host landing packing stage. The units
+23. The full design meets the 2,222 ps clock with 35 ps to spare by the synthesis
+    estimate, and that is the only timing of paths between units. Its latest path
+    runs inside the buffer credit stage of the data mover. Before the MSI-X table
+    and the completion unit's write counters moved into RAM it met the clock with
+    6 ps to spare, on a path from the host read port's input register to the host
+    landing packing stage. The units
     changed by Copy were also synthesized alone at the slow corner, and by the
     synthesis estimate they meet the clock with 39 ps (`fxn_cvs`, 53,963 cells,
     with the event stage fix), 39 ps (`fxn_media`, 62,412 cells), 58 ps
