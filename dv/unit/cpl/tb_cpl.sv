@@ -672,6 +672,9 @@ module tb_cpl;
     repeat (1000) @(posedge clk);
     messages.delete();
     for (int i = 0; i < 6; i++) post_and_wait(300 + i, 2);
+    // Wait out the random AW ready of the message sink, which can hold the last message for
+    // more than the few cycles between the slot release and the check
+    for (int i = 0; i < 40 && !(messages.exists(1) && messages[1] == 2); i++) @(posedge clk);
     repeat (5) @(posedge clk);
     if (!messages.exists(1) || messages[1] != 2) begin
       fail($sformatf(
