@@ -362,7 +362,9 @@ netlist of ``fxn_cpl`` from before the write counters moved gives the same
 result, so ``make gate-reset UNIT=fxn_cpl`` fails on both.
 
 ``smoke`` passes on the whole block's synthesized netlist (``make gate-test
-TEST=smoke``) in 155 s of simulation.
+TEST=smoke``) in 155 s of simulation. It passes in 95 s on the netlist with the
+MSI-X table and the write counters in RAM, and that netlist leaves reset as the
+table gives for ``fxn_top``.
 
 Registers by unit
 -----------------

@@ -203,7 +203,7 @@ the lists as they are.
 | `fxn_fetch` laid out, the same figures | the same | setup 13.7 and 825.3 ps, hold 52.9 and 8.8 ps, none, 3 (one M5 end-of-line fault between two macro pin vias), proved (81,017 cells routed) | `make pnr UNIT=fxn_fetch JOBS=3` |
 | `fxn_walk` laid out, router violations | none | 27, all within 1 um of its 56 RAM macros (6,444 before the macros were aligned to the tracks), so the flow stops before timing and equivalence (known issue 10) | `make pnr UNIT=fxn_walk JOBS=3` |
 | Whole-block netlist from unknown state, control outputs unknown in the 16 cycles after reset | none | none of 19 (17 of 32 payload outputs hold unknown bits while their valids are low) | `make gate-reset` |
-| `smoke` on the whole block's synthesized netlist | passes | passes, in 155 s | `make gate-test TEST=smoke` |
+| `smoke` on the whole block's synthesized netlist | passes | passes, in 155 s, and in 95 s with the MSI-X table and write counters in RAM | `make gate-test TEST=smoke` |
 
 The performance runs use a host memory model with 450 cycles (1 µs) of latency
 and a media model with 900 cycles of read and 450 cycles of write latency. The
