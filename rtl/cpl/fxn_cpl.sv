@@ -735,6 +735,121 @@ module fxn_cpl
   else $error("fxn_cpl: completion launched with data writes outstanding");
   assert property (@(posedge clk) disable iff (!rst_n) retry_valid |-> parked_wide[CQ_AW'(retry_cq)])
   else $error("fxn_cpl: retry of an empty CQ list");
+
+  // Note what each completion has met: its CQE written, the CQE answered, the controller off
+  logic [CFG.num_slot-1:0] cqe_written;
+  logic [CFG.num_slot-1:0] cqe_answered;
+  logic [CFG.num_slot-1:0] seen_disabled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cqe_written <= '0;
+      cqe_answered <= '0;
+      seen_disabled <= '0;
+    end else begin
+      if (!ctrl_en) begin
+        seen_disabled <= seen_disabled | completing;
+      end
+      if (cqe_wr_valid && cqe_wr_ready) begin
+        cqe_written[SLOT_AW'(cqe_wr.slot)] <= 1'b1;
+      end
+      if (rsp_valid) begin
+        cqe_answered[SLOT_AW'(rsp_slot)] <= 1'b1;
+      end
+      if (source_valid) begin
+        cqe_written[SLOT_AW'(accepted.slot)] <= 1'b0;
+        cqe_answered[SLOT_AW'(accepted.slot)] <= 1'b0;
+        seen_disabled[SLOT_AW'(accepted.slot)] <= !ctrl_en;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cqe_wr_valid && cqe_wr_ready |-> !cqe_written[SLOT_AW'(cqe_wr.slot)])
+  else $error("fxn_cpl: second CQE for slot %0d", cqe_wr.slot);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   slot_free_valid |-> cqe_answered[SLOT_AW'(slot_free.slot)]
+                   || seen_disabled[SLOT_AW'(slot_free.slot)])
+  else $error("fxn_cpl: slot %0d freed without its CQE while the controller was enabled", slot_free.slot);
+
+  // Number the granted entries, which must leave the CQE queue in grant order with their own
+  // entry address and phase
+  logic [31:0] granted_count;
+  logic [31:0] left_count;
+  logic [31:0] grant_number[CFG.num_slot];
+  addr_t grant_addr[CFG.num_slot];
+  logic [CFG.num_slot-1:0] grant_phase;
+  logic [SLOT_AW-1:0] head_index;
+  logic [SLOT_AW-1:0] out_index;
+
+  assign head_index = SLOT_AW'(cqe_head.wr.slot);
+  assign out_index = SLOT_AW'(cqe_wr.slot);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_count <= '0;
+      left_count <= '0;
+    end else begin
+      if (gnt_write) begin
+        granted_count <= granted_count + 1'b1;
+      end
+      if (cqe_pop) begin
+        left_count <= left_count + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gnt_write) begin
+      grant_number[SLOT_AW'(flight_head.slot)] <= granted_count;
+      grant_addr[SLOT_AW'(flight_head.slot)] <= cq_gnt.addr;
+      grant_phase[SLOT_AW'(flight_head.slot)] <= cq_gnt.phase;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cqe_pop |-> grant_number[head_index] == left_count
+                   && cqe_head.wr.addr == grant_addr[head_index]
+                   && cqe_head.wr.cqe[112] == grant_phase[head_index])
+  else $error("fxn_cpl: CQE of slot %0d leaves out of grant order", cqe_head.wr.slot);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cqe_wr_valid |-> cqe_wr.addr == grant_addr[out_index]
+                   && cqe_wr.cqe[112] == grant_phase[out_index])
+  else $error("fxn_cpl: CQE of slot %0d written outside its granted entry", cqe_wr.slot);
+
+  // Hold every accepted completion in exactly one stage: count the stages against the
+  // completions accepted and not yet freed. A parked completion out on its retry is in its
+  // list and in the retry's stage, so the retry in flight is taken off once.
+  logic [SLOT_AW:0] in_unit;
+  logic [SLOT_AW:0] parked_total;
+  logic [SLOT_AW:0] cqe_unanswered;
+  logic [SLOT_AW+3:0] in_stages;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_unit <= '0;
+      parked_total <= '0;
+      cqe_unanswered <= '0;
+    end else begin
+      in_unit <= in_unit + (SLOT_AW + 1)'(source_valid) - (SLOT_AW + 1)'(slot_free_valid);
+      parked_total <= parked_total + (SLOT_AW + 1)'(u_park.append_valid)
+          - (SLOT_AW + 1)'(u_park.pop_finish);
+      cqe_unanswered <= cqe_unanswered + (SLOT_AW + 1)'(cqe_wr_valid && cqe_wr_ready)
+          - (SLOT_AW + 1)'(rsp_take);
+    end
+  end
+
+  assign in_stages = (SLOT_AW + 4)'($countones(pending)) + (SLOT_AW + 4)'(l1_valid)
+      + (SLOT_AW + 4)'(req_valid) + (SLOT_AW + 4)'(flight_count) + (SLOT_AW + 4)'(cqe_count)
+      + (SLOT_AW + 4)'(cqe_out_valid) + (SLOT_AW + 4)'(cqe_unanswered) + (SLOT_AW + 4)'(rsp_valid)
+      + (SLOT_AW + 4)'(slot_free_valid) + (SLOT_AW + 4)'(parked_total)
+      - (SLOT_AW + 4)'(u_park.retry_busy);
+
+  assert property (@(posedge clk) disable iff (!rst_n) in_stages == (SLOT_AW + 4)'(in_unit))
+  else $error("fxn_cpl: %0d completions in the stages against %0d accepted and not freed",
+              in_stages, in_unit);
+  assert property (@(posedge clk) disable iff (!rst_n) (parked_total == '0) == (parked == '0))
+  else $error("fxn_cpl: parked lists disagree with their count");
 `endif
 
 endmodule
