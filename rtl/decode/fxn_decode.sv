@@ -540,6 +540,114 @@ module fxn_decode
       status_valid && !status_checks.is_data && !status_checks.is_copy && !status_checks.dsm_list
       |-> status_data_bytes == '0)
   else $error("fxn_decode: data bytes on a command without data");
+
+  // Follow every slot from its entry to the output that takes it
+  localparam int unsigned NUM_SLOT = 2 ** SLOT_W;
+  localparam int unsigned HELD_W = SLOT_W + 1;
+
+  logic [NUM_SLOT-1:0] in_decode;
+  logic [NUM_SLOT-1:0] ctx_sent;
+  logic [NUM_SLOT-1:0] rejected;
+  logic sqe_take;
+  logic cpl_take;
+  logic admin_take;
+  logic adm_take;
+  logic pair_take;
+
+  assign sqe_take = sqe_valid && sqe_ready;
+  assign cpl_take = cpl_valid && cpl_ready;
+  assign admin_take = admin_valid && admin_ready;
+  assign adm_take = adm_valid && adm_ready;
+  assign pair_take = adm_take && adm.fused;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_decode <= '0;
+      ctx_sent <= '0;
+      rejected <= '0;
+    end else begin
+      if (cpl_take) begin
+        in_decode[cpl.slot] <= 1'b0;
+      end
+      if (admin_take) begin
+        in_decode[admin.slot] <= 1'b0;
+      end
+      if (adm_take) begin
+        in_decode[adm.slot] <= 1'b0;
+      end
+      if (pair_take) begin
+        in_decode[adm.second_slot] <= 1'b0;
+      end
+      if (ctx_valid) begin
+        ctx_sent[ctx.slot] <= 1'b1;
+      end
+      if (advance) begin
+        rejected[status_entry.slot] <= status_checks.field_fail || rest_fail;
+      end
+      if (sqe_take) begin
+        in_decode[sqe.slot] <= 1'b1;
+        ctx_sent[sqe.slot] <= 1'b0;
+        rejected[sqe.slot] <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) sqe_take |-> !in_decode[sqe.slot])
+  else $error("fxn_decode: entry for slot %0d, which decode still holds", sqe.slot);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_valid |-> in_decode[ctx.slot] && !ctx_sent[ctx.slot])
+  else $error("fxn_decode: second context for slot %0d", ctx.slot);
+
+  // Pass each command on once, after its context, and never a failed one to admission
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_take |-> in_decode[cpl.slot] && ctx_sent[cpl.slot])
+  else $error("fxn_decode: completion for slot %0d, which decode does not hold", cpl.slot);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admin_take |-> in_decode[admin.slot] && ctx_sent[admin.slot])
+  else $error("fxn_decode: admin command for slot %0d, which decode does not hold", admin.slot);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_take |-> in_decode[adm.slot] && ctx_sent[adm.slot] && !rejected[adm.slot])
+  else $error("fxn_decode: admission of slot %0d, which decode does not hold or rejected", adm.slot);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_take |-> adm.second_slot != adm.slot && in_decode[adm.second_slot]
+      && ctx_sent[adm.second_slot] && !rejected[adm.second_slot])
+  else $error("fxn_decode: fused second slot %0d not held, or rejected", adm.second_slot);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_take && admin_take |-> cpl.slot != admin.slot)
+  else $error("fxn_decode: slot %0d passed on twice", cpl.slot);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_take && adm_take |-> cpl.slot != adm.slot && !(adm.fused && cpl.slot == adm.second_slot))
+  else $error("fxn_decode: slot %0d passed on twice", cpl.slot);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admin_take && adm_take |-> admin.slot != adm.slot
+      && !(adm.fused && admin.slot == adm.second_slot))
+  else $error("fxn_decode: slot %0d passed on twice", admin.slot);
+
+  // Hold every command in exactly one place: count the places against the commands held
+  logic [HELD_W-1:0] held_count;
+  logic [1:0] pairs_queued;
+  logic [HELD_W+1:0] in_places;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_count <= '0;
+      pairs_queued <= '0;
+    end else begin
+      held_count <= held_count + HELD_W'(sqe_take) - HELD_W'(cpl_take) - HELD_W'(admin_take)
+          - HELD_W'(adm_take) - HELD_W'(pair_take);
+      pairs_queued <= pairs_queued + 2'(u_route.route_adm_push && u_route.route_adm_data.fused)
+          - 2'(pair_take);
+    end
+  end
+
+  assign in_places = (HELD_W + 2)'(field_valid) + (HELD_W + 2)'(sum_valid)
+      + (HELD_W + 2)'(range_valid) + (HELD_W + 2)'(status_valid)
+      + (HELD_W + 2)'(u_route.route_valid) + (HELD_W + 2)'($countones(fused_held))
+      + (HELD_W + 2)'(u_route.cpl_count) + (HELD_W + 2)'(u_route.admin_count)
+      + (HELD_W + 2)'(u_route.adm_count) + (HELD_W + 2)'(pairs_queued);
+
+  assert property (@(posedge clk) disable iff (!rst_n) in_places == (HELD_W + 2)'(held_count))
+  else $error("fxn_decode: %0d commands in its stages against %0d held", in_places, held_count);
 `endif
 
 endmodule
