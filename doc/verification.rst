@@ -434,6 +434,9 @@ An unbounded proof by k-induction (engine ``smtbmc``) holds for every reachable
 state. Its lemmas are asserted as well, so they are proved with the property. A
 bounded proof (``abc bmc3``) shows only that no input sequence of the stated
 number of cycles from reset breaks the property.
+A cover task searches from reset for a trace that reaches each stated case
+within the stated number of cycles, which shows that the environment of the
+proof allows that case. A case left unreached fails the task.
 
 .. list-table::
    :header-rows: 1
@@ -450,7 +453,7 @@ number of cycles from reset breaks the property.
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 19 s
+     - 22 s
      - ``slots``
    * - A slot is never offered while in use, and a free slot is offered within 2 cycles
      - ``fxn_fetch_slot_pool``, 8 slots
@@ -464,7 +467,7 @@ number of cycles from reset breaks the property.
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 10 s
+     - 16 s
      - ``rate``
    * - A Hard namespace is admitted only while its next piece holds tokens
      - ``fxn_rate``, reduced build
@@ -485,28 +488,28 @@ number of cycles from reset breaks the property.
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 9 s
+     - 11 s
      - ``admit``
    * - Two tags that hold the same bucket at the ports are both shared, and a grant goes only to a tag that waits
      - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 18 s
+     - 29 s
      - ``lock:exclusive``
    * - Of two requests for the same first bucket, the later one is never granted first when the earlier one takes a single bucket or either is exclusive
      - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 25 s
+     - 36 s
      - ``lock:order``
    * - A waiting request is granted within 16 cycles once no conflicting piece asks for or holds its buckets
      - ``fxn_track_lock_pipe``, 4 tags, 2 buckets
      - abc bmc3
      - 26 cycles
      - PASS
-     - 11 s
+     - 13 s
      - ``lock:bound``
    * - No acquire passes the gate while its namespace's barrier is raised, and a barrier is reported clear only when its namespace holds no lock
      - ``fxn_track_lock_gate``, 4 tags, 2 namespaces
@@ -515,11 +518,53 @@ number of cycles from reset breaks the property.
      - PASS
      - 3 s
      - ``barrier``
+   * - Every completion that the unit accepts is held in exactly one stage until its slot is freed, a slot is freed only while its completion is in the unit, and a completion gets at most one CQE write
+     - ``fxn_cpl``, reduced build (8 slots, 3 CQs), CQs of 3 entries
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 80 s
+     - ``cpl:prove``
+   * - A slot freed without its CQE written and answered saw the controller disabled after its completion was accepted, and while the controller has stayed enabled, the CQEs of a CQ fill its entries in order with the phase of each pass
+     - ``fxn_cpl``, reduced build (8 slots, 3 CQs), CQs of 3 entries
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - (same task)
+     - ``cpl:prove``
+   * - Reached: a completion parked on a full CQ and written after the CQ's tail wrapped, an append to a list while its head is popped, a retry refused again, and a parked completion discarded while the controller is disabled
+     - ``fxn_cpl``, reduced build (8 slots, 3 CQs), CQs of 3 entries
+     - smtbmc bitwuzla
+     - cover, 16 cycles
+     - PASS
+     - 96 s
+     - ``cpl:cover``
+   * - Every command that decode takes is held in exactly one place until one output takes it, every output names a command that decode holds, a fused pair names two different slots, and two outputs of one cycle never name one slot
+     - ``fxn_decode``, reduced build (3 SQs, 2 namespaces), 8 slots
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 28 s
+     - ``decode:prove``
+   * - Decode broadcasts a command's context once, before any output takes the command, and a command that failed a check never reaches admission
+     - ``fxn_decode``, reduced build, 8 slots
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - (same task)
+     - ``decode:prove``
+   * - Reached: a fused pair admitted, a held first dropped, the second half of a failed pair completed, all three outputs taken in one cycle, and a full completion FIFO
+     - ``fxn_decode``, reduced build, 8 slots
+     - smtbmc bitwuzla
+     - cover, 13 cycles
+     - PASS
+     - 15 s
+     - ``decode:cover``
 
-The times are user and system CPU seconds of each task, measured with ``make formal
-FORMAL_JOBS=task`` one task at a time on a machine shared with other jobs. Together
-they come to 111 s, and one whole ``make formal`` run of the eight tasks used 121 s
-of CPU time and 147 s of wall time, so the target fits in a few minutes on a machine of two cores. The grant bound of the lock table is still proved to a bounded depth only.
+The times are user and system CPU seconds of each task in one whole ``make
+formal`` run of the twelve tasks on a machine shared with other jobs, which used
+368 s of CPU time and 365 s of wall time. The tasks run one at a time, so the
+target takes about six minutes on a machine of two cores. The grant bound of the lock table is still proved to a bounded depth only.
 PDR did not close on it within 10 minutes, and no inductive invariant of it is
 written. The lock pipeline takes 3 cycles after reset to clear its buckets, so the
 search covers about 23 cycles of traffic. A bound of 14 cycles is broken at this
@@ -578,19 +623,83 @@ completion, the split ends a command once and with at least as many pieces as ar
 already done, and a piece is reported done only for an open command and never past
 its count. The table asserts each of these in simulation.
 
+The completion proof follows every slot at the ports of ``fxn_cpl``, from the
+cycle a source hands over its completion to the cycle the slot is freed. It
+counts the copies of each completion in the pending bits, the launch stage, the
+reservation register and FIFO, the parked lists, the CQE FIFO and output
+register, the CQE writes waiting for their response, the response stage and the
+free output, and asserts that the count is one while the completion is in the
+unit and zero otherwise. A parked completion out on its retry sits at the head of
+its list and in the retry's stage, and is counted once. The harness keeps a
+shadow of the parked lists, with the CQ and the place of every parked slot, and
+its lemmas tie the heads, tails, next links and parked bits of
+``fxn_cpl_park`` to that shadow, allow one retry at a time and only for the head
+of the busy list, and tie the harness's queue of unanswered reservations to the
+reservation FIFO. The harness also models the queue context's side of every CQ:
+the tail with its phase, the next entry to be written, and the entries not yet
+consumed by the host. Its lemmas state that the CQEs waiting in the unit hold
+consecutive entries of their CQ from the next one to be written.
+
+The completion harness assumes only the following, each of which its neighbours
+guarantee:
+
+- Decode, the tracker and the admin mailbox hand over a completion only for a
+  slot whose context decode has broadcast and which has no completion in the
+  unit, because a slot carries one command until it is freed.
+- Decode broadcasts a context only for a slot without a completion in the unit,
+  and names an existing CQ.
+- The queue context answers reservations one at a time in request order, each
+  for the CQ requested, one or more cycles after the request. It grants an entry
+  exactly when the CQ is not full, as Completion and interrupts in the interface
+  specification defines full, and a granted entry carries the address and phase
+  of the CQ's tail. Its request
+  ready and its full flags are free, so a retry may find the CQ full again.
+- The host answers a data write of a slot only while one is outstanding, and a
+  CQE write only after it was taken. It consumes only entries that hold a
+  written CQE, at any time.
+
+The controller enable, the CQE write ready and every data field are free. Each
+slot has at most two data writes outstanding, which is enough, because the unit
+tests only whether the count is zero. The MSI-X and event logic feed no slot
+state, so the proof leaves them out. The CQ order is asserted only while the
+controller has been enabled since reset, because a disable drops CQEs whose
+entries were already reserved. The proof shows that no completion is lost or
+duplicated inside the unit and that each leaves only through its free. That a
+held completion is eventually written and freed depends on the host answering
+and consuming, and is not proved.
+
+The decode proof follows every slot from the entry that decode takes to the
+output that takes it: the completion FIFO, the admin FIFO or the admission FIFO,
+where a fused pair takes both slots. The harness counts the copies of each
+command in the four check stages, the route stage, the held firsts of the SQs and
+the three output FIFOs, and asserts that the count is one while decode holds the
+command and zero otherwise. Its lemmas tie each held first's slot in the key
+table to the slot table, tie the key that the route stage reads to its SQ's entry,
+and tie the drop stage's slot to its SQ's entry. It also records whether each
+command failed a check as it enters the route stage. The only assumption is that
+fetch passes a slot that decode does not hold, from an existing SQ. The
+namespace table, the SQ deletions, the controller enable, the output readies and
+every field of the entry are free, so every check result and both fused paths are
+included.
+
 A command's slot is covered in parts, which compose as follows. The slot pool
 proof shows that fetch takes a slot only while it is free, given that completion
-frees only a slot in use. The table proof shows that every command admitted to the
-table is completed exactly once, given that a slot is admitted only after its last
-completion has left. The completion unit asserts that it frees a slot only after
-it has accepted the slot's completion, and only once, so a slot is fetched again,
-and admitted again, only after its completion has left the table. That closes the
-table's assumption and the pool's, as far as those assertions hold. The completion unit, decode and the rate limiter's
-intake are not proved formally. That the completion unit frees every slot that it
-accepts exactly once is asserted in ``fxn_cpl``, and that every command that decode
-passes on reaches the table once, and that a command that decode rejects is
-completed by decode alone, is checked only by the scoreboard, which checks that
-every fetched command completes exactly once.
+frees only a slot in use. The decode proof shows that every command that decode
+takes is passed on exactly once, to completion, to the admin mailbox or to
+admission, after its context, and that a command that failed a check goes to
+completion only. The table proof shows that every command admitted to the table
+is completed exactly once, given that a slot is admitted only after its last
+completion has left. The completion proof shows that every completion that the
+unit accepts is held once until it frees the slot, and that a slot is freed only
+while its completion is in the unit, given that a source hands over a completion
+only for a slot with a broadcast context and none in the unit. The decode and
+table proofs give that for decode and the tracker. The rate limiter's intake
+between decode and the table, and the admin mailbox between decode and
+completion, are not proved formally. That the intake passes every command that
+decode admits to the table once is checked only by the scoreboard, which checks
+that every fetched command completes exactly once, and the mailbox relies on
+firmware posting each admin slot once. The proofs run at reduced sizes, so the
+full sizes are checked by the assertions of each unit in simulation.
 
 The admission proof gives every piece a cost of 2^20, which is the cost of a 4 KiB
 piece of a namespace with RATE_EN clear, or of a piece whose limits give the same
@@ -609,8 +718,12 @@ during the wait.
 
 Each property also exists as a concurrent assertion in the unit, so every
 simulation checks it at the full size. The grant bound of the lock table is the
-exception, because its harness compares every pair of tags. The completion unit
-carries the slot property at its side, which is not proved formally:
+exception, because its harness compares every pair of tags. The copy counts of
+the completion and decode proofs become a count of the completions or commands in
+the unit's stages, checked against those taken in and not yet passed on. The CQ
+order of the completion proof becomes the check that granted entries leave the
+CQE FIFO in grant order, each with its own grant's address and phase, because the
+unit does not know the size of a CQ:
 
 .. list-table::
    :header-rows: 1
@@ -631,8 +744,10 @@ carries the slot property at its side, which is not proved formally:
      - ``fxn_track_table``
    * - A namespace with tokens waits fewer than A admissions of others, with A from the costs of the wait
      - ``fxn_rate``
-   * - A slot completes once between its free and its next use, is freed only after a completion, and gets a CQE only while it completes
+   * - A slot completes once between its free and its next use, is freed only while its completion is in the unit, gets at most one CQE and only while it completes, and is freed without an answered CQE only after the controller was disabled. Every accepted completion is counted in exactly one stage, and granted entries leave in grant order with their own address and phase
      - ``fxn_cpl``
+   * - Every command taken is counted in exactly one place until one output takes it, outputs name only held commands with their context broadcast, never one slot twice, and admission never gets a command that failed a check
+     - ``fxn_decode``
 
 The mutant proofs of ``formal/mutants/`` are run one row at a time by
 ``formal/mutants/prove.sh ROW`` and are not part of ``make formal``. Rows m34
@@ -1130,7 +1245,9 @@ which runs they come from.
 
 The figures are from one ``.ci/run`` of the final RTL in a fresh clone with an
 empty HOME, on the 8-core machine with nothing else running, which passed in
-1,827 s of wall time and 12,981 s of CPU time (216 minutes). That is above the aim
+1,827 s of wall time and 12,981 s of CPU time (216 minutes). The completion and decode
+proofs were added after that run, and ``make formal`` alone then took 368 s of CPU
+time and 365 s of wall time for 12 tasks. No ``.ci/run`` has been made with them. That is above the aim
 of about three hours of CPU time, and most of it is ``make test``, whose tests have
 not been shortened. The longest tests are the Hard limit, isolation and random
 runs, at 100 to 250 CPU seconds each. CPU time also grows with the load of the
@@ -1147,9 +1264,10 @@ What is not run yet
 
 The lock table's grant bound is proved only to a bounded depth (see Formal
 proofs). The admission bound of the rate limiter is proved at one cost and
-two namespaces only, and the completion unit, decode and the rate limiter's intake
-are not proved formally, so the path of a slot from fetch to its free is proved only
-at the slot pool and the command table. Beyond these, the lock protocol is
+two namespaces only. The path of a slot from fetch to its free is proved at the
+slot pool, decode, the command table and the completion unit, but not at the rate
+limiter's intake or the admin mailbox, and that a completion held in the
+completion unit is eventually written and freed is not proved. Beyond these, the lock protocol is
 checked in the lock table's own unit testbench and in the Murphi models of
 ``make model``.
 No test checks the fairness of weighted round robin at the top level (the unit test

@@ -347,16 +347,22 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 11. `make formal` proves without bound the command slot pool, the rate limiter's
     bucket debt and admission bound, the command table's completion of every
     admitted command exactly once, the lock table's exclusive ownership and FIFO
-    order, and the barrier gate. The lock table's grant bound of 16 cycles is
-    proved only to a depth of 26 cycles, because PDR did not close on it in 10
-    minutes and no inductive invariant of it is written. The admission bound is
-    proved only at two namespaces with every piece at a cost of 2^20, and the
-    command table at 4 slots with at most 3 pieces a command. Decode, the rate
-    limiter's intake and the completion unit are not proved formally, so the path
-    of a slot from fetch to its free is proved only at the slot pool and the
-    command table. The completion unit checks in simulation that every slot is
-    freed exactly once. `make formal` runs in CI, and fails on a task without a
-    verdict or past its limit of 1,800 s.
+    order, the barrier gate, decode's passing of every command it takes to exactly
+    one output, and the completion unit's holding of every accepted completion in
+    one stage until it frees the slot, once. The lock table's grant bound of 16
+    cycles is proved only to a depth of 26 cycles, because PDR did not close on it
+    in 10 minutes and no inductive invariant of it is written. The admission bound
+    is proved only at two namespaces with every piece at a cost of 2^20, the
+    command table at 4 slots with at most 3 pieces a command, decode at 8 slots and
+    3 SQs, and the completion unit at 8 slots and 3 CQs of 3 entries, where the
+    order of a CQ's entries is proved only while the controller has stayed
+    enabled. That a completion held in the completion unit is eventually written
+    and freed is not proved, because it depends on the host answering and
+    consuming. The rate limiter's intake and the admin mailbox are not proved
+    formally, so the path of a slot from fetch to its free is proved everywhere
+    but there, and the scoreboard's check that every fetched command completes
+    exactly once covers them in simulation. `make formal` runs in CI, and fails
+    on a task without a verdict or past its limit of 1,800 s.
 12. Twice, on RTL that was still being changed, `random_2` and `random_3` tripped
     the data mover's chunk ring overrun assertion. It has not been seen since. With
     SGL left out (`+sgl_off`), `random_1`, `random_2` and `random_3` passed on seeds
@@ -619,7 +625,9 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     higher than a two-core machine would give, but how much was not measured. Since
     that run the drains after the measured windows of the Hard runs (issue 28) and of
     the capped Write floods were shortened, and the host model keeps write beats
-    whole, but the whole list has not been timed again.
+    whole, but the whole list has not been timed again. The completion and decode
+    proofs added since then take `make formal` alone from 108 to 368 CPU seconds
+    (365 s of wall time), and no `.ci/run` has been made with them.
 45. `track_unit` fails on its Verilator model (`make test-verilator
     TEST=track_unit`), though it passes in the simulator, because the testbench
     draws other random commands and namespace settings there. In the first phase
