@@ -666,7 +666,9 @@ controller has been enabled since reset, because a disable drops CQEs whose
 entries were already reserved. The proof shows that no completion is lost or
 duplicated inside the unit and that each leaves only through its free. That a
 held completion is eventually written and freed depends on the host answering
-and consuming, and is not proved.
+and consuming, and is not proved. A bound on its stay, with every neighbour
+answering at once, was tried with ``abc pdr`` at 4 slots and 2 CQs and did not
+close in 10 minutes.
 
 The decode proof follows every slot from the entry that decode takes to the
 output that takes it: the completion FIFO, the admin FIFO or the admission FIFO,
@@ -681,6 +683,15 @@ fetch passes a slot that decode does not hold, from an existing SQ. The
 namespace table, the SQ deletions, the controller enable, the output readies and
 every field of the entry are free, so every check result and both fused paths are
 included.
+
+Both proofs were run once against faults planted by hand in copies of the units,
+outside ``make formal``. In the completion unit, a refused retry that still pops
+its list and a credit check that lets a fifth reservation through each broke a
+lemma in a trace from reset (bounded search to 15 cycles), and a launch append
+that ignores a refused grant's append broke the copy count in the induction
+step. In decode, a route stage that leaves without its admission push and a drop
+of a held first while its SQ's next entry is in the route stage each broke the
+copy count in a trace from reset (12 cycles).
 
 A command's slot is covered in parts, which compose as follows. The slot pool
 proof shows that fetch takes a slot only while it is free, given that completion
