@@ -261,6 +261,8 @@ module fxn_dmov
       .copy_stage_valid(copy_stage_valid),
       .copy_stage_ready(copy_stage_ready),
       .copy_stage(copy_stage),
+      .land_done_valid(hin_evt_valid && hin_evt_ready),
+      .land_done_tag(hin_evt.tag),
       .grant_valid(grant_valid),
       .grant_media_in(grant_media_in),
       .grant_tag(grant_tag),

@@ -18,9 +18,14 @@ module fxn_dmov_alloc
     input  logic                                         ctx_valid,
     input  slot_t                                        ctx_slot,
     input  logic                                         ctx_data_aligned,
-    input  logic        [             5:0]               ctx_meta_offset,
+    input  logic        [            11:0]               ctx_meta_offset,
     input  logic                                         ctx_strip,
     input  logic                                         ctx_meta_sgl,
+    input  logic                                         ctx_data_sgl,
+    input  logic        [            11:0]               ctx_data_offset,
+    // Landing events of host-data pieces
+    input  logic                                         land_done_valid,
+    input  tag_t                                         land_done_tag,
     // Pieces from the tracker
     input  logic                                         piece_valid,
     output logic                                         piece_ready,
@@ -79,7 +84,7 @@ module fxn_dmov_alloc
   localparam int unsigned SRC_W = $clog2(NUM_RANGE_SRC);
   localparam int unsigned RELEASE_DEPTH = 4;
   localparam int unsigned ALIGN_W = 7;
-  localparam int unsigned SLOT_INFO_W = ALIGN_W + 2;
+  localparam int unsigned SLOT_INFO_W = ALIGN_W + 2 + 1 + 12 + 6;
   localparam int unsigned TURN_W = 4;
 
   // Piece fields carried down the sizing stages
@@ -97,6 +102,10 @@ module fxn_dmov_alloc
     logic [3:0] md8;
     logic extended;
     logic has_meta;
+    logic data_sgl;
+    logic meta_sgl;
+    logic [11:0] data_page;
+    logic [11:0] meta_page;
   } carry_t;
 
   // Sized piece as it waits for credit
@@ -161,6 +170,7 @@ module fxn_dmov_alloc
   logic [NCHUNK_W-1:0] d_data_chunks;
   dmov_layout_t d_layout;
   logic [NCHUNK_W-1:0] d_need;
+  dmov_charge_t d_charge;
   logic d_meta_packed;
   logic d_meta_side;
   bytes_t d_data_offset;
@@ -268,6 +278,10 @@ module fxn_dmov_alloc
     enter_carry.has_meta = !enter_ns.extended && (enter_ns.md_bytes[6:3] != '0);
     enter_carry.is_list = (piece.op == POP_LIST);
     enter_carry.list_bytes = piece.nblk;
+    enter_carry.data_sgl = 1'b0;
+    enter_carry.meta_sgl = 1'b0;
+    enter_carry.data_page = '0;
+    enter_carry.meta_page = '0;
 
     // Size a host list as bytes without metadata, whatever the namespace format
     if (piece.op == POP_LIST) begin
@@ -288,7 +302,8 @@ module fxn_dmov_alloc
       .clk(clk),
       .write_en(ctx_valid),
       .write_addr(ctx_slot[SLOT_AW-1:0]),
-      .write_data({ctx_meta_sgl, ctx_strip, ctx_data_aligned, ctx_meta_offset}),
+      .write_data({ctx_data_sgl, ctx_data_offset, ctx_meta_offset[11:6], ctx_meta_sgl, ctx_strip,
+                   ctx_data_aligned, ctx_meta_offset[5:0]}),
       .read_en(enter),
       .read_addr(piece.slot[SLOT_AW-1:0]),
       .read_data(align_read)
@@ -332,6 +347,10 @@ module fxn_dmov_alloc
   // format without metadata
   always_comb begin
     a_piece = a_carry;
+    a_piece.data_sgl = align_read[SLOT_INFO_W-1];
+    a_piece.meta_sgl = a_meta_sgl;
+    a_piece.data_page = align_read[SLOT_INFO_W-2-:12];
+    a_piece.meta_page = {align_read[ALIGN_W+7-:6], align_read[5:0]};
     if (a_strip) begin
       a_piece.md8 = '0;
       a_piece.extended = 1'b0;
@@ -416,6 +435,9 @@ module fxn_dmov_alloc
       d_meta_offset <= c_meta_offset;
       d_meta_length <= c_meta_length;
       d_turns <= piece_turns(c_carry.is_list, c_carry.list_bytes, c_carry.blocks, c_carry.lba_4k);
+      d_charge <= dmov_land_charge(c_carry.op, c_carry.data_sgl, c_carry.meta_sgl, c_carry.data_page,
+                                   c_carry.meta_page, c_carry.has_meta, c_meta_side, c_data_offset,
+                                   c_data_length, c_meta_offset, c_meta_length);
     end
   end
 
@@ -459,7 +481,10 @@ module fxn_dmov_alloc
       .append_need(d_need),
       .append_turns(d_turns),
       .append_copy(d_carry.op == POP_COPY_WRITE),
+      .append_charge(d_charge),
       .append_record(d_record),
+      .land_done_valid(land_done_valid),
+      .land_done_tag(land_done_tag),
       .free_next(free_total_next),
       .ring_free_next(ring_free_next),
       .used_next(tenant_used_next),
@@ -743,7 +768,8 @@ module fxn_dmov_alloc
 
   logic unused_status;
   assign unused_status = ^{release_count, list_count, release_head.tenant, free_grant_index, d_carry.blk_offset,
-                          d_carry.is_list, d_carry.list_bytes, enter_ns};
+                          d_carry.is_list, d_carry.list_bytes, enter_ns, d_carry.data_sgl, d_carry.meta_sgl,
+                          d_carry.data_page, d_carry.meta_page};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) list_push || loose_take |-> list_in_ready)

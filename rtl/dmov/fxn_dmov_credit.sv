@@ -22,7 +22,11 @@ module fxn_dmov_credit
     input  logic        [      NCHUNK_W-1:0] append_need,
     input  logic        [        TURN_W-1:0] append_turns,
     input  logic                             append_copy,
+    input  dmov_charge_t                     append_charge,
     input  RECORD_T                          append_record,
+    // Landing events of host-data pieces, as they leave host-in
+    input  logic                             land_done_valid,
+    input  tag_t                             land_done_tag,
     // Counters as they stand in the next cycle
     input  logic        [       COUNT_W-1:0] free_next,
     input  logic        [        RING_W-1:0] ring_free_next,
@@ -50,6 +54,8 @@ module fxn_dmov_credit
   // A tenant with this many pieces waiting gets no more admitted, so its waiting pieces can't
   // fill the shared admission window
   localparam int unsigned HOLD_PIECES = 2;
+  localparam int unsigned LANDING_CAP = DMOV_LANDING_CAP;
+  localparam int unsigned LAND_W = DMOV_CHARGE_W + 1;
 
   // Successor of a piece in its list, with the fields its pick needs
   typedef struct packed {
@@ -57,7 +63,14 @@ module fxn_dmov_credit
     logic [NCHUNK_W-1:0] need;
     logic [TURN_W-1:0]   turns;
     logic                copy;
+    dmov_charge_t        charge;
   } next_t;
+
+  // Charge of a piece by tag, until its landing event
+  typedef struct packed {
+    logic [TENANT_AW-1:0] tenant;
+    dmov_charge_t         charge;
+  } charge_rec_t;
 
   logic [LIST_W-1:0] list_count[NUM_TENANT];
   logic [LIST_W-1:0] list_count_next[NUM_TENANT];
@@ -70,6 +83,18 @@ module fxn_dmov_credit
 
   logic [NUM_TENANT-1:0] head_ok_next;
   logic [NCHUNK_W-1:0] head_need_next[NUM_TENANT];
+  dmov_charge_t head_charge[NUM_TENANT];
+  dmov_charge_t head_charge_next[NUM_TENANT];
+
+  logic [LAND_W-1:0] land_count[NUM_TENANT];
+  logic [LAND_W:0] land_held[NUM_TENANT];
+  dmov_charge_t last_charge[NUM_TENANT];
+  logic [NUM_TENANT-1:0] land_stay;
+  logic [NUM_TENANT-1:0] land_picked;
+  logic [NUM_TENANT-1:0] land_ok;
+  charge_rec_t charge_write;
+  charge_rec_t charge_read;
+  logic release_valid;
 
   logic [NUM_TENANT-1:0] fit;
   logic [NUM_TENANT-1:0] starved;
@@ -139,6 +164,7 @@ module fxn_dmov_credit
   assign next_write_data.need = append_need;
   assign next_write_data.turns = append_turns;
   assign next_write_data.copy = append_copy;
+  assign next_write_data.charge = append_charge;
 
   fxn_lib_ram_1r1w #(
       .DEPTH(CFG.num_tag),
@@ -230,12 +256,15 @@ module fxn_dmov_credit
       loaded = load_valid && (load_tenant == TENANT_AW'(tenant));
       head_ok_next[tenant] = head_ok[tenant];
       head_need_next[tenant] = head_need[tenant];
+      head_charge_next[tenant] = head_charge[tenant];
       if (appended && (list_count[tenant] == LIST_W'(picked))) begin
-        head_ok_next[tenant]   = 1'b1;
+        head_ok_next[tenant] = 1'b1;
         head_need_next[tenant] = append_need;
+        head_charge_next[tenant] = append_charge;
       end else if (loaded) begin
-        head_ok_next[tenant]   = 1'b1;
+        head_ok_next[tenant] = 1'b1;
         head_need_next[tenant] = next_read.need;
+        head_charge_next[tenant] = next_read.charge;
       end else if (picked) begin
         head_ok_next[tenant] = 1'b0;
       end
@@ -269,6 +298,7 @@ module fxn_dmov_credit
   always_ff @(posedge clk) begin
     for (int tenant = 0; tenant < NUM_TENANT; tenant++) begin
       head_need[tenant] <= head_need_next[tenant];
+      head_charge[tenant] <= head_charge_next[tenant];
       if (append_valid && (append_index == TENANT_AW'(tenant))) begin
         tail_tag[tenant] <= append_tag[TAG_AW-1:0];
         if (list_count[tenant] == LIST_W'(pick_valid && (pick_index == TENANT_AW'(tenant)))) begin
@@ -285,6 +315,92 @@ module fxn_dmov_credit
     end
   end
 
+  // Keep each piece's landing charge until host-in sends its landing event
+  assign charge_write.tenant = append_index;
+  assign charge_write.charge = append_charge;
+
+  fxn_lib_ram_1r1w #(
+      .DEPTH(CFG.num_tag),
+      .WIDTH($bits(charge_rec_t))
+  ) u_charges (
+      .clk(clk),
+      .write_en(append_valid),
+      .write_addr(append_tag[TAG_AW-1:0]),
+      .write_data(charge_write),
+      .read_en(land_done_valid),
+      .read_addr(land_done_tag[TAG_AW-1:0]),
+      .read_data(charge_read)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid <= 1'b0;
+    end else begin
+      release_valid <= land_done_valid;
+    end
+  end
+
+  // Count each tenant's landing slots, charged a cycle after the pick and released a cycle after
+  // the landing event. Nothing here reads the pick itself, so the pick's chunk count keeps its
+  // load.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int tenant = 0; tenant < NUM_TENANT; tenant++) begin
+        land_count[tenant] <= '0;
+      end
+    end else begin
+      for (int tenant = 0; tenant < NUM_TENANT; tenant++) begin
+        land_count[tenant] <= land_held[tenant][LAND_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int tenant = 0; tenant < NUM_TENANT; tenant++) begin
+      last_charge[tenant] <= head_charge[tenant];
+    end
+  end
+
+  always_comb begin
+    for (int tenant = 0; tenant < NUM_TENANT; tenant++) begin
+      land_held[tenant] = (LAND_W + 1)'(land_count[tenant]) +
+          ((read_valid && (read_tenant == TENANT_AW'(tenant))) ?
+           (LAND_W + 1)'(last_charge[tenant]) : '0) -
+          ((release_valid && (charge_read.tenant == TENANT_AW'(tenant))) ?
+           (LAND_W + 1)'(charge_read.charge) : '0);
+    end
+  end
+
+  // Check the next head's charge against the cap. A picked tenant has a head in the next cycle
+  // only when a piece joins a list of one as it leaves, and then adds the charge of the piece it
+  // loses. That case is checked both ways whether or not the pick took the tenant, so the check
+  // does not wait for the pick. A piece whose charge alone passes the cap goes when its tenant
+  // holds no slots, so it can't wait for ever.
+  always_comb begin
+    for (int tenant = 0; tenant < NUM_TENANT; tenant++) begin
+      logic appended;
+      logic loaded;
+      dmov_charge_t stay_charge;
+      logic [LAND_W:0] picked_held;
+      appended = append_valid && (append_index == TENANT_AW'(tenant));
+      loaded = load_valid && (load_tenant == TENANT_AW'(tenant));
+      if (appended && (list_count[tenant] == '0)) begin
+        stay_charge = append_charge;
+      end else if (loaded) begin
+        stay_charge = next_read.charge;
+      end else begin
+        stay_charge = head_charge[tenant];
+      end
+      picked_held = land_held[tenant] + (LAND_W + 1)'(head_charge[tenant]);
+      land_stay[tenant] = (stay_charge == '0) || (land_held[tenant] == '0) ||
+          (land_held[tenant] + (LAND_W + 1)'(stay_charge) <= (LAND_W + 1)'(LANDING_CAP));
+      land_picked[tenant] = (append_charge == '0) || (picked_held == '0) ||
+          (picked_held + (LAND_W + 1)'(append_charge) <= (LAND_W + 1)'(LANDING_CAP));
+      land_ok[tenant] = land_stay[tenant] &&
+          (land_picked[tenant] || !(appended && (list_count[tenant] == LIST_W'(1))));
+    end
+  end
+
   // Check every head against the next cycle's counters, beside the reserved chunks
   assign free_less_reserve = (CMP_W'(free_next) > CMP_W'(reserve_need)) ?
       CMP_W'(free_next) - CMP_W'(reserve_need) : '0;
@@ -298,12 +414,14 @@ module fxn_dmov_credit
       holds <= '0;
     end else begin
       for (int tenant = 0; tenant < NUM_TENANT; tenant++) begin
+        logic credit;
         logic rule;
         logic room;
         logic room_beside;
-        rule = (used_next[tenant] == '0) || (used_next[tenant] == kept_next[tenant]) ||
+        credit = (used_next[tenant] == '0) || (used_next[tenant] == kept_next[tenant]) ||
             (CMP_W'(used_next[tenant]) + CMP_W'(head_need_next[tenant]) <=
              CMP_W'(tenant_cfg[tenant].credit_cap));
+        rule = credit && land_ok[tenant];
         room = (CMP_W'(head_need_next[tenant]) <= CMP_W'(free_next)) &&
             (CMP_W'(head_need_next[tenant]) <= CMP_W'(ring_free_next));
         room_beside = (CMP_W'(head_need_next[tenant]) <= free_less_reserve) &&
@@ -372,7 +490,7 @@ module fxn_dmov_credit
   end
 
   logic unused_grant;
-  assign unused_grant = ^{reserve_grant, pick_grant, append_tag};
+  assign unused_grant = ^{reserve_grant, pick_grant, append_tag, land_done_tag};
 
 `ifndef SYNTHESIS
   localparam int unsigned WAIT_BOUND = (1 << TURN_W) * (NUM_TENANT + 16) + 3;
@@ -404,6 +522,21 @@ module fxn_dmov_credit
     else $error("fxn_dmov_credit: tenant %0d head loaded in an empty list", tenant);
   end
 
+  for (genvar tenant = 0; tenant < NUM_TENANT; tenant++) begin : g_land_checks
+    assert property (@(posedge clk) disable iff (!rst_n) !land_held[tenant][LAND_W])
+    else $error("fxn_dmov_credit: tenant %0d landing count out of range", tenant);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |->
+      (LAND_W + 1)'(charge_read.charge) <= (LAND_W + 1)'(land_count[charge_read.tenant]) +
+      ((read_valid && (read_tenant == charge_read.tenant)) ?
+       (LAND_W + 1)'(last_charge[charge_read.tenant]) : '0))
+  else $error("fxn_dmov_credit: tenant %0d releases %0d landing slots and holds fewer", charge_read.tenant,
+              charge_read.charge);
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid && (head_charge[pick_index] != '0) |->
+      (land_held[pick_index] == '0) ||
+      (land_held[pick_index] + (LAND_W + 1)'(head_charge[pick_index]) <= (LAND_W + 1)'(LANDING_CAP)))
+  else $error("fxn_dmov_credit: tenant %0d picked past its landing cap", pick_index);
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> head_ok[pick_index])
   else $error("fxn_dmov_credit: pick of a tenant without a loaded head");
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -74,7 +74,7 @@ module fxn_dmov_hin
 );
 
   localparam int unsigned VLINE_W = VCHUNK_W + 3;
-  localparam int unsigned RING_W = 8;
+  localparam int unsigned RING_W = $clog2(DMOV_LAND_SLOTS);
   localparam int unsigned RING_N = 2 ** RING_W;
   localparam int unsigned BEATS_W = 7;
   localparam int unsigned REL_W = 12;

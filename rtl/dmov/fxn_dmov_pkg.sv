@@ -9,6 +9,61 @@ package fxn_dmov_pkg;
   localparam int unsigned DMOV_NCHUNK_W = 9;
   localparam int unsigned DMOV_NBLK_W = 11;
 
+  // Host-in landing slots, and the most of them one tenant's granted pieces may take
+  localparam int unsigned DMOV_LAND_SLOTS = 256;
+  localparam int unsigned DMOV_LANDING_CAP = DMOV_LAND_SLOTS * 3 / 4;
+  localparam int unsigned DMOV_CHARGE_W = 9;
+  localparam int unsigned DMOV_SPAN_W = 20;
+
+  typedef logic [DMOV_CHARGE_W-1:0] dmov_charge_t;
+
+  // Count the 4 KiB host pages that a run of bytes touches
+  function automatic dmov_charge_t dmov_host_pages(logic [11:0] page_offset, bytes_t offset,
+                                                   bytes_t length);
+    logic [DMOV_SPAN_W-1:0] first;
+    logic [DMOV_SPAN_W-1:0] last;
+    first = DMOV_SPAN_W'(page_offset) + DMOV_SPAN_W'(offset[11:0]);
+    last = first + DMOV_SPAN_W'(length) - 1'b1;
+    return (length == '0) ? '0 : DMOV_CHARGE_W'(last >> 12) + 1'b1;
+  endfunction
+
+  // Bound the segments of SGL bytes at one a 512-byte Data Block, plus a partial one
+  function automatic dmov_charge_t dmov_sgl_segments(bytes_t length);
+    logic [DMOV_SPAN_W-1:0] blocks;
+    blocks = (DMOV_SPAN_W'(length) + DMOV_SPAN_W'(511)) >> 9;
+    return (length == '0) ? '0 : DMOV_CHARGE_W'(blocks) + 1'b1;
+  endfunction
+
+  // Landing slots a host-data piece can take, charged at its grant. A CAW's Write region comes
+  // from the second command, whose data pointer kind and page offsets are not kept, so it is
+  // charged by the SGL rule, which is never below the PRP one.
+  function automatic dmov_charge_t dmov_land_charge(piece_op_e op, logic data_sgl, logic meta_sgl,
+                                                    logic [11:0] data_page, logic [11:0] meta_page,
+                                                    logic has_meta, logic meta_side,
+                                                    bytes_t data_offset, bytes_t data_length,
+                                                    bytes_t meta_offset, bytes_t meta_length);
+    dmov_charge_t data;
+    dmov_charge_t meta;
+    dmov_charge_t second;
+    data = data_sgl ? dmov_sgl_segments(data_length) :
+                      dmov_host_pages(data_page, data_offset, data_length);
+    if (!has_meta) begin
+      meta = '0;
+    end else if (meta_side) begin
+      meta = DMOV_CHARGE_W'(1);
+    end else if (meta_sgl) begin
+      meta = dmov_sgl_segments(meta_length);
+    end else begin
+      meta = dmov_host_pages(meta_page, meta_offset, meta_length);
+    end
+    second = dmov_sgl_segments(data_length) + (has_meta ? dmov_sgl_segments(meta_length) : '0);
+    case (op)
+      POP_WRITE, POP_COMPARE, POP_LIST: return data + meta;
+      POP_CAW: return data + meta + second;
+      default: return '0;
+    endcase
+  endfunction
+
   // Buffer regions of a piece
   typedef enum logic [1:0] {
     REGION_HOST  = 2'd0,
