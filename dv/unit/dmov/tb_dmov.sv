@@ -8,6 +8,12 @@ module tb_dmov;
   localparam int NUM_FORMAT = 10;
   localparam int PAGE = 4096;
   localparam int LAND_LIMIT = 700;
+  // A segment of another tenant may wait behind a capped tenant's older segments and busy slots,
+  // which host-in takes or steps over at one a cycle
+  localparam int LANDING_CAP = fxn_dmov_pkg::DMOV_LANDING_CAP;
+  localparam int CAPPED_LAND_LIMIT = LAND_LIMIT + LANDING_CAP + fxn_dmov_pkg::DMOV_LAND_SLOTS - 1;
+  localparam int FLOOD_PIECES = 250;
+  localparam int SLOW_READ = 100;
   localparam int SECOND_SLOT = 256;
   localparam int SHARED_SLOT = 500;
   // Namespace 10 + f has format f with protection information
@@ -214,6 +220,7 @@ module tb_dmov;
   int ready_percent = 70;
   bit inject_errors = 0;
   bit shared_buffer = 0;
+  bit line_aligned = 0;
   int shared_data_pages[$];
   int shared_meta_pages[$];
   int shared_meta_in_page = 0;
@@ -376,6 +383,7 @@ module tb_dmov;
     entry.blk_offset = blk_offset;
     entry.data_in_page = $urandom_range(PAGE - 1);
     entry.meta_in_page = $urandom_range(PAGE - 1);
+    if (line_aligned) entry.data_in_page = entry.data_in_page & ~63;
     data_span = (blk_offset + nblk) * unit_bytes(fmt) + entry.data_in_page;
     meta_span = (blk_offset + nblk) * fmt_meta[fmt] + entry.meta_in_page;
     for (int page = 0; page <= data_span / PAGE; page++) begin
@@ -657,7 +665,12 @@ module tb_dmov;
   typedef struct {
     hrd_req_t request;
     int next_beat;
+    int issued;
   } host_read_t;
+
+  // Answer the reads of one tenant no sooner than this many cycles after their request
+  int slow_tenant = -1;
+  int slow_cycles = 0;
 
   host_read_t host_reads[$];
 
@@ -737,6 +750,7 @@ module tb_dmov;
       fail_read_pieces(hrd);
       entry.request   = hrd;
       entry.next_beat = 0;
+      entry.issued    = cycle_count;
       host_reads.push_back(entry);
       if (int'(hrd.addr % PAGE) + (int'(hrd.len) + 1) * 64 > PAGE + 63) begin
         $error("host read crosses a page: addr %h len %0d", hrd.addr, hrd.len);
@@ -755,6 +769,17 @@ module tb_dmov;
         int pick;
         longint line_addr;
         pick = $urandom_range(host_reads.size() - 1);
+        if (slow_tenant >= 0) begin
+          int due[$];
+          foreach (host_reads[index]) begin
+            if (int'(host_reads[index].request.tenant) != slow_tenant ||
+                cycle_count - host_reads[index].issued >= slow_cycles) begin
+              due.push_back(index);
+            end
+          end
+          if (due.size() == 0) continue;
+          pick = due[pick % due.size()];
+        end
         line_addr = (longint'(host_reads[pick].request.addr) & ~64'd63) +
             64 * host_reads[pick].next_beat;
         for (int lane = 0; lane < 64; lane++) begin
@@ -1535,6 +1560,13 @@ module tb_dmov;
       end
     end
     repeat (200) @(posedge clk);
+    for (int tenant = 0; tenant < CFG.num_tenant; tenant++) begin
+      if (u_dut.u_grant.u_alloc.u_credit.land_count[tenant] != '0) begin
+        $error("tenant %0d keeps %0d landing slots charged with no piece in flight", tenant,
+               u_dut.u_grant.u_alloc.u_credit.land_count[tenant]);
+        errors++;
+      end
+    end
     if (u_dut.u_grant.u_alloc.free_total != 10'd512 || held_total != 0) begin
       $error("%0d buffer chunks not returned, %0d by the model", 512 - int'(u_dut.u_grant.u_alloc.free_total),
              held_total);
@@ -1598,6 +1630,34 @@ module tb_dmov;
   always @(posedge clk) begin
     if (u_dut.u_land.u_hin.ring_full) slot_steps++;
     if (u_dut.u_land.u_hin.take_seg) slot_takes++;
+  end
+
+  // Landing slots each tenant holds in host-in, against its landing count at the credit stage
+  int slots_held[4] = '{0, 0, 0, 0};
+  int slots_held_peak[4] = '{0, 0, 0, 0};
+  int land_charged_peak[4] = '{0, 0, 0, 0};
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_land.u_hin.take_seg) slots_held[int'(u_dut.u_land.u_hin.take_tenant)]++;
+      if (u_dut.u_land.u_hin.retire) slots_held[int'(u_dut.u_land.u_hin.retire_tenant)]--;
+      for (int tenant = 0; tenant < 4; tenant++) begin
+        int charged;
+        charged = int'(u_dut.u_grant.u_alloc.u_credit.land_held[tenant]);
+        if (slots_held[tenant] > slots_held_peak[tenant]) slots_held_peak[tenant] = slots_held[tenant];
+        if (charged > land_charged_peak[tenant]) land_charged_peak[tenant] = charged;
+        if (slots_held[tenant] > charged) begin
+          $error("tenant %0d holds %0d landing slots with %0d charged", tenant, slots_held[tenant],
+                 charged);
+          errors++;
+        end
+        if (charged > LANDING_CAP) begin
+          $error("tenant %0d charged %0d landing slots, over its cap of %0d", tenant, charged,
+                 LANDING_CAP);
+          errors++;
+        end
+      end
+    end
   end
 
   // Port rates: beats between the first and last beat of a phase
@@ -2008,6 +2068,52 @@ module tb_dmov;
       $error("no zero piece or stripped CAW write reached the media write stream");
       errors++;
     end
+    $display("  %0d pieces done, %0d errors", pieces_done, errors);
+
+    // Tenant 0 floods one-block writes at one 64-byte host read in flight, each read answered no
+    // sooner than SLOW_READ cycles after its request, while tenant 1 sends 4 KiB writes one at a
+    // time
+    $display("phase 10: landing slots of one tenant's one-block writes at a small read cap");
+    for (int tag = 64; tag < SECOND_SLOT; tag++) tag_pool.push_back(tag);
+    tenant_cfg[0].read_cap = 20'd64;
+    slow_tenant = 0;
+    slow_cycles = SLOW_READ;
+    line_aligned = 1;
+    land_worst = '{0, 0, 0, 0};
+    land_count = '{0, 0, 0, 0};
+    slots_held_peak = '{0, 0, 0, 0};
+    land_charged_peak = '{0, 0, 0, 0};
+    for (int count = 0; count < FLOOD_PIECES; count++) begin
+      send_piece(1'b1, 0, 1, $urandom_range(7));
+    end
+    for (int count = 0; count < 4; count++) begin
+      int tag;
+      int waited;
+      prepare_piece(POP_WRITE, 5, 1, $urandom_range(3), tag);
+      offer_piece(tag, 1'b0);
+      waited = 0;
+      while (granted_at.exists(tag) && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    $display("  tenant 0 peaks: %0d landing slots held, %0d charged, cap %0d",
+             slots_held_peak[0], land_charged_peak[0], LANDING_CAP);
+    $display("  grant to landing, worst of %0d tenant 1 pieces %0d cycles, limit %0d", land_count[1],
+             land_worst[1], CAPPED_LAND_LIMIT);
+    wait_idle(400000);
+    if (land_charged_peak[0] < LANDING_CAP - 1) begin
+      $error("tenant 0 never reached its landing cap");
+      errors++;
+    end
+    if (land_count[1] != 4 || land_worst[1] > CAPPED_LAND_LIMIT) begin
+      $error("%0d tenant 1 writes landed, the slowest %0d cycles after its grant, limit %0d",
+             land_count[1], land_worst[1], CAPPED_LAND_LIMIT);
+      errors++;
+    end
+    tenant_cfg[0].read_cap = 20'd40960;
+    slow_tenant = -1;
+    line_aligned = 0;
     $display("  %0d pieces done, %0d errors", pieces_done, errors);
 
     $display("%0d credit reports, %0d grants passed an older piece of another tenant", credits_seen,
