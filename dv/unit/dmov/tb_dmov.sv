@@ -220,7 +220,7 @@ module tb_dmov;
   int ready_percent = 70;
   bit inject_errors = 0;
   bit shared_buffer = 0;
-  bit line_aligned = 0;
+  int fixed_in_page = -1;
   int shared_data_pages[$];
   int shared_meta_pages[$];
   int shared_meta_in_page = 0;
@@ -383,7 +383,7 @@ module tb_dmov;
     entry.blk_offset = blk_offset;
     entry.data_in_page = $urandom_range(PAGE - 1);
     entry.meta_in_page = $urandom_range(PAGE - 1);
-    if (line_aligned) entry.data_in_page = entry.data_in_page & ~63;
+    if (fixed_in_page >= 0) entry.data_in_page = fixed_in_page;
     data_span = (blk_offset + nblk) * unit_bytes(fmt) + entry.data_in_page;
     meta_span = (blk_offset + nblk) * fmt_meta[fmt] + entry.meta_in_page;
     for (int page = 0; page <= data_span / PAGE; page++) begin
@@ -2072,20 +2072,22 @@ module tb_dmov;
 
     // Tenant 0 floods one-block writes at one 64-byte host read in flight, each read answered no
     // sooner than SLOW_READ cycles after its request, while tenant 1 sends 4 KiB writes one at a
-    // time
+    // time. Each flood block starts 256 bytes before a page boundary, so it takes two slots and
+    // one chunk.
     $display("phase 10: landing slots of one tenant's one-block writes at a small read cap");
     for (int tag = 64; tag < SECOND_SLOT; tag++) tag_pool.push_back(tag);
     tenant_cfg[0].read_cap = 20'd64;
     slow_tenant = 0;
     slow_cycles = SLOW_READ;
-    line_aligned = 1;
+    fixed_in_page = PAGE - 256;
     land_worst = '{0, 0, 0, 0};
     land_count = '{0, 0, 0, 0};
     slots_held_peak = '{0, 0, 0, 0};
     land_charged_peak = '{0, 0, 0, 0};
     for (int count = 0; count < FLOOD_PIECES; count++) begin
-      send_piece(1'b1, 0, 1, $urandom_range(7));
+      send_piece(1'b1, 0, 1, 0);
     end
+    fixed_in_page = -1;
     for (int count = 0; count < 4; count++) begin
       int tag;
       int waited;
@@ -2106,6 +2108,10 @@ module tb_dmov;
       $error("tenant 0 never reached its landing cap");
       errors++;
     end
+    if (slots_held_peak[0] > LANDING_CAP) begin
+      $error("tenant 0 held %0d landing slots, over its cap of %0d", slots_held_peak[0], LANDING_CAP);
+      errors++;
+    end
     if (land_count[1] != 4 || land_worst[1] > CAPPED_LAND_LIMIT) begin
       $error("%0d tenant 1 writes landed, the slowest %0d cycles after its grant, limit %0d",
              land_count[1], land_worst[1], CAPPED_LAND_LIMIT);
@@ -2113,7 +2119,6 @@ module tb_dmov;
     end
     tenant_cfg[0].read_cap = 20'd40960;
     slow_tenant = -1;
-    line_aligned = 0;
     $display("  %0d pieces done, %0d errors", pieces_done, errors);
 
     $display("%0d credit reports, %0d grants passed an older piece of another tenant", credits_seen,
