@@ -452,9 +452,9 @@ piece that waits for its own tenant's cap holds back only that tenant. When a pi
 its sized record (the granted piece without its virtual base, and its walker
 request) is written into a RAM by tag, and the piece is linked to the tail of its
 tenant's list. A second RAM by tag holds each piece's successor together with the
-successor's chunk count, turn count and Copy flag, so a head that leaves is
-replaced with one read. The heads, tails and lengths of the 32 lists are registers,
-and nothing is searched.
+successor's chunk count, turn count, Copy flag and landing charge, so a head that
+leaves is replaced with one read. The heads, tails and lengths of the 32 lists are
+registers, and nothing is searched.
 
 A tenant is ready when its head is loaded and fits:
 
@@ -462,6 +462,8 @@ A tenant is ready when its head is loaded and fits:
   chunks of a reservation held by another tenant;
 - the tenant rule of the interface specification holds (the tenant holds nothing
   but kept lists, or its chunks plus the piece's stay within CREDIT_CAP);
+- a head that reads host data fits the tenant's landing count (its charged landing
+  slots plus the head's charge stay within LANDING_CAP, or the count is zero);
 - a Copy destination head also needs room for the Copy engine's notice.
 
 The ready bits are computed a cycle ahead from the next values of the counters and
@@ -479,6 +481,22 @@ alone is granted as soon as its head is loaded. A tenant that has not been serve
 and whose next head is being read keeps the round open, because a tenant with
 several pieces waiting is ready only every third cycle. If every ready tenant has
 debt and no head is being read, the cycle only ends the round.
+
+The landing charge of a piece is worked out in the last sizing stage
+(``dmov_land_charge`` in ``fxn_dmov_pkg``) from its data and metadata offsets and
+lengths, the side table flag and the slot's entry in the allocator's slot table,
+which the context broadcast fills with the SGL flags and the page offsets of PRP1
+and MPTR. The charge travels with the piece into its list and its successor entry,
+and a third RAM by tag keeps it with the tenant until the landing event. Each
+tenant's count is a register. It adds the charge of a pick in the read step, from
+a copy of the head's charge taken at the pick, and subtracts a released charge in
+the cycle after the landing event reads that RAM. The landing check is registered
+with the other ready bits and reads neither the pick's index nor its grant. A
+tenant picked in a cycle keeps a head only when a piece joins its list of one in
+that cycle, so where that happens the check requires both outcomes to fit, with
+and without the pick's charge. A tenant held by its landing count takes no
+reservation. Its count only falls, and every counted piece lands without another
+grant, so the hold always ends.
 
 A head that meets its tenant rule but finds too few free chunks or ring positions
 takes the reservation, if no other tenant holds it (in round robin among such
@@ -532,11 +550,11 @@ a Copy destination piece while it reads its sources one after another, therefore
 stops the grants of every tenant once the ring has wrapped round to it. The lists
 don't remove this coupling.
 
-An instance reset clears the lists, counters, rounds and reservation. The two RAMs
-are not cleared, because an entry is read only after it has been written. A
-controller reset or SQ deletion removes nothing from the lists. Every piece in
-them has been issued, so its command runs to its end, and the piece is granted in
-its turn as usual.
+An instance reset clears the lists, counters, landing counts, rounds and
+reservation. The RAMs by tag are not cleared, because an entry is read only after
+it has been written. A controller reset or SQ deletion removes nothing from the
+lists. Every piece in them has been issued, so its command runs to its end, and the
+piece is granted in its turn as usual.
 
 Host-out order
 ~~~~~~~~~~~~~~
@@ -605,7 +623,11 @@ Host-in order
 ~~~~~~~~~~~~~
 
 Host-in (``fxn_dmov_hin``) takes the walker's segments in grant order into a ring
-of 256 landing slots, and merges block reads as before. A finished read is not sent
+of 256 landing slots (``DMOV_LAND_SLOTS``), and merges block reads as before.
+Because the credit stage charges each host-data piece for the slots it can take
+and holds a tenant at LANDING_CAP (192), one tenant whose reads wait for its
+READ_CAP leaves at least 64 slots to the others, and the segments granted behind
+its pieces are not held up by them. A finished read is not sent
 at once. It is linked into its tenant's read list (``fxn_dmov_hrdq``), keyed by its
 first slot, which stays unique until the read's slots retire. A RAM by slot holds
 the read (address, length and tag), and a second RAM by slot holds the successor's

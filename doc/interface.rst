@@ -2899,7 +2899,7 @@ tenant:
      - 24 reads in flight
    * - Host-in landing slots
      - 256 segments
-     - none, but busy slots are stepped over (see below)
+     - LANDING_CAP (192) slots charged at the credit grant (see below)
    * - Packing entries of shared lines
      - 15
      - none (see below)
@@ -2915,10 +2915,67 @@ tenant. Landing slots and packing entries are taken in grant order when a segmen
 arrives. Host-in steps over a busy slot at one slot a cycle, so a segment waits for
 a slot at most as many cycles as there are busy slots, and never for a tenant's
 reads to be issued while some slot is free. A segment that finds too few packing
-entries free waits until the reads that hold them land. A tenant can still hold
-every landing slot, and then every later segment waits for that tenant's reads.
-An SGL Write with 256 small Data Blocks does this, and so do 256 one-block Writes
-of a tenant whose READ_CAP is lowered, when its CREDIT_CAP allows 256 pieces.
+entries free waits until the reads that hold them land.
+
+The credit stage bounds the landing slots of each tenant. Every Write, Compare,
+Compare-and-Write and list piece is charged at its credit grant with the most
+landing slots that its segments can take, counted as in the table below, and its
+tenant's count rises by that charge. While a tenant's oldest waiting piece reads
+host data, the tenant is not granted if its count plus that piece's charge would
+exceed LANDING_CAP, which is 192 slots, three quarters of the ring. Its pieces stay
+in order in its list, and it takes no chunk reservation while it is held. A piece
+whose charge alone exceeds LANDING_CAP is granted once its tenant's count is zero,
+so it never waits for good. Read and Copy destination pieces have no charge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Host bytes of the piece
+     - Charge in landing slots
+   * - Data through PRPs
+     - the 4 KiB host pages that the piece's data touches, from the page offset of
+       PRP1 and the piece's byte offset in the command
+   * - Separate metadata through MPTR (PSDT 00b and 01b)
+     - the 4 KiB host pages that the piece's metadata touches, from the page offset
+       of MPTR, or 1 where a one-block Write keeps its metadata in the side table
+   * - Data through an SGL, and metadata through a metadata SGL
+     - the bytes divided by 512, rounded up, plus 1
+   * - Write region of a Compare-and-Write pair
+     - the SGL rule for its data and its metadata, because the data pointer of the
+       pair's Write is not kept
+
+A fused pair is one piece with one landing event, so it is charged once for both
+regions. The whole charge is released when host-in hands the piece's landing event
+(``PEV_WR_LANDED``) to the data mover's event merge. Host-in sends that event
+exactly once for every granted piece that reads host data, also when a host read
+of it fails, when the walker fails one of its segments, and when its command is
+cut, because a piece in host-in is never cancelled. For a Compare or
+Compare-and-Write piece it is the event of the retire of its last landing slot, in
+which host-in also tells the Compare engine that the host regions are in. Verify
+pieces move no host data and never wait for buffer credit. An instance reset
+clears every count.
+
+Where the charges bound its pieces' segments, a tenant's landing slots held, plus
+the slots that its granted pieces can still take, are therefore at most
+LANDING_CAP (192), or the charge of its one piece where that alone is larger. With
+one tenant flooding, a segment
+of another tenant finds a free slot after stepping over at most 255 busy slots, and
+waits for capped reads only when the slots charged over all tenants exceed 255.
+Such a segment reaches host-in behind at most LANDING_CAP older segments of the
+flooding tenant, and each of them finds a free slot. Host-in takes a segment or
+steps over a busy slot in one cycle, so beyond the time the walker takes to deliver
+them it spends at most LANDING_CAP + 255 cycles on those segments and on busy
+slots before it takes the waiting one.
+
+The SGL rule counts one segment for every 512 bytes, while host-in takes a slot for
+every part of a Data Block between two 4 KiB host address boundaries. The charge
+is therefore an upper bound only where every such part of the piece, other than
+its first and last, holds at least 512 bytes. SGL Data Blocks smaller than 512
+bytes, and Data Blocks that cross a 4 KiB boundary less than 512 bytes from their
+start or end, can take more slots than the charge, and one SGL piece of 256 small
+Data Blocks can still take every slot. The cap is per tenant, so two tenants near
+LANDING_CAP can together hold every slot. Packing entries are not charged, and a
+tenant can hold all 15 of them.
 
 Ordering where requests meet
 ----------------------------

@@ -1198,7 +1198,20 @@ same cap while tenant 0 sends 300 one-block Writes. Host-in's take position must
 step over tenant 1's busy slots, and tenant 0's Writes must all land before
 tenant 1's last piece.
 
-The last phase of ``dmov_unit`` sends ``POP_ZEROES_PI`` pieces of every format
+In every phase the testbench counts the landing slots each tenant holds in host-in,
+from its takes and retires, and fails if they ever exceed the tenant's landing
+count at the credit stage or the count exceeds LANDING_CAP (192). After each
+phase every count must be back at zero. In phase 10 tenant 0 floods 250
+one-block 512-byte Writes whose block starts 256 bytes before a host page
+boundary, so each takes two landing slots and one chunk, at one 64-byte read in
+flight, and the host model answers each of its reads no sooner than 100 cycles
+after the request. Tenant 1 then sends four 4 KiB Writes at queue depth 1. Tenant
+0's count must reach at least 191, the slots it holds must stay within 192, and
+each tenant 1 Write must land within 1,147 cycles of its grant: the 700 cycles of
+phase 7a, plus LANDING_CAP older segments taken and 255 busy slots stepped over
+at one a cycle (see Host reads of Write data in the interface specification).
+
+Phase 9 of ``dmov_unit`` sends ``POP_ZEROES_PI`` pieces of every format
 with metadata, on namespaces of Types 1 to 3 with both Guard sizes, and
 Compare-and-Write pairs whose Write has PRACT set on formats of 8 bytes of
 metadata, extended and separate, beside ordinary pieces. The expected media beats
