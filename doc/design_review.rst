@@ -278,7 +278,7 @@ Review of the per-tenant shared stages
      - Tenant 1 has SLOT_QUOTA 480, CREDIT_CAP 300 and READ_CAP 4 KiB and floods aligned one-block 512-byte Writes, each one chunk and one segment. Its first 256 segments take every landing slot, and its slots retire about one per 57 cycles as its reads go 8 at a time. The take position finds no free slot, and a victim Write granted behind 44 more of its segments waits about 2,500 cycles (about 14,600 with CREDIT_CAP 512) against about 2,070 alone.
      - medium
      - The credit stage now keeps, per tenant, a count of the landing slots that its granted host-data pieces can take (rows R47 and R48). The count rises at the credit pick of a Write, Compare, Compare-and-Write or list piece by the piece's charge and falls by the same charge when host-in hands the piece's landing event to the event merge, which happens exactly once for every such piece, also when a host read or a walker segment of it fails or its command is cut. While a tenant's oldest waiting piece reads host data and its count plus that piece's charge would exceed LANDING_CAP (192, three quarters of the ring), the tenant is not ready and takes no chunk reservation. The hold is part of the registered ready bits, and the count reads neither the pick's index nor its grant. Assertions in ``fxn_dmov_credit`` check that a count never goes below zero or out of its register, that a release never exceeds the count, and that no pick takes a tenant past the cap. An instance reset clears the counts. Host-in works as before.
-     - Unit test ``dmov_unit`` phase 10: tenant 0 floods 250 one-block Writes of two segments each at one 64-byte read in flight, with each of its reads answered 100 cycles after the request, and tenant 1 sends four 4 KiB Writes. In the run tenant 0's count reached 192, it held at most 192 slots, and the slowest tenant 1 Write landed 140 cycles after its grant against the derived limit of 1,147. The same phase on a copy of the design before the change, with the count checks taken out, failed: tenant 0 held all 256 slots and a tenant 1 Write landed 2,737 cycles after its grant. Top-level runs ``victim_write_beside_512_capped`` (15 samples, 1.03 times the solo 99th percentile, 1.70 before) and ``victim_write_beside_512_long`` (60 samples, 1.02 times).
+     - Unit test ``dmov_unit`` phase 10: tenant 0 floods 250 one-block Writes of two segments each at one 64-byte read in flight, with each of its reads answered 100 cycles after the request, and tenant 1 sends four 4 KiB Writes. In the run tenant 0's count reached 192, it held at most 192 slots, and the slowest tenant 1 Write landed 140 cycles after its grant against the derived limit of 1,147. The same phase on a copy of the design before the change, with the count checks taken out, failed: tenant 0 held all 256 slots and a tenant 1 Write landed 2,737 cycles after its grant. Top-level runs ``victim_write_beside_512_capped`` (15 samples, 1.03 times the solo 99th percentile, 1.70 before) and ``victim_write_beside_512_long`` (60 samples, 1.02 times, 4.43 times before).
    * - R47
      - A later review of the fix of R37 as first planned, which counted pieces. Landing slots are taken per segment, not per piece. A one-block 512 B + 8 B Write with separate metadata and PRP1 at page offset 3,840 is one chunk and one piece but takes 3 slots (2 data segments and 1 metadata segment), and an SGL Write of four 128-byte Data Blocks takes 4. 128 such pieces fill the ring again.
      - high

@@ -186,7 +186,7 @@ the lists as they are.
 | Queue-depth-1 4 KiB Read victim beside a flood of one-block fused Compare-and-Write pairs over 64 queues | under 2 times | 2,793 against 2,504 cycles, 1.12 times, 1,220 pairs in 161,948 cycles | `make test TEST=victim_caw_flood` |
 | Queue-depth-1 4 KiB Read victim beside Copies of 128 one-block ranges, one outstanding in each of four namespaces | under 2 times | 2,557 against 2,504 cycles, 1.02 times (each Copy takes about 115,000 cycles, so none of the four completed within the 52,134 cycles of the window) | `make test TEST=victim_copy_flood` |
 | Queue-depth-1 4 KiB Write victim beside 400 waiting one-chunk Writes of a tenant at READ_CAP 4 KiB, 15 samples (review row R37) | under 2 times | 2,137 against 2,080 cycles, 1.03 times, with the flood at 8.8 bytes a cycle and the landing cap of 192 slots (3,545 cycles, 1.70 times, before the cap) | `make test TEST=victim_write_beside_512_capped` |
-| The same with 60 samples | under 2 times | 2,132 against 2,080 cycles, 1.02 times, with the flood at 8.8 bytes a cycle | `make test TEST=victim_write_beside_512_long` |
+| The same with 60 samples | under 2 times | 2,132 against 2,080 cycles, 1.02 times, with the flood at 8.8 bytes a cycle (9,211 cycles, 4.43 times, before the cap) | `make test TEST=victim_write_beside_512_long` |
 | Queue-depth-1 4 KiB Write victim beside Writes of 2 KiB under a global READ_CAP of 12 KiB (review row R36) | under 2 times | 7,557 against 2,080 cycles, 3.63 times, missed (known issue 37) | `make test TEST=victim_write_beside_2k_writes` |
 | Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo, media model serving ready reads in random order | under 2 times | 13,938 against 4,473 cycles, 3.12 times, missed (known issue 5) | `make test TEST=victim_64k_beside_4k_flood` |
 | The same with the media model serving ready reads oldest first, as the wait bound of Media issue assumes | under 2 times | 7,526 against 4,456 cycles, 1.69 times | `make test TEST=victim_64k_beside_4k_oldest` |
@@ -683,6 +683,10 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     until host-in takes its first segment and about 820 from there to its landing
     event, so a tenant alone needs about 260 charged slots for the target, more
     than the ring holds. On copies of the design with only the cap changed, the
-    figure was 72.4% at a cap of 224 and 86.3% at 256. The test passed before the
+    figure was 72.4% at a cap of 224 and 86.3% at 256. Before the cap, a piece's
+    first slot was taken about 950 cycles before its landing event, at one piece
+    every 8.4 cycles, so host-in alone kept about 226 of its 256 slots busy, and
+    no cap that leaves other tenants room can reach the target without a larger
+    ring or a shorter time from take to landing event. The test passed before the
     change, so it is not in `dv/known_failing.list`, and `make test` reports it as
     failing.
