@@ -103,7 +103,7 @@ module fxn_dmov
   localparam int unsigned VCHUNK_W = PCHUNK_W + 1;
   localparam int unsigned LINE_AW = PCHUNK_W + 3;
   localparam int unsigned TAG_AW = $clog2(CFG.num_tag);
-  localparam int unsigned SIDE_W = 8;
+  localparam int unsigned SIDE_W = $clog2(DMOV_LAND_SLOTS);
   // Chunk release by host-in, media-out, host-out, the Compare engine and the list reader
   localparam int unsigned FREE_PORTS = 5;
 

@@ -5,7 +5,7 @@ module fxn_dmov_hin
   import fxn_dmov_pkg::*;
 #(
     parameter fxn_cfg_t CFG = FXN_CFG_FULL,
-    parameter int unsigned SIDE_W = 8,
+    parameter int unsigned SIDE_W = $clog2(DMOV_LAND_SLOTS),
     localparam int unsigned PCHUNK_W = $clog2(CFG.buf_lines) - 3,
     localparam int unsigned VCHUNK_W = PCHUNK_W + 1,
     localparam int unsigned LINE_AW = PCHUNK_W + 3,
@@ -127,32 +127,46 @@ module fxn_dmov_hin
   logic [RING_W:0] ring_head;
   logic [RING_N-1:0] slot_busy;
   logic [RING_N-1:0] slot_done;
-  logic [VLINE_W-1:0] slot_vline[RING_N];
-  logic [BEATS_W-1:0] slot_beats[RING_N];
-  logic [BEATS_W-1:0] slot_lines[RING_N];
-  logic [5:0] slot_shift[RING_N];
-  logic [5:0] slot_hi[RING_N];
-  logic [RING_N-1:0] slot_first;
-  logic [RING_N-1:0] slot_last;
-  logic [1:0] slot_credit[RING_N];
-  logic [BEATS_W-1:0] slot_landed[RING_N];
-  logic [RING_N-1:0] slot_seg_err;
+  logic [BEATS_W-1:0] slot_left[RING_N];
   logic [RING_N-1:0] slot_resp_err;
-  logic [RING_N-1:0] slot_final;
   logic [RING_N-1:0] slot_read_open;
-  logic [RING_N-1:0] slot_compare;
-  logic [RING_N-1:0] slot_list;
-  tag_t slot_tag[RING_N];
-  logic [5:0] slot_offset[RING_N];
-  tenant_t slot_tenant[RING_N];
+
+  // Fields of a slot read as its beats arrive
+  typedef struct packed {
+    logic [VLINE_W-1:0] vline;
+    logic [BEATS_W-1:0] beats;
+    logic [5:0] shift;
+    logic [5:0] hi;
+    logic [5:0] offset;
+    logic first;
+    logic last;
+    logic [1:0] credit;
+    tenant_t tenant;
+  } beat_rec_t;
+
+  // Fields of a slot read as its metadata beat is handed out
+  typedef struct packed {
+    logic [TAG_AW-1:0] tag;
+    logic [5:0] offset;
+  } side_rec_t;
 
   // Fields of a slot read only as it retires
   typedef struct packed {
     status_t status;
     logic [VCHUNK_W-1:0] vbase;
     logic [DMOV_NCHUNK_W-1:0] chunks;
+    tag_t tag;
+    tenant_t tenant;
+    logic seg_err;
+    logic final_seg;
+    logic compare;
+    logic list;
   } retire_rec_t;
 
+  beat_rec_t beat_write;
+  beat_rec_t beat_rec;
+  side_rec_t side_write;
+  side_rec_t side_rec;
   retire_rec_t retire_write;
   retire_rec_t retire_rec;
 
@@ -224,7 +238,12 @@ module fxn_dmov_hin
   logic [NT-1:0] retire_valid;
   logic [RING_W-1:0] retire_head[NT];
   logic [RING_W-1:0] retire_tail[NT];
-  logic [RING_W-1:0] retire_next[RING_N];
+  logic link_write_en;
+  logic [RING_W-1:0] link_write_slot;
+  logic [RING_W-1:0] link_read;
+  logic late_link_valid;
+  logic [RING_W-1:0] late_link;
+  logic [RING_W-1:0] retire_next;
   logic [NT-1:0] head_done_q;
   logic [NT-1:0] retired_q;
   logic [NT-1:0] retire_request;
@@ -253,6 +272,11 @@ module fxn_dmov_hin
   logic [1:0] evt_count;
   logic [1:0] free_fifo_count;
 
+  read_tag_t in_tag;
+  logic [RING_W-1:0] in_slot;
+  logic in_take;
+  hrd_beat_t arrived;
+  logic arrived_valid;
   read_tag_t beat_tag;
   logic beat_take;
   logic beat_side;
@@ -267,6 +291,7 @@ module fxn_dmov_hin
   logic unpack_busy;
   logic [HDATA_W-1:0] unpack_data;
   logic [RING_W-1:0] unpack_slot;
+  logic [RING_W-1:0] unpack_next;
   logic [COUNT_W-1:0] unpack_left;
   logic unpack_stride_two;
   logic [AXI_LEN_W:0] done_beats;
@@ -428,8 +453,8 @@ module fxn_dmov_hin
       .out_valid(hrd_valid),
       .out_ready(hrd_ready),
       .out_req(hrd),
-      .done_valid(beat_take && hrd_beat.last),
-      .done_tenant(slot_tenant[beat_tag.first]),
+      .done_valid(beat_take && arrived.last),
+      .done_tenant(beat_rec.tenant),
       .done_beats(done_beats)
   );
 
@@ -523,27 +548,59 @@ module fxn_dmov_hin
   assign list_record.tenant = piece.tenant;
   assign list_record.slot = piece.slot;
 
-  // Fill the slot
-  always_ff @(posedge clk) begin
-    if (take_seg) begin
-      slot_vline[head_index] <= {piece.vbase[VCHUNK_W-1:0], 3'b0} + VLINE_W'(seg_rel) - 1'b1;
-      slot_beats[head_index] <= seg.seg.err ? '0 : (side_read ? BEATS_W'(1) : seg_beats);
-      slot_lines[head_index] <= seg.seg.err ? '0 : (side_read ? BEATS_W'(1) : seg_lines);
-      slot_shift[head_index] <= seg_shift;
-      slot_hi[head_index] <= 6'(seg.seg.addr[5:0] + seg.seg.length[5:0] - 1'b1);
-      slot_tag[head_index] <= piece.tag;
-      slot_offset[head_index] <= seg.seg.addr[5:0];
-      slot_tenant[head_index] <= piece.tenant;
-      slot_compare[head_index] <= is_compare;
-      slot_list[head_index] <= is_list;
-    end
-  end
+  // Fill the slot's records
+  assign beat_write.vline = {piece.vbase[VCHUNK_W-1:0], 3'b0} + VLINE_W'(seg_rel) - 1'b1;
+  assign beat_write.beats = seg.seg.err ? '0 : (side_read ? BEATS_W'(1) : seg_beats);
+  assign beat_write.shift = seg_shift;
+  assign beat_write.hi = 6'(seg.seg.addr[5:0] + seg.seg.length[5:0] - 1'b1);
+  assign beat_write.offset = seg.seg.addr[5:0];
+  assign beat_write.first = seg_first;
+  assign beat_write.last = seg.seg.last;
+  assign beat_write.credit = seg_pack ? seg_credit : 2'd0;
+  assign beat_write.tenant = piece.tenant;
 
-  // Keep the retire fields in RAM, read as the slot enters the retire stage
+  assign side_write.tag = piece.tag[TAG_AW-1:0];
+  assign side_write.offset = seg.seg.addr[5:0];
+
   assign retire_write.status = seg.seg.status;
-  assign retire_write.vbase  = piece.vbase[VCHUNK_W-1:0];
+  assign retire_write.vbase = piece.vbase[VCHUNK_W-1:0];
   assign retire_write.chunks = piece.chunks;
+  assign retire_write.tag = piece.tag;
+  assign retire_write.tenant = piece.tenant;
+  assign retire_write.seg_err = seg.seg.err;
+  assign retire_write.final_seg = seg.final_seg;
+  assign retire_write.compare = is_compare;
+  assign retire_write.list = is_list;
 
+  // Read the beat record as a beat enters the arrival register
+  fxn_lib_ram_1r1w #(
+      .DEPTH(RING_N),
+      .WIDTH($bits(beat_rec_t))
+  ) u_beat_rec (
+      .clk(clk),
+      .write_en(take_seg),
+      .write_addr(head_index),
+      .write_data(beat_write),
+      .read_en(in_take),
+      .read_addr(in_slot),
+      .read_data(beat_rec)
+  );
+
+  // Read the side record one slot ahead of the unpacking
+  fxn_lib_ram_1r1w #(
+      .DEPTH(RING_N),
+      .WIDTH($bits(side_rec_t))
+  ) u_side_rec (
+      .clk(clk),
+      .write_en(take_seg),
+      .write_addr(head_index),
+      .write_data(side_write),
+      .read_en((beat_take && beat_side) || (unpack_busy && unpack_left != '0)),
+      .read_addr(unpack_busy ? unpack_next : beat_tag.first),
+      .read_data(side_rec)
+  );
+
+  // Read the retire record as the slot enters the retire stage
   fxn_lib_ram_1r1w #(
       .DEPTH(RING_N),
       .WIDTH($bits(retire_rec_t))
@@ -559,13 +616,33 @@ module fxn_dmov_hin
 
   // Find the slot of each returned beat
   assign commit_slot = commit_side[RING_W-1:0];
-  assign beat_tag = read_tag_t'(hrd_beat.ctag);
+  assign in_tag = read_tag_t'(hrd_beat.ctag);
+  assign in_slot = in_tag.merged ?
+      in_tag.first + (RING_W'(hrd_beat.beat[5:3]) << in_tag.stride_two) : in_tag.first;
+  assign in_take = hrd_beat_valid && hrd_beat_ready;
+
+  // Hold each beat for a cycle while its slot's record is read
+  assign hrd_beat_ready = !arrived_valid || beat_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrived_valid <= 1'b0;
+    end else if (hrd_beat_ready) begin
+      arrived_valid <= hrd_beat_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_take) begin
+      arrived <= hrd_beat;
+      beat_slot <= in_slot;
+    end
+  end
+
+  assign beat_tag = read_tag_t'(arrived.ctag);
   assign beat_side = beat_tag.side;
-  assign beat_slot = beat_tag.merged ?
-      beat_tag.first + (RING_W'(hrd_beat.beat[5:3]) << beat_tag.stride_two) : beat_tag.first;
-  assign beat_line = beat_tag.merged ? AXI_LEN_W'(hrd_beat.beat[2:0]) : hrd_beat.beat;
-  assign beat_take = hrd_beat_valid && hrd_beat_ready;
-  assign hrd_beat_ready = beat_side ? !unpack_busy : xlate_ready;
+  assign beat_line = beat_tag.merged ? AXI_LEN_W'(arrived.beat[2:0]) : arrived.beat;
+  assign beat_take = arrived_valid && (beat_side ? !unpack_busy : xlate_ready);
 
   // Size the read that a last beat ends
   always_comb begin
@@ -574,7 +651,7 @@ module fxn_dmov_hin
     end else if (beat_side) begin
       done_beats = (AXI_LEN_W + 1)'(1);
     end else begin
-      done_beats = (AXI_LEN_W + 1)'(slot_beats[beat_tag.first]);
+      done_beats = (AXI_LEN_W + 1)'(beat_rec.beats);
     end
   end
 
@@ -590,41 +667,32 @@ module fxn_dmov_hin
     end
   end
 
+  // Count down the lines each slot still waits for
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_seg_err <= '0;
       slot_resp_err <= '0;
-      slot_final <= '0;
       slot_read_open <= '0;
-      slot_first <= '0;
-      slot_last <= '0;
       for (int slot = 0; slot < RING_N; slot++) begin
-        slot_landed[slot] <= '0;
-        slot_credit[slot] <= '0;
+        slot_left[slot] <= '0;
       end
     end else begin
       for (int slot = 0; slot < RING_N; slot++) begin
         if (take_seg && head_index == RING_W'(slot)) begin
-          slot_landed[slot] <= '0;
-          slot_seg_err[slot] <= seg.seg.err;
+          slot_left[slot] <= seg.seg.err ? '0 : (side_read ? BEATS_W'(1) : seg_lines);
           slot_resp_err[slot] <= 1'b0;
-          slot_final[slot] <= seg.final_seg;
           slot_read_open[slot] <= !seg.seg.err && block_read;
-          slot_first[slot] <= seg_first;
-          slot_last[slot] <= seg.seg.last;
-          slot_credit[slot] <= seg_pack ? seg_credit : 2'd0;
         end else begin
           if ((commit_valid && commit_slot == RING_W'(slot)) ||
               (unpack_busy && unpack_slot == RING_W'(slot))) begin
-            slot_landed[slot] <= slot_landed[slot] + 1'b1;
+            slot_left[slot] <= slot_left[slot] - 1'b1;
           end
           // Fail every piece a read serves on any error beat
-          if (beat_take && beat_member[slot] && hrd_beat.resp != AXI_RESP_OKAY) begin
+          if (beat_take && beat_member[slot] && arrived.resp != AXI_RESP_OKAY) begin
             slot_resp_err[slot] <= 1'b1;
           end
 
           // Hold a merged block until the last beat of the whole read is in
-          if (beat_take && !beat_side && hrd_beat.last && beat_member[slot]) begin
+          if (beat_take && !beat_side && arrived.last && beat_member[slot]) begin
             slot_read_open[slot] <= 1'b0;
           end
         end
@@ -633,9 +701,9 @@ module fxn_dmov_hin
   end
 
   // Pack each data beat into lines, closing the last line of a stream that an error cut short
-  assign beat_vline = slot_vline[beat_slot] + VLINE_W'(beat_line);
+  assign beat_vline = beat_rec.vline + VLINE_W'(beat_line);
   assign beat_first = (beat_line == '0);
-  assign beat_last = (beat_line == AXI_LEN_W'(slot_beats[beat_slot] - 1'b1));
+  assign beat_last = (beat_line == AXI_LEN_W'(beat_rec.beats - 1'b1));
   assign close_needed = seg.seg.err && !seg_first && (seg_pos[5:0] != '0);
   assign close_valid = take_allowed && close_needed && !close_sent;
   assign close_vline = {piece.vbase[VCHUNK_W-1:0], 3'b0} +
@@ -648,15 +716,15 @@ module fxn_dmov_hin
   ) u_hpack (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(hrd_beat_valid && !beat_side),
+      .in_valid(arrived_valid && !beat_side),
       .in_ready(xlate_ready),
       .in_vline(beat_vline),
-      .in_data(hrd_beat.data),
-      .in_shift(slot_shift[beat_slot]),
-      .in_lo(beat_first ? slot_offset[beat_slot] : '0),
-      .in_hi(beat_last ? slot_hi[beat_slot] : '1),
-      .in_first(beat_first && slot_first[beat_slot]),
-      .in_last(beat_last && slot_last[beat_slot]),
+      .in_data(arrived.data),
+      .in_shift(beat_rec.shift),
+      .in_lo(beat_first ? beat_rec.offset : '0),
+      .in_hi(beat_last ? beat_rec.hi : '1),
+      .in_first(beat_first && beat_rec.first),
+      .in_last(beat_last && beat_rec.last),
       .in_slot(beat_slot),
       .close_valid(close_valid),
       .close_ready(close_ready),
@@ -686,7 +754,7 @@ module fxn_dmov_hin
       pack_used <= '0;
     end else begin
       pack_used <= pack_used + ((take_seg && seg_pack) ? CREDIT_W'(seg_credit) : '0) -
-          ((beat_take && !beat_side && hrd_beat.last) ? CREDIT_W'(slot_credit[beat_slot]) : '0);
+          ((beat_take && !beat_side && arrived.last) ? CREDIT_W'(beat_rec.credit) : '0);
     end
   end
 
@@ -730,25 +798,26 @@ module fxn_dmov_hin
 
   always_ff @(posedge clk) begin
     if (beat_take && beat_side) begin
-      unpack_data <= hrd_beat.data;
+      unpack_data <= arrived.data;
       unpack_slot <= beat_tag.first;
       unpack_left <= beat_tag.count_less;
       unpack_stride_two <= beat_tag.stride_two;
     end else if (unpack_busy) begin
-      unpack_slot <= unpack_slot + (unpack_stride_two ? RING_W'(2) : RING_W'(1));
+      unpack_slot <= unpack_next;
       unpack_left <= unpack_left - 1'b1;
     end
   end
 
   assign side_write_en   = unpack_busy;
-  assign side_write_tag  = slot_tag[unpack_slot][TAG_AW-1:0];
-  assign side_write_data = META_W'(unpack_data >> {slot_offset[unpack_slot], 3'b000});
+  assign unpack_next = unpack_slot + (unpack_stride_two ? RING_W'(2) : RING_W'(1));
+  assign side_write_tag = side_rec.tag;
+  assign side_write_data = META_W'(unpack_data >> {side_rec.offset, 3'b000});
 
   // Retire slots by tenant and report landed pieces
   // A merged block must not retire on its own beats alone, because an error response on a later
   // beat of the shared read still has to fail its piece.
   for (genvar slot = 0; slot < RING_N; slot++) begin : g_done
-    assign slot_done[slot] = slot_busy[slot] && (slot_landed[slot] == slot_lines[slot]) &&
+    assign slot_done[slot] = slot_busy[slot] && (slot_left[slot] == '0) &&
         !slot_read_open[slot];
   end
 
@@ -806,16 +875,16 @@ module fxn_dmov_hin
   // Retire the staged slot once a final slot has room for its event and free range
   assign retire_tenant = stage_tenant;
   assign retire_slot = stage_slot;
-  assign retire_room = !slot_final[retire_slot] ||
-      (evt_in_ready && free_in_ready && (!slot_list[retire_slot] || list_landed_room));
+  assign retire_room = !retire_rec.final_seg ||
+      (evt_in_ready && free_in_ready && (!retire_rec.list || list_landed_room));
   assign retire = stage_valid && retire_room;
   assign retire_last = retire_slot == retire_tail[retire_tenant];
-  assign retire_final = retire && slot_final[retire_slot];
+  assign retire_final = retire && retire_rec.final_seg;
 
   always_comb begin
     final_status = piece_status[retire_tenant];
     if (piece_status[retire_tenant] == STATUS_SUCCESS) begin
-      if (slot_seg_err[retire_slot]) begin
+      if (retire_rec.seg_err) begin
         final_status = retire_rec.status;
       end else if (slot_resp_err[retire_slot]) begin
         final_status = make_status(SCT_GENERIC, SC_DATA_XFER_ERROR, 1'b0);
@@ -854,7 +923,7 @@ module fxn_dmov_hin
         if (pushed && !(retire_valid[t] && !(popped && retire_last))) begin
           retire_head[t] <= head_index;
         end else if (popped && !retire_last) begin
-          retire_head[t] <= retire_next[retire_head[t]];
+          retire_head[t] <= retire_next;
         end
         if (pushed) begin
           retire_tail[t] <= head_index;
@@ -863,14 +932,42 @@ module fxn_dmov_hin
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (take_seg && retire_valid[take_tenant] &&
-        !(retire && retire_last && retire_tenant == take_tenant)) begin
-      retire_next[retire_tail[take_tenant]] <= head_index;
+  // Keep the links in RAM, read with the retire record
+  assign link_write_en = take_seg && retire_valid[take_tenant] &&
+      !(retire && retire_last && retire_tenant == take_tenant);
+  assign link_write_slot = retire_tail[take_tenant];
+
+  fxn_lib_ram_1r1w #(
+      .DEPTH(RING_N),
+      .WIDTH(RING_W)
+  ) u_retire_link (
+      .clk(clk),
+      .write_en(link_write_en),
+      .write_addr(link_write_slot),
+      .write_data(head_index),
+      .read_en(pick),
+      .read_addr(retire_head[pick_tenant]),
+      .read_data(link_read)
+  );
+
+  // Catch a link written to the staged slot at or after its read, since the slot was its
+  // tenant's last when picked
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_link_valid <= 1'b0;
+      late_link <= '0;
+    end else if (pick) begin
+      late_link_valid <= link_write_en && (link_write_slot == retire_head[pick_tenant]);
+      late_link <= head_index;
+    end else if (stage_valid && link_write_en && (link_write_slot == stage_slot)) begin
+      late_link_valid <= 1'b1;
+      late_link <= head_index;
     end
   end
 
-  assign evt_in.tag = slot_tag[retire_slot];
+  assign retire_next = late_link_valid ? late_link : link_read;
+
+  assign evt_in.tag = retire_rec.tag;
   assign evt_in.kind = PEV_WR_LANDED;
   assign evt_in.status = final_status;
 
@@ -895,20 +992,20 @@ module fxn_dmov_hin
   assign evt.blk = '0;
 
   // Tell the Compare engine that the host regions are in
-  assign cmp_landed_en = retire_final && slot_compare[retire_slot];
-  assign cmp_landed_tag = slot_tag[retire_slot][TAG_AW-1:0];
+  assign cmp_landed_en = retire_final && retire_rec.compare;
+  assign cmp_landed_tag = retire_rec.tag[TAG_AW-1:0];
   assign cmp_landed_status = final_status;
 
   // Tell the list's engine that its lines are in, or that the list failed
-  assign list_landed_en = retire_final && slot_list[retire_slot];
-  assign list_landed_tag = slot_tag[retire_slot][TAG_AW-1:0];
+  assign list_landed_en = retire_final && retire_rec.list;
+  assign list_landed_tag = retire_rec.tag[TAG_AW-1:0];
   assign list_landed_status = final_status;
 
   // Hand back the chunks of a failed piece at once, except a compare piece whose media blocks may
   // still be landing, and a list, which its engine ends
   assign free_in.start = retire_rec.vbase;
   assign free_in.count = retire_rec.chunks;
-  assign free_in.tenant = slot_tenant[retire_slot];
+  assign free_in.tenant = retire_rec.tenant;
 
   fxn_lib_fifo #(
       .T(free_entry_t),
@@ -916,8 +1013,8 @@ module fxn_dmov_hin
   ) u_free_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(retire_final && (final_status != STATUS_SUCCESS) && !slot_compare[retire_slot] &&
-                !slot_list[retire_slot]),
+      .in_valid(retire_final && (final_status != STATUS_SUCCESS) && !retire_rec.compare &&
+                !retire_rec.list),
       .in_ready(free_in_ready),
       .in_data(free_in),
       .out_valid(free_valid),
@@ -933,7 +1030,7 @@ module fxn_dmov_hin
   logic unused_status;
   assign unused_status = ^{seg_rel, seg.meta_follows, piece.slot, piece.second_slot, commit_side, evt_count,
                           free_fifo_count,
-                          beat_tag.spare,
+                          beat_tag.spare, in_tag.spare, in_tag.count_less, in_tag.side,
                           retire_grant};
 
 `ifndef SYNTHESIS
@@ -955,14 +1052,14 @@ module fxn_dmov_hin
   ))
   else $error("fxn_dmov_hin: host read changed under backpressure");
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid |-> slot_landed[commit_slot] < slot_lines[commit_slot])
+      commit_valid |-> slot_left[commit_slot] != '0)
   else $error("fxn_dmov_hin: more beats landed than requested");
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_take && !beat_side |-> beat_line < AXI_LEN_W'(slot_beats[beat_slot]))
+      beat_take && !beat_side |-> beat_line < AXI_LEN_W'(beat_rec.beats))
   else $error("fxn_dmov_hin: beat outside its read");
-  assert property (@(posedge clk) disable iff (!rst_n) beat_take && beat_side |-> hrd_beat.last)
+  assert property (@(posedge clk) disable iff (!rst_n) beat_take && beat_side |-> arrived.last)
   else $error("fxn_dmov_hin: metadata read longer than one beat");
-  assert property (@(posedge clk) disable iff (!rst_n) unpack_busy |-> slot_landed[unpack_slot] == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) unpack_busy |-> slot_left[unpack_slot] == BEATS_W'(1))
   else $error("fxn_dmov_hin: metadata landed twice");
   // Count the cycles in which a tenant's retirable head waits
   int unsigned retire_wait[NT];
@@ -999,7 +1096,7 @@ module fxn_dmov_hin
                    pick |-> !(take_seg && (head_index == retire_head[pick_tenant])))
   else $error("fxn_dmov_hin: retire record read in the cycle its slot is written");
   assert property (@(posedge clk) disable iff (!rst_n) retire |->
-                   slot_tenant[retire_slot][TIDX_W-1:0] == retire_tenant)
+                   retire_rec.tenant[TIDX_W-1:0] == retire_tenant)
   else $error("fxn_dmov_hin: slot retired from another tenant's list");
 `endif
 

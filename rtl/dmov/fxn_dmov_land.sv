@@ -10,7 +10,7 @@ module fxn_dmov_land
     parameter type HRD_REQ_T = hrd_req_t,
     parameter type HRD_BEAT_T = hrd_beat_t,
     parameter type MBEAT_T = med_beat_t,
-    parameter int unsigned SIDE_W = 8,
+    parameter int unsigned SIDE_W = $clog2(DMOV_LAND_SLOTS),
     localparam int unsigned PCHUNK_W = $clog2(CFG.buf_lines) - 3,
     localparam int unsigned VCHUNK_W = PCHUNK_W + 1,
     localparam int unsigned LINE_AW = PCHUNK_W + 3,

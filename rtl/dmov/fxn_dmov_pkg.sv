@@ -10,7 +10,7 @@ package fxn_dmov_pkg;
   localparam int unsigned DMOV_NBLK_W = 11;
 
   // Host-in landing slots, and the most of them one tenant's granted pieces may take
-  localparam int unsigned DMOV_LAND_SLOTS = 256;
+  localparam int unsigned DMOV_LAND_SLOTS = 512;
   localparam int unsigned DMOV_LANDING_CAP = DMOV_LAND_SLOTS * 3 / 4;
   localparam int unsigned DMOV_CHARGE_W = 9;
   localparam int unsigned DMOV_SPAN_W = 20;
