@@ -13,6 +13,8 @@ module tb_dmov;
   localparam int LANDING_CAP = fxn_dmov_pkg::DMOV_LANDING_CAP;
   localparam int CAPPED_LAND_LIMIT = LAND_LIMIT + LANDING_CAP + fxn_dmov_pkg::DMOV_LAND_SLOTS - 1;
   localparam int FLOOD_PIECES = 250;
+  // Two-slot pieces that carry the take position once round the ring past a capped tenant
+  localparam int STEP_PIECES = (fxn_dmov_pkg::DMOV_LAND_SLOTS + 44) / 2;
   localparam int SLOW_READ = 100;
   localparam int SECOND_SLOT = 256;
   localparam int SHARED_SLOT = 500;
@@ -1980,7 +1982,8 @@ module tb_dmov;
     end
     $display("  %0d pieces done, %0d errors", pieces_done, errors);
 
-    // Tenant 0 takes more slots than the ring holds while tenant 1's slots wait for its cap
+    // Tenant 0 takes more slots than the ring holds while tenant 1's slots wait for its cap. Each
+    // of its blocks starts 256 bytes before a page boundary, so it takes two slots.
     $display("phase 7b: landing slots of a capped tenant stepped over");
     land_worst = '{0, 0, 0, 0};
     land_count = '{0, 0, 0, 0};
@@ -1991,9 +1994,11 @@ module tb_dmov;
     send_piece(1'b1, 5, 16, 0);
     send_piece(1'b1, 5, 16, 0);
     send_piece(1'b1, 5, 16, 0);
-    for (int count = 0; count < 300; count++) begin
-      send_piece(1'b1, 0, 1, $urandom_range(7));
+    fixed_in_page = PAGE - 256;
+    for (int count = 0; count < STEP_PIECES; count++) begin
+      send_piece(1'b1, 0, 1, 0);
     end
+    fixed_in_page = -1;
     wait_idle(400000);
     $display("  %0d slots taken, %0d busy slots stepped over", slot_takes, slot_steps);
     $display("  last landing of %0d tenant 0 pieces at %0d, of %0d tenant 1 pieces at %0d",
