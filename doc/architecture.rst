@@ -623,11 +623,13 @@ Host-in order
 ~~~~~~~~~~~~~
 
 Host-in (``fxn_dmov_hin``) takes the walker's segments in grant order into a ring
-of 256 landing slots (``DMOV_LAND_SLOTS``), and merges block reads as before.
+of 512 landing slots (``DMOV_LAND_SLOTS``), and merges block reads as before.
 Because the credit stage charges each host-data piece for the slots it can take
-and holds a tenant at LANDING_CAP (192), one tenant whose reads wait for its
-READ_CAP leaves at least 64 slots to the others, and the segments granted behind
-its pieces are not held up by them. A finished read is not sent
+and holds a tenant at LANDING_CAP (384), one tenant whose reads wait for its
+READ_CAP leaves at least 128 slots to the others, and the segments granted behind
+its pieces are not held up by them. The ring is sized for one tenant's sequential
+512 B + 8 B Writes at line rate, which take two slots a piece and keep each charge
+for about 1,120 cycles from the grant to the landing event. A finished read is not sent
 at once. It is linked into its tenant's read list (``fxn_dmov_hrdq``), keyed by its
 first slot, which stays unique until the read's slots retire. A RAM by slot holds
 the read (address, length and tag), and a second RAM by slot holds the successor's
@@ -658,16 +660,29 @@ reads picked after it wait behind it. Host-in does not pass over a tenant whose
 head does not fit the global room, because the smaller reads of other tenants
 could then take every byte as it is freed and pass that head for good.
 
+Each take writes the slot's fixed fields into three one-read one-write RAMs by
+slot, each read at most once a cycle. Each host read beat waits
+a cycle in a register while the first RAM gives its landing line, beat count,
+shift, byte bounds, stream ends, packing credit and tenant. The second holds the
+tag and line offset that the side table needs, and is read one slot ahead of the
+unpacking of a metadata beat. The third is read at the retire pick (see below).
+Only the busy bit, the count of lines still to land, the read error bit and the
+open merge bit of each slot are registers, because beats and commits of any slot
+update them and every tenant's head reads them in every cycle.
+
 Slots retire by tenant. Each take links the slot into its tenant's retire list (a
-successor register per slot, and a head and tail per tenant). A slot is done when
+successor RAM by slot, and a head and tail per tenant). A slot is done when
 all the lines it owns are written and its read is closed. A register per tenant
 holds whether its head slot is done, and a round robin picks one slot a cycle
 among the tenants whose head is done. The picked slot is held in a register for a
 cycle and retires from there, once a final slot has room for its event and free
 range, so the landing outputs start at a register. The fields that only the
-retire stage reads (the segment status, the first virtual chunk and the chunk
-count) are kept in a one-read one-write RAM by slot, which the pick reads, so
-they arrive with the held slot. A slot is written only at its take and is busy
+retire stage reads (the segment status and error flag, the first virtual chunk,
+the chunk count, the tag, the tenant, and whether the slot is final, Compare or
+list) are kept in the third RAM, which the pick reads together with the successor
+RAM, so both arrive with the held slot. A slot that was its tenant's last when
+picked can be given a successor while it is held, after that read, and that link
+is kept in a register beside the held slot. A slot is written only at its take and is busy
 until it retires, so no pick reads a slot in the cycle it is written. A tenant
 sits out while its head is held and in the cycle after it retires, because its done register still
 describes the old head, so one tenant retires at most one slot in three cycles.

@@ -277,18 +277,18 @@ Review of the per-tenant shared stages
    * - R37
      - Tenant 1 has SLOT_QUOTA 480, CREDIT_CAP 300 and READ_CAP 4 KiB and floods aligned one-block 512-byte Writes, each one chunk and one segment. Its first 256 segments take every landing slot, and its slots retire about one per 57 cycles as its reads go 8 at a time. The take position finds no free slot, and a victim Write granted behind 44 more of its segments waits about 2,500 cycles (about 14,600 with CREDIT_CAP 512) against about 2,070 alone.
      - medium
-     - The credit stage now keeps, per tenant, a count of the landing slots that its granted host-data pieces can take (rows R47 and R48). The count rises at the credit pick of a Write, Compare, Compare-and-Write or list piece by the piece's charge and falls by the same charge when host-in hands the piece's landing event to the event merge, which happens exactly once for every such piece, also when a host read or a walker segment of it fails or its command is cut. While a tenant's oldest waiting piece reads host data and its count plus that piece's charge would exceed LANDING_CAP (192, three quarters of the ring), the tenant is not ready and takes no chunk reservation. The hold is part of the registered ready bits, and the count reads neither the pick's index nor its grant. Assertions in ``fxn_dmov_credit`` check that a count never goes below zero or out of its register, that a release never exceeds the count, and that no pick takes a tenant past the cap. An instance reset clears the counts. Host-in works as before.
-     - Unit test ``dmov_unit`` phase 10: tenant 0 floods 250 one-block Writes of two segments each at one 64-byte read in flight, with each of its reads answered 100 cycles after the request, and tenant 1 sends four 4 KiB Writes. In the run tenant 0's count reached 192, it held at most 192 slots, and the slowest tenant 1 Write landed 140 cycles after its grant against the derived limit of 1,147. The same phase on a copy of the design before the change, with the count checks taken out, failed: tenant 0 held all 256 slots and a tenant 1 Write landed 2,737 cycles after its grant. Top-level runs ``victim_write_beside_512_capped`` (15 samples, 1.03 times the solo 99th percentile, 1.70 before) and ``victim_write_beside_512_long`` (60 samples, 1.02 times, 4.43 times before).
+     - The credit stage now keeps, per tenant, a count of the landing slots that its granted host-data pieces can take (rows R47 and R48). The count rises at the credit pick of a Write, Compare, Compare-and-Write or list piece by the piece's charge and falls by the same charge when host-in hands the piece's landing event to the event merge, which happens exactly once for every such piece, also when a host read or a walker segment of it fails or its command is cut. While a tenant's oldest waiting piece reads host data and its count plus that piece's charge would exceed LANDING_CAP (384, three quarters of the ring of 512 slots), the tenant is not ready and takes no chunk reservation. The hold is part of the registered ready bits, and the count reads neither the pick's index nor its grant. Assertions in ``fxn_dmov_credit`` check that a count never goes below zero or out of its register, that a release never exceeds the count, and that no pick takes a tenant past the cap. An instance reset clears the counts. Host-in's ring was doubled from 256 to 512 slots, with its tables by slot in RAM, so that one tenant's sequential Writes keep line rate under the cap (row R47).
+     - Unit test ``dmov_unit`` phase 10: tenant 0 floods 250 one-block Writes of two segments each at one 64-byte read in flight, with each of its reads answered 100 cycles after the request, and tenant 1 sends four 4 KiB Writes. In the run on 512 slots tenant 0's count reached 384, it held at most 384 slots, and the slowest tenant 1 Write landed 497 cycles after its grant against the derived limit of 1,595 (on 256 slots at the cap of 192, 192 slots and 140 cycles against 1,147). The same phase on a copy of the 256-slot design before the cap, with the count checks taken out, failed: tenant 0 held all 256 slots and a tenant 1 Write landed 2,737 cycles after its grant. Top-level runs ``victim_write_beside_512_capped`` (15 samples, 1.06 times the solo 99th percentile on 512 slots, 1.03 on 256 slots at the cap of 192, 1.70 before the cap) and ``victim_write_beside_512_long`` (60 samples, 1.07 times on 512 slots, 1.02 on 256 slots, 4.43 times before the cap).
    * - R47
-     - A later review of the fix of R37 as first planned, which counted pieces. Landing slots are taken per segment, not per piece. A one-block 512 B + 8 B Write with separate metadata and PRP1 at page offset 3,840 is one chunk and one piece but takes 3 slots (2 data segments and 1 metadata segment), and an SGL Write of four 128-byte Data Blocks takes 4. 128 such pieces fill the ring again.
+     - A later review of the fix of R37 as first planned, which counted pieces. Landing slots are taken per segment, not per piece. A one-block 512 B + 8 B Write with separate metadata and PRP1 at page offset 3,840 is one chunk and one piece but takes 3 slots (2 data segments and 1 metadata segment), and an SGL Write of four 128-byte Data Blocks takes 4. 128 such pieces fill the ring of 256 slots again.
      - high
-     - The count is in landing slots. Each host-data piece is charged at its grant with a bound of the slots it can take, from its data and metadata offsets and lengths, the SGL flags and the page offsets of PRP1 and MPTR, which the allocator's slot table now keeps from the context broadcast. PRP data and MPTR metadata are charged the host pages they touch, and SGL bytes one slot for every 512 bytes plus one. A fused pair is one piece with one landing event and is charged once, its Write region by the SGL rule because the Write's data pointer is not kept. The whole charge is released at the landing event. The cap is LANDING_CAP = 192 slots, three quarters of the ring, taken from the review's estimate that the sequential 512 B + 8 B Writes need about 115 to 150 slots in flight at 2 slots a piece. Measured, such a piece keeps its charge for about 1,120 cycles from its grant to its landing event, so a tenant alone needs about 260 charged slots, and the sequential Write target is missed (README known issue 51). Verify pieces never enter the credit lists. SGL Data Blocks smaller than 512 bytes, and Data Blocks that cross a 4 KiB boundary less than 512 bytes from an end, can take more slots than the charge, which the specification states.
-     - Unit test ``dmov_unit``: in every phase (formats with extended, separate and side-table metadata, random page offsets, Compare and Compare-and-Write pairs, walker and host read errors) the testbench fails if a tenant holds more slots than its count, and after every phase each count must be zero. Its walker model gives PRP segments only, so no test checks the SGL charge against the slots taken. Top-level runs at the cap: ``perf_seq_4k`` keeps its Write figure (96.9%), and ``perf_seq_512`` falls from 96.8% to 67.6% of the host port against its target of 90% (72.4% with the cap at 224 and 86.3% at 256, on copies of the design with only the cap changed).
+     - The count is in landing slots. Each host-data piece is charged at its grant with a bound of the slots it can take, from its data and metadata offsets and lengths, the SGL flags and the page offsets of PRP1 and MPTR, which the allocator's slot table now keeps from the context broadcast. PRP data and MPTR metadata are charged the host pages they touch, and SGL bytes one slot for every 512 bytes plus one. A fused pair is one piece with one landing event and is charged once, its Write region by the SGL rule because the Write's data pointer is not kept. The whole charge is released at the landing event. The cap was first set at 192 slots, three quarters of the ring of 256, from the review's estimate that the sequential 512 B + 8 B Writes need about 115 to 150 slots in flight at 2 slots a piece. Measured, such a piece keeps its charge for about 1,120 cycles from its grant to its landing event, so a tenant alone needs about 260 charged slots, and the sequential Write target was missed. Host-in's ring is now 512 slots and LANDING_CAP is 384, still three quarters of it, so one tenant keeps the charge it needs at line rate and another always finds 128 free slots. Every width and table that the slot count sets follows ``DMOV_LAND_SLOTS``, and host-in's tables by slot sit in RAM, because the successor table alone would pass the 4,096 bits that synthesis keeps in registers. Verify pieces never enter the credit lists. SGL Data Blocks smaller than 512 bytes, and Data Blocks that cross a 4 KiB boundary less than 512 bytes from an end, can take more slots than the charge, which the specification states.
+     - Unit test ``dmov_unit``: in every phase (formats with extended, separate and side-table metadata, random page offsets, Compare and Compare-and-Write pairs, walker and host read errors) the testbench fails if a tenant holds more slots than its count, and after every phase each count must be zero. Its walker model gives PRP segments only, so no test checks the SGL charge against the slots taken. Top-level runs at the cap of 384 on 512 slots: ``perf_seq_512`` reaches 97.3% of the host port for Writes and 95.1% for Reads, and ``perf_seq_4k`` 96.7% for Writes and 100.0% for Reads, against targets of 90%. On the ring of 256 slots ``perf_seq_512`` fell from 96.8% to 67.6% for Writes with the cap at 192 (72.4% at 224 and 86.3% at 256, on copies of the design with only the cap changed).
    * - R48
      - The bound sentence of the plan, "a tenant whose count has reached LANDING_CAP is not eligible", lets a tenant at LANDING_CAP - 1 be granted a piece of several slots, so the slots it holds can pass the cap, and the stated bound on the busy slots that another tenant's segment steps over was not exact.
      - low
-     - A tenant is held while its count plus the charge of its head would exceed LANDING_CAP, unless its count is zero, so a piece whose charge alone is larger still goes. The specification states that a tenant's slots held plus the slots its granted pieces can still take are at most 192, so with one flooding tenant a segment of another finds a free slot after stepping over at most 255 busy slots, and waits for capped reads only when the slots charged over all tenants exceed 255.
-     - Assertion "picked past its landing cap" in ``fxn_dmov_credit``, on in every test that runs the data mover, and the testbench check of ``dmov_unit`` that no count exceeds 192.
+     - A tenant is held while its count plus the charge of its head would exceed LANDING_CAP, unless its count is zero, so a piece whose charge alone is larger still goes. The specification states that a tenant's slots held plus the slots its granted pieces can still take are at most LANDING_CAP (384), so with one flooding tenant a segment of another finds a free slot after stepping over at most 511 busy slots, and waits for capped reads only when the slots charged over all tenants exceed 511.
+     - Assertion "picked past its landing cap" in ``fxn_dmov_credit``, on in every test that runs the data mover, and the testbench check of ``dmov_unit`` that no count exceeds 384.
    * - R32
      - Tenant 1 floods 512-byte Reads, so the data mover writes the media port's protection table in most cycles, while tenant 2 runs Copies and tenant 3 sends a Verify. The Copy engine's source read settings are a third writer of that table. If they took the free cycle that a Verify slot makes, the Verify could lose every time, and a Copy source read kept an unbounded wait while holding its shared lock and staging region.
      - question

@@ -2898,8 +2898,8 @@ tenant:
      - 40
      - 24 reads in flight
    * - Host-in landing slots
-     - 256 segments
-     - LANDING_CAP (192) slots charged at the credit grant (see below)
+     - 512 segments
+     - LANDING_CAP (384) slots charged at the credit grant (see below)
    * - Packing entries of shared lines
      - 15
      - none (see below)
@@ -2922,7 +2922,7 @@ Compare-and-Write and list piece is charged at its credit grant with the most
 landing slots that its segments can take, counted as in the table below, and its
 tenant's count rises by that charge. While a tenant's oldest waiting piece reads
 host data, the tenant is not granted if its count plus that piece's charge would
-exceed LANDING_CAP, which is 192 slots, three quarters of the ring. Its pieces stay
+exceed LANDING_CAP, which is 384 slots, three quarters of the ring. Its pieces stay
 in order in its list, and it takes no chunk reservation while it is held. A piece
 whose charge alone exceeds LANDING_CAP is granted once its tenant's count is zero,
 so it never waits for good. Read and Copy destination pieces have no charge.
@@ -2957,14 +2957,14 @@ clears every count.
 
 Where the charges bound its pieces' segments, a tenant's landing slots held, plus
 the slots that its granted pieces can still take, are therefore at most
-LANDING_CAP (192), or the charge of its one piece where that alone is larger. With
-one tenant flooding, a segment
-of another tenant finds a free slot after stepping over at most 255 busy slots, and
-waits for capped reads only when the slots charged over all tenants exceed 255.
+LANDING_CAP (384), or the charge of its one piece where that alone is larger. With
+one tenant flooding, at least 128 slots stay free for the others, so a segment of
+another tenant finds a free slot after stepping over at most 511 busy slots, and
+waits for capped reads only when the slots charged over all tenants exceed 511.
 Such a segment reaches host-in behind at most LANDING_CAP older segments of the
 flooding tenant, and each of them finds a free slot. Host-in takes a segment or
 steps over a busy slot in one cycle, so beyond the time the walker takes to deliver
-them it spends at most LANDING_CAP + 255 cycles on those segments and on busy
+them it spends at most LANDING_CAP + 511 cycles on those segments and on busy
 slots before it takes the waiting one.
 
 The SGL rule counts one segment for every 512 bytes, while host-in takes a slot for
@@ -2972,7 +2972,7 @@ every part of a Data Block between two 4 KiB host address boundaries. The charge
 is therefore an upper bound only where every such part of the piece, other than
 its first and last, holds at least 512 bytes. SGL Data Blocks smaller than 512
 bytes, and Data Blocks that cross a 4 KiB boundary less than 512 bytes from their
-start or end, can take more slots than the charge, and one SGL piece of 256 small
+start or end, can take more slots than the charge, and one SGL piece of 512 small
 Data Blocks can still take every slot. The cap is per tenant, so two tenants near
 LANDING_CAP can together hold every slot. Packing entries are not charged, and a
 tenant can hold all 15 of them.

@@ -317,7 +317,7 @@ would otherwise pace.
    * - ``victim_write_beside_2k_writes``
      - The victim's 4 KiB Writes beside tenant 1's Writes of four 512-byte blocks (one 2 KiB host read each), four waiting in each of the 64 SQs, with the global READ_CAP lowered to 12 KiB, so that six flood reads fill it (review row R36). Same figures and target, 30 samples beside the flood.
    * - ``victim_write_beside_512_capped``
-     - The victim's 4 KiB Writes beside tenant 1's aligned one-block 512-byte Writes, four waiting in each of the 64 SQs, with tenant 1 at 400 slots, the reset CREDIT_CAP and READ_CAP 4 KiB, so that it can hold more waiting one-chunk pieces than host-in has landing slots (review row R37). Same figures and target, 15 samples beside the flood.
+     - The victim's 4 KiB Writes beside tenant 1's aligned one-block 512-byte Writes, four waiting in each of the 64 SQs, with tenant 1 at 400 slots, the reset CREDIT_CAP and READ_CAP 4 KiB, so that it could hold more waiting one-chunk pieces than the 256 landing slots that host-in had (review row R37). With 512 slots its 400 pieces no longer outnumber the ring, but they still pass LANDING_CAP (384). Same figures and target, 15 samples beside the flood.
    * - ``victim_64k_beside_4k_oldest``
      - ``victim_64k_beside_4k_flood`` with the media model serving ready reads oldest first (``+media_order=oldest``), the order that the media issue bound assumes.
    * - ``verify_big_shortage``, ``copy_big_shortage``
@@ -1163,8 +1163,9 @@ not been run in the order that the media issue bound assumes.
 ``victim_write_flood_64k_caps`` runs the case of review row R27 on a credit stage
 that still grants in the tracker's order, and ``victim_write_beside_2k_writes`` the
 case of row R36 on a host-in that still issues its reads in grant order.
-``victim_write_beside_512_capped`` gives one tenant more waiting reads than there
-are landing slots (review rows R30 and R37) on the same host-in.
+``victim_write_beside_512_capped`` gave one tenant more waiting reads than there
+were landing slots (review rows R30 and R37) on the same host-in with 256 slots,
+and with 512 slots it gives that tenant more than LANDING_CAP.
 
 In the data mover's unit testbench (``dmov_unit``) the media returns the host
 compare data of a Compare or Compare-and-Write piece in media format, with one
@@ -1194,21 +1195,23 @@ time from a tenant 0 grant to its landing event must stay within 700 cycles,
 which is one 4 KiB turn of tenant 1, the four reads in host-in's output queue and
 tenant 0's own two reads at the host model's 70% beat rate, with about 100 cycles
 for the walker and landing. In phase 7b tenant 1 holds three 64 KiB Writes at the
-same cap while tenant 0 sends 300 one-block Writes. Host-in's take position must
+same cap while tenant 0 sends 278 one-block Writes, (DMOV_LAND_SLOTS + 44) / 2,
+whose block starts 256 bytes before a host page boundary. Each takes two slots, so
+tenant 0 takes more slots than the ring holds. Host-in's take position must
 step over tenant 1's busy slots, and tenant 0's Writes must all land before
 tenant 1's last piece.
 
 In every phase the testbench counts the landing slots each tenant holds in host-in,
 from its takes and retires, and fails if they ever exceed the tenant's landing
-count at the credit stage or the count exceeds LANDING_CAP (192). After each
+count at the credit stage or the count exceeds LANDING_CAP (384). After each
 phase every count must be back at zero. In phase 10 tenant 0 floods 250
 one-block 512-byte Writes whose block starts 256 bytes before a host page
 boundary, so each takes two landing slots and one chunk, at one 64-byte read in
 flight, and the host model answers each of its reads no sooner than 100 cycles
 after the request. Tenant 1 then sends four 4 KiB Writes at queue depth 1. Tenant
-0's count must reach at least 191, the slots it holds must stay within 192, and
-each tenant 1 Write must land within 1,147 cycles of its grant: the 700 cycles of
-phase 7a, plus LANDING_CAP older segments taken and 255 busy slots stepped over
+0's count must reach at least 383, the slots it holds must stay within 384, and
+each tenant 1 Write must land within 1,595 cycles of its grant: the 700 cycles of
+phase 7a, plus LANDING_CAP older segments taken and 511 busy slots stepped over
 at one a cycle (see Host reads of Write data in the interface specification).
 
 Phase 9 of ``dmov_unit`` sends ``POP_ZEROES_PI`` pieces of every format

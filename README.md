@@ -68,7 +68,7 @@ through `sw/fxn_regs.h`.
   tenant with two pieces waiting for credit is held at admission, so its waiting
   pieces never fill the shared admission window. Each host-data piece is charged
   at its grant for the host-in landing slots it can take, and a tenant whose
-  charged slots would pass 192 of the 256 waits, so one tenant's capped reads
+  charged slots would pass 384 of the 512 waits, so one tenant's capped reads
   can't take every landing slot.
 - Read, Write and Flush end to end: pieces at lock granules, PRP1, PRP2 and
   chained PRP lists, SGLs with chained segments, bit buckets and a metadata SGL
@@ -166,27 +166,27 @@ the lists as they are.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.42 | `make test TEST=perf_random_read` |
-| 128 KiB sequential Reads, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 100.0% | `make test TEST=perf_seq_4k` |
-| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.9% (96.7% at the lowest of five seeds, 502, 1502, 2502, 3502 and 4502, before the media lists were merged) | `make test TEST=perf_seq_4k` |
-| 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 95.1% | `make test TEST=perf_seq_512` |
-| 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 67.6% with the landing cap of 192 slots, missed (known issue 51). 96.8% before the cap (94.5% at the lowest of five seeds, 503, 1503, 2503, 3503 and 4503, before the media lists were merged) | `make test TEST=perf_seq_512` |
+| 128 KiB sequential Reads, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 100.0%, the same with 512 landing slots | `make test TEST=perf_seq_4k` |
+| 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.7% with 512 landing slots and the landing cap of 384. 96.9% before them (96.7% at the lowest of five seeds, 502, 1502, 2502, 3502 and 4502, before the media lists were merged) | `make test TEST=perf_seq_4k` |
+| 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 95.1%, the same with 512 landing slots | `make test TEST=perf_seq_512` |
+| 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 97.3% with 512 landing slots and the landing cap of 384. 67.6% with 256 slots and the cap of 192, and 96.8% before the cap (94.5% at the lowest of five seeds, 503, 1503, 2503, 3503 and 4503, before the media lists were merged) | `make test TEST=perf_seq_512` |
 | Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, 0.17%, -0.12% | `make test TEST=hard_bytes` |
 | Hard command limit, error of the charged commands over 200,000 cycles (1 GB/s 4 KiB mix, 8 GB/s 4 KiB Writes, 8 GB/s 128 KiB Reads, WRIOPSR 2) | within 3% | 0.43%, -0.00%, 0.03% | `make test TEST=hard_commands` |
 | Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.08%, -1.08%, -1.07% | `make test TEST=soft_share_bytes` |
 | Soft sharing under a backend shortage, the same error for RATE_IOPS 2:1 on 4 KiB commands (review case D10 scaled by six) | within 5% | 0.12%, -0.25% | `make test TEST=soft_share_commands` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 2,793 against 2,504 cycles, 1.12 times, with the flood at 61.6 bytes a cycle | `make test TEST=victim_read_flood` |
 | The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 2,790 against 2,504 cycles, 1.11 times | `make test TEST=victim_read_flood_caps` |
-| Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,612 against 2,504 cycles, 1.04 times, with the flood at 59.8 bytes a cycle, the same with the landing cap | `make test TEST=victim_write_flood` |
+| Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,671 against 2,504 cycles, 1.07 times, with the flood at 59.5 bytes a cycle, 512 landing slots and the landing cap of 384 (2,612 cycles, 1.04 times, at 59.8 bytes a cycle before them, the same with the cap of 192) | `make test TEST=victim_write_flood` |
 | Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,431 against 2,504 cycles, 1.37 times, with the flood at 56.8 bytes a cycle | `make test TEST=victim_read_flood_64k` |
 | The same beside a flood of 64 KiB Writes | under 2 times | 2,892 against 2,504 cycles, 1.15 times, with the flood at 59.1 bytes a cycle | `make test TEST=victim_write_flood_64k` |
 | The same with the Write flood's tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB, each piece over its cap | under 2 times | 2,504 against 2,504 cycles, 1.00 times, with the flood at 11.5 bytes a cycle | `make test TEST=victim_write_flood_64k_small_caps` |
 | The same with 20 such 64 KiB Writes outstanding, 4 KiB Read victim | under 2 times | 2,507 against 2,504 cycles, 1.00 times, with the flood at 12.4 bytes a cycle | `make test TEST=victim_write_flood_64k_caps` |
-| Queue-depth-1 4 KiB Write victim beside a flood of 4 KiB Writes over 64 queues, flood tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB (review row R23) | under 2 times | 2,215 against 2,080 cycles, 1.06 times, with the flood at 15.5 bytes a cycle, the same with the landing cap | `make test TEST=victim_write_flood_caps` |
+| Queue-depth-1 4 KiB Write victim beside a flood of 4 KiB Writes over 64 queues, flood tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB (review row R23) | under 2 times | 2,247 against 2,081 cycles, 1.08 times, with the flood at 15.2 bytes a cycle, 512 landing slots and the landing cap of 384 (2,215 against 2,080 cycles, 1.06 times, at 15.5 bytes a cycle before them, the same with the cap of 192) | `make test TEST=victim_write_flood_caps` |
 | Queue-depth-1 512-byte Read victim beside a flood of 64 KiB Writes | under 2 times | 2,667 against 2,390 cycles, 1.12 times, with the flood at 57.9 bytes a cycle | `make test TEST=victim_512_beside_64k_writes` |
 | Queue-depth-1 4 KiB Read victim beside a flood of one-block fused Compare-and-Write pairs over 64 queues | under 2 times | 2,793 against 2,504 cycles, 1.12 times, 1,220 pairs in 161,948 cycles | `make test TEST=victim_caw_flood` |
 | Queue-depth-1 4 KiB Read victim beside Copies of 128 one-block ranges, one outstanding in each of four namespaces | under 2 times | 2,557 against 2,504 cycles, 1.02 times (each Copy takes about 115,000 cycles, so none of the four completed within the 52,134 cycles of the window) | `make test TEST=victim_copy_flood` |
-| Queue-depth-1 4 KiB Write victim beside 400 waiting one-chunk Writes of a tenant at READ_CAP 4 KiB, 15 samples (review row R37) | under 2 times | 2,137 against 2,080 cycles, 1.03 times, with the flood at 8.8 bytes a cycle and the landing cap of 192 slots (3,545 cycles, 1.70 times, before the cap) | `make test TEST=victim_write_beside_512_capped` |
-| The same with 60 samples | under 2 times | 2,132 against 2,080 cycles, 1.02 times, with the flood at 8.8 bytes a cycle (9,211 cycles, 4.43 times, before the cap) | `make test TEST=victim_write_beside_512_long` |
+| Queue-depth-1 4 KiB Write victim beside 400 waiting one-chunk Writes of a tenant at READ_CAP 4 KiB, 15 samples (review row R37) | under 2 times | 2,212 against 2,081 cycles, 1.06 times, with the flood at 8.8 bytes a cycle, 512 landing slots and the landing cap of 384 (2,137 cycles, 1.03 times, with 256 slots and the cap of 192, and 3,545 cycles, 1.70 times, before the cap) | `make test TEST=victim_write_beside_512_capped` |
+| The same with 60 samples | under 2 times | 2,237 against 2,081 cycles, 1.07 times, with the flood at 8.8 bytes a cycle, 512 landing slots and the landing cap of 384 (2,132 cycles, 1.02 times, with 256 slots and the cap of 192, and 9,211 cycles, 4.43 times, before the cap) | `make test TEST=victim_write_beside_512_long` |
 | Queue-depth-1 4 KiB Write victim beside Writes of 2 KiB under a global READ_CAP of 12 KiB (review row R36) | under 2 times | 7,557 against 2,080 cycles, 3.63 times, missed (known issue 37) | `make test TEST=victim_write_beside_2k_writes` |
 | Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo, media model serving ready reads in random order | under 2 times | 13,938 against 4,473 cycles, 3.12 times, missed (known issue 5) | `make test TEST=victim_64k_beside_4k_flood` |
 | The same with the media model serving ready reads oldest first, as the wait bound of Media issue assumes | under 2 times | 7,526 against 4,456 cycles, 1.69 times | `make test TEST=victim_64k_beside_4k_oldest` |
@@ -197,7 +197,8 @@ the lists as they are.
 | Line and branch coverage of the tests of the coverage list, merged | 90% | 98.8% of lines and 98.1% of branches, every unit at 95.6% or more, every cover point hit | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 90,025 cells, 18,564 registers, 2,222 ps met with 20 ps to spare by the synthesis estimate, with the free admission of stopped commands | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
-| Buffer credit stage (`fxn_dmov_credit`) synthesis alone at the slow corner | 450 MHz | 19,880 cells, 2,820 registers, 2,222 ps met with 12 ps to spare by the synthesis estimate, with the landing counts (12,712 cells, 1,897 registers and 8 ps to spare before them). The latest path runs from `copy_room` to `pick_need` in both | `make synth TOP=fxn_dmov_credit` |
+| Buffer credit stage (`fxn_dmov_credit`) synthesis alone at the slow corner | 450 MHz | 19,725 cells, 2,820 registers, 2,222 ps met with 17 ps to spare by the synthesis estimate, with the landing counts and a cap of 384 (19,880 cells and 12 ps with a cap of 192, and 12,712 cells, 1,897 registers and 8 ps before the counts). The latest path runs from `copy_room` to `pick_need` in all three | `make synth TOP=fxn_dmov_credit` |
+| Host-in (`fxn_dmov_hin` with its tenant read queues and packing stage) synthesis alone at the slow corner | 450 MHz | 106,303 cells, 23,239 registers, 2,222 ps met with 35 ps to spare by the synthesis estimate, with 512 landing slots and their tables in RAM (214,824 cells, 43,166 registers and 30 ps with 256 slots in registers, see known issue 38) | `make synth TOP=fxn_dmov_hin` |
 | Full design synthesis at the slow corner | 450 MHz | 1,254,737 cells, 276,833 registers, 2,222 ps met with 13 ps to spare by the synthesis estimate, measured before the Copy engine's event stage fix | `make synth` |
 | `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 180.8 and 539.4 ps, hold 54.2 and 13.2 ps, none, none, proved (54,930 cells routed) | `make pnr UNIT=fxn_hif JOBS=3` |
 | `fxn_decode` laid out, the same figures | the same | setup 189.2 and 550.9 ps, hold 48.6 and 10.0 ps, none, none, proved (38,717 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
@@ -219,7 +220,8 @@ sequential figure counts host beats between the completions of the second and th
 eleventh of twelve commands, so it moves by a few points with how much landed
 data the buffer holds when that window opens. The figures of the simulation runs
 above are from the `.ci/run` of the final RTL, except those that name the landing
-cap, which are from `make test` runs of the named tests on the design with it. The five-seed figures were taken
+cap or the 512 landing slots, which are from `make test` runs of the named tests
+on the design with them. The five-seed figures were taken
 with host reads by tenant and the credit lists, before the media lists were
 merged (the Read figures of `perf_seq_512` ranged from 92.8% to 96.6% over those
 seeds, and those of `perf_seq_4k` were 100.0% on each).
@@ -270,11 +272,11 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 4. Read data goes to the host in 4 KiB turns by tenant, pieces wait for buffer
    credit in lists by tenant, and host-in issues the host reads of write pieces by
    tenant in 4 KiB turns and retires their landing slots by tenant. Host-in still
-   takes the walker's answers in grant order into one ring of 256 landing slots
+   takes the walker's answers in grant order into one ring of 512 landing slots
    and one packing stage of 15 entries that all tenants share. The credit stage
-   holds a tenant whose charged landing slots would pass 192 (review rows R37, R47
+   holds a tenant whose charged landing slots would pass 384 (review rows R37, R47
    and R48), but three cases are left open. Several flooding tenants together can
-   still fill the ring (two tenants at 192 slots each), because the cap is a
+   still fill the ring (two tenants at 384 slots each), because the cap is a
    fixed size rather than a firmware register. Packing entries of shared lines are
    still taken in grant order, so a flood of one-block SGL Writes whose Data Block
    starts 4 bytes into a line holds all 15 entries with five reads. One SGL piece
@@ -572,12 +574,17 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     has no host read port and checks only the tenant caps, and no top-level run
     lowers the global READ_CAP beside a flood.
 38. Synthesized alone at the slow corner (`make synth TOP=fxn_dmov_hin`), host-in
-    with its tenant read queues takes 238,508 cells and 51,834 registers, against
-    154,605 and 42,307 before reads and landing slots went by tenant, and meets
-    2,222 ps with 10 ps to spare by the synthesis estimate (52 ps before), on the
-    same path as before, from the host read data input to the packing stage. Most
-    of the growth is the registered done bit of each tenant's retire head, read
-    from the 256 landing slots, and the successor table of the landing slots. The
+    with its tenant read queues and 512 landing slots takes 106,303 cells and
+    23,239 registers and meets 2,222 ps with 35 ps to spare by the synthesis
+    estimate, on a path from the segment input to `piece_ready`. Its slot tables
+    are kept in RAM (see Host-in order in the design guide). With 256 slots and
+    the tables in registers it took 214,824 cells and 43,166 registers and met
+    2,222 ps with 30 ps to spare, on a path from the host read data input to the
+    packing stage (238,508 cells, 51,834 registers and 10 ps before its retire pick
+    was staged and the retire fields moved to RAM, and 154,605 cells and 42,307
+    registers before reads and landing slots went by tenant). Synthesis refuses a
+    512-slot ring whose tables stay in registers, because the successor table alone
+    holds 4,608 bits, over its limit of 4,096 for a memory kept in registers. The
     full design has not been synthesized since the change.
 39. A tenant's media tags are limited only through the admission hold of the
     credit stage: a tenant with two pieces waiting for credit is not admitted, so
@@ -676,17 +683,3 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     namespaces at such limits may not share a backend shortage in proportion to
     their limits. No test runs there, because a sharing run at such limits takes
     millions of cycles.
-51. With the landing cap of review row R37, `perf_seq_512` misses its Write
-    target: its 128 KiB sequential 512 B + 8 B Writes reach 67.6% of the host port
-    against 90% (96.8% before the cap). Each one-block piece is charged two landing
-    slots and keeps its charge for about 1,120 cycles, about 300 from its grant
-    until host-in takes its first segment and about 820 from there to its landing
-    event, so a tenant alone needs about 260 charged slots for the target, more
-    than the ring holds. On copies of the design with only the cap changed, the
-    figure was 72.4% at a cap of 224 and 86.3% at 256. Before the cap, a piece's
-    first slot was taken about 950 cycles before its landing event, at one piece
-    every 8.4 cycles, so host-in alone kept about 226 of its 256 slots busy, and
-    no cap that leaves other tenants room can reach the target without a larger
-    ring or a shorter time from take to landing event. The test passed before the
-    change, so it is not in `dv/known_failing.list`, and `make test` reports it as
-    failing.
