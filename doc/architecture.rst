@@ -452,9 +452,9 @@ piece that waits for its own tenant's cap holds back only that tenant. When a pi
 its sized record (the granted piece without its virtual base, and its walker
 request) is written into a RAM by tag, and the piece is linked to the tail of its
 tenant's list. A second RAM by tag holds each piece's successor together with the
-successor's chunk count, turn count and Copy flag, so a head that leaves is
-replaced with one read. The heads, tails and lengths of the 32 lists are registers,
-and nothing is searched.
+successor's chunk count, turn count, Copy flag and landing charge, so a head that
+leaves is replaced with one read. The heads, tails and lengths of the 32 lists are
+registers, and nothing is searched.
 
 A tenant is ready when its head is loaded and fits:
 
@@ -462,6 +462,8 @@ A tenant is ready when its head is loaded and fits:
   chunks of a reservation held by another tenant;
 - the tenant rule of the interface specification holds (the tenant holds nothing
   but kept lists, or its chunks plus the piece's stay within CREDIT_CAP);
+- a head that reads host data fits the tenant's landing count (its charged landing
+  slots plus the head's charge stay within LANDING_CAP, or the count is zero);
 - a Copy destination head also needs room for the Copy engine's notice.
 
 The ready bits are computed a cycle ahead from the next values of the counters and
@@ -479,6 +481,22 @@ alone is granted as soon as its head is loaded. A tenant that has not been serve
 and whose next head is being read keeps the round open, because a tenant with
 several pieces waiting is ready only every third cycle. If every ready tenant has
 debt and no head is being read, the cycle only ends the round.
+
+The landing charge of a piece is worked out in the last sizing stage
+(``dmov_land_charge`` in ``fxn_dmov_pkg``) from its data and metadata offsets and
+lengths, the side table flag and the slot's entry in the allocator's slot table,
+which the context broadcast fills with the SGL flags and the page offsets of PRP1
+and MPTR. The charge travels with the piece into its list and its successor entry,
+and a third RAM by tag keeps it with the tenant until the landing event. Each
+tenant's count is a register. It adds the charge of a pick in the read step, from
+a copy of the head's charge taken at the pick, and subtracts a released charge in
+the cycle after the landing event reads that RAM. The landing check is registered
+with the other ready bits and reads neither the pick's index nor its grant. A
+tenant picked in a cycle keeps a head only when a piece joins its list of one in
+that cycle, so where that happens the check requires both outcomes to fit, with
+and without the pick's charge. A tenant held by its landing count takes no
+reservation. Its count only falls, and every counted piece lands without another
+grant, so the hold always ends.
 
 A head that meets its tenant rule but finds too few free chunks or ring positions
 takes the reservation, if no other tenant holds it (in round robin among such
@@ -532,11 +550,11 @@ a Copy destination piece while it reads its sources one after another, therefore
 stops the grants of every tenant once the ring has wrapped round to it. The lists
 don't remove this coupling.
 
-An instance reset clears the lists, counters, rounds and reservation. The two RAMs
-are not cleared, because an entry is read only after it has been written. A
-controller reset or SQ deletion removes nothing from the lists. Every piece in
-them has been issued, so its command runs to its end, and the piece is granted in
-its turn as usual.
+An instance reset clears the lists, counters, landing counts, rounds and
+reservation. The RAMs by tag are not cleared, because an entry is read only after
+it has been written. A controller reset or SQ deletion removes nothing from the
+lists. Every piece in them has been issued, so its command runs to its end, and the
+piece is granted in its turn as usual.
 
 Host-out order
 ~~~~~~~~~~~~~~
@@ -605,7 +623,13 @@ Host-in order
 ~~~~~~~~~~~~~
 
 Host-in (``fxn_dmov_hin``) takes the walker's segments in grant order into a ring
-of 256 landing slots, and merges block reads as before. A finished read is not sent
+of 512 landing slots (``DMOV_LAND_SLOTS``), and merges block reads as before.
+Because the credit stage charges each host-data piece for the slots it can take
+and holds a tenant at LANDING_CAP (384), one tenant whose reads wait for its
+READ_CAP leaves at least 128 slots to the others, and the segments granted behind
+its pieces are not held up by them. The ring is sized for one tenant's sequential
+512 B + 8 B Writes at line rate, which take two slots a piece and keep each charge
+for about 1,120 cycles from the grant to the landing event. A finished read is not sent
 at once. It is linked into its tenant's read list (``fxn_dmov_hrdq``), keyed by its
 first slot, which stays unique until the read's slots retire. A RAM by slot holds
 the read (address, length and tag), and a second RAM by slot holds the successor's
@@ -636,16 +660,29 @@ reads picked after it wait behind it. Host-in does not pass over a tenant whose
 head does not fit the global room, because the smaller reads of other tenants
 could then take every byte as it is freed and pass that head for good.
 
+Each take writes the slot's fixed fields into three one-read one-write RAMs by
+slot, each read at most once a cycle. Each host read beat waits
+a cycle in a register while the first RAM gives its landing line, beat count,
+shift, byte bounds, stream ends, packing credit and tenant. The second holds the
+tag and line offset that the side table needs, and is read one slot ahead of the
+unpacking of a metadata beat. The third is read at the retire pick (see below).
+Only the busy bit, the count of lines still to land, the read error bit and the
+open merge bit of each slot are registers, because beats and commits of any slot
+update them and every tenant's head reads them in every cycle.
+
 Slots retire by tenant. Each take links the slot into its tenant's retire list (a
-successor register per slot, and a head and tail per tenant). A slot is done when
+successor RAM by slot, and a head and tail per tenant). A slot is done when
 all the lines it owns are written and its read is closed. A register per tenant
 holds whether its head slot is done, and a round robin picks one slot a cycle
 among the tenants whose head is done. The picked slot is held in a register for a
 cycle and retires from there, once a final slot has room for its event and free
 range, so the landing outputs start at a register. The fields that only the
-retire stage reads (the segment status, the first virtual chunk and the chunk
-count) are kept in a one-read one-write RAM by slot, which the pick reads, so
-they arrive with the held slot. A slot is written only at its take and is busy
+retire stage reads (the segment status and error flag, the first virtual chunk,
+the chunk count, the tag, the tenant, and whether the slot is final, Compare or
+list) are kept in the third RAM, which the pick reads together with the successor
+RAM, so both arrive with the held slot. A slot that was its tenant's last when
+picked can be given a successor while it is held, after that read, and that link
+is kept in a register beside the held slot. A slot is written only at its take and is busy
 until it retires, so no pick reads a slot in the cycle it is written. A tenant
 sits out while its head is held and in the cycle after it retires, because its done register still
 describes the old head, so one tenant retires at most one slot in three cycles.
