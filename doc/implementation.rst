@@ -277,9 +277,20 @@ buffer credit stage of ``fxn_dmov`` after.
      - 15.4
      - proved
      - 319 s
+   * - ``fxn_regs``
+     - 85,163
+     - 133,011
+     - 0
+     - 0
+     - 170.6
+     - 28.6
+     - 545.3
+     - 10.4
+     - proved
+     - 801 s
 
 The times are wall times on the shared 8-core machine at a load average of 25 to
-60, with ``JOBS=3``. ``fxn_rate``, the largest unit that routes, meets setup at
+60 (13 to 22 for ``fxn_regs``), with ``JOBS=3``. ``fxn_rate`` meets setup at
 the slow corner with 20.2 ps to spare.
 
 ``fxn_cpl`` routes clean with the aligned macros (it had 2,012 violations before,
@@ -310,7 +321,12 @@ same global routes, one with vias kept inside pins from M4 up
 1,528 and 1,538 violations. Whole layouts at 25% and 15% core utilization
 instead of 40% left 625 and 845.
 
-The units ``fxn_regs``, ``fxn_media``, ``fxn_cvs``, ``fxn_track`` and
+``fxn_regs`` was laid out with the MSI-X table in RAM, on four macros beside
+the eight of the admin command mailbox and the eight of the admin data RAM. It
+routes clean and meets both corners. Hold repair inserted 15,673 buffers after
+the clock tree and 5,266 after global routing.
+
+The units ``fxn_media``, ``fxn_cvs``, ``fxn_track`` and
 ``fxn_dmov`` have not been laid out. Each of them holds RAMs of the
 ``fxn_lib_ram_1r1w`` wrapper, which maps to ``fakeregfile_128x64``. ``fxn_dmov`` alone is
 some 350,000 cells. The wires between units are not laid out at all, so paths
