@@ -267,16 +267,16 @@ buffer credit stage of ``fxn_dmov`` after.
      - not run
      - 635 s
    * - ``fxn_cpl``
-     - 68,014
-     - 104,616
+     - 43,985
+     - 77,495
      - 0
      - 0
-     - -26.5
-     - 21.9
-     - 591.3
-     - 15.4
+     - 32.8
+     - 29.4
+     - 706.7
+     - 13.7
      - proved
-     - 319 s
+     - 458 s
    * - ``fxn_regs``
      - 85,163
      - 133,011
@@ -290,18 +290,21 @@ buffer credit stage of ``fxn_dmov`` after.
      - 801 s
 
 The times are wall times on the shared 8-core machine at a load average of 25 to
-60 (13 to 22 for ``fxn_regs``), with ``JOBS=3``. ``fxn_rate`` meets setup at
-the slow corner with 20.2 ps to spare.
+60 (13 to 22 for ``fxn_regs`` and ``fxn_cpl``), with ``JOBS=3``. ``fxn_rate``
+meets setup at the slow corner with 20.2 ps to spare.
 
-``fxn_cpl`` routes clean with the aligned macros (it had 2,012 violations before,
-in a run with 2 um halos), but misses setup at the slow corner by 26.5 ps. Its
-three failing paths run from the input ``msix_function_mask``, which arrives
-650 ps into the cycle, through about 40 cells to the ``owed`` flags of
-``u_msix``. Ten of the cells on the worst path are hold buffers (about 400 ps),
-eight of them just ahead of the flop. They were added because the same input
-reaches those flops by a short path as well, and its minimum input delay of
-40 ps is checked against a clock that arrives 303 ps later at the flops than at
-the port. The router is not the cause.
+``fxn_cpl`` was laid out with its write counters in RAM, on 12 macros beside
+the 16 of its other RAMs. It routes clean and meets setup at the slow corner
+with 32.8 ps to spare. The MSI-X masks and the coalescing tick period are
+registered where they enter the unit, because each of them fans out to all 129
+vectors and the same input also reached the vector flops by a short path, so
+hold repair placed chains of buffers on it that lengthened its long paths past
+the clock (26.5 ps short before the registers were added). The worst path now
+runs from the registered function mask through 49 cells to the state of the
+MSI-X sender, and 13 of them are hold buffers (about 500 ps) just ahead of the
+flop. A layout of the unit before the counters moved into RAM, with the same
+registers, met setup with 49.5 ps to spare. Hold repair inserted 12,470 buffers
+after the clock tree and 10,434 after global routing.
 
 ``fxn_fetch`` had 1,477 violations before the alignment and has 3 with it. All
 three are one end-of-line fault on M5 between the access vias of two
