@@ -205,6 +205,10 @@ module fxn_track
   logic unused_rel_valid;
   logic gnt_valid;
   tag_t gnt_tag;
+  logic grant_valid;
+  logic grant_ready;
+  ns_t grant_ns;
+  logic grant_free;
 
   piece_t piece_out;
   piece_t space_piece_out;
@@ -278,6 +282,22 @@ module fxn_track
       .out_valid(adm_valid),
       .out_ready(adm_ready),
       .out_data(adm)
+  );
+
+  // Take piece grants through a skid buffer. The splitter's grant ready runs through its whole
+  // step decision, and as an output it missed setup at the slow corner by about 200 ps after
+  // clock tree synthesis in the unit's layout.
+  fxn_lib_skid #(
+      .T(logic [$bits(ns_t):0])
+  ) u_grant_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(piece_gnt_valid),
+      .in_ready(piece_gnt_ready),
+      .in_data({piece_gnt_ns, piece_gnt_free}),
+      .out_valid(grant_valid),
+      .out_ready(grant_ready),
+      .out_data({grant_ns, grant_free})
   );
 
   fxn_track_table #(
@@ -393,10 +413,10 @@ module fxn_track
       .space_release_ns(space_release_ns),
       .piece_req_valid(piece_req_valid),
       .piece_req(piece_req),
-      .piece_gnt_valid(piece_gnt_valid),
-      .piece_gnt_ready(piece_gnt_ready),
-      .piece_gnt_ns(piece_gnt_ns),
-      .piece_gnt_free(piece_gnt_free),
+      .piece_gnt_valid(grant_valid),
+      .piece_gnt_ready(grant_ready),
+      .piece_gnt_ns(grant_ns),
+      .piece_gnt_free(grant_free),
       .free_ns(free_ns),
       .drop_valid(drop_valid),
       .drop_ready(drop_ready),
