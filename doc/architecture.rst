@@ -151,10 +151,10 @@ issue. It sends a piece request for each piece, in command order, and may have a
 most two requests of a namespace that are not yet granted. The rate limiter
 answers with grants that name only a namespace. On a grant the splitter gives the
 oldest requested piece of that namespace a tag and issues it, so the pieces of a
-namespace are admitted in command order. The tracker takes grants through a skid
-buffer, so its grant ready comes from a register and a grant reaches the splitter
-in the cycle after its handshake. When a piece finishes, the tracker returns its
-bytes to the window.
+namespace are admitted in command order. A grant that the splitter can't take at
+once is held in a register at the tracker's edge, and the tracker's grant ready is
+low while that register is full, so the ready comes from a register. When a piece
+finishes, the tracker returns its bytes to the window.
 
 .. list-table:: Piece request (``piece_req_t``)
    :header-rows: 1

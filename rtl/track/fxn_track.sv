@@ -209,6 +209,9 @@ module fxn_track
   logic grant_ready;
   ns_t grant_ns;
   logic grant_free;
+  logic grant_held;
+  ns_t grant_held_ns;
+  logic grant_held_free;
 
   piece_t piece_out;
   piece_t space_piece_out;
@@ -284,21 +287,27 @@ module fxn_track
       .out_data(adm)
   );
 
-  // Take piece grants through a skid buffer. The splitter's grant ready runs through its whole
-  // step decision, and as an output it missed setup at the slow corner by about 200 ps after
-  // clock tree synthesis in the unit's layout.
-  fxn_lib_skid #(
-      .T(logic [$bits(ns_t):0])
-  ) u_grant_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(piece_gnt_valid),
-      .in_ready(piece_gnt_ready),
-      .in_data({piece_gnt_ns, piece_gnt_free}),
-      .out_valid(grant_valid),
-      .out_ready(grant_ready),
-      .out_data({grant_ns, grant_free})
-  );
+  // Hold a piece grant that the splitter refuses, so that the grant ready comes from a register.
+  // The splitter's own ready missed setup at the slow corner by about 200 ps as an output, and a
+  // skid buffer's extra cycle on every grant took 512-byte sequential Reads below their target.
+  assign piece_gnt_ready = !grant_held;
+  assign grant_valid = grant_held || piece_gnt_valid;
+  assign grant_ns = grant_held ? grant_held_ns : piece_gnt_ns;
+  assign grant_free = grant_held ? grant_held_free : piece_gnt_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_held <= 1'b0;
+      grant_held_ns <= '0;
+      grant_held_free <= 1'b0;
+    end else if (grant_held) begin
+      grant_held <= !grant_ready;
+    end else if (piece_gnt_valid && !grant_ready) begin
+      grant_held <= 1'b1;
+      grant_held_ns <= piece_gnt_ns;
+      grant_held_free <= piece_gnt_free;
+    end
+  end
 
   fxn_track_table #(
       .NUM_SLOT(CFG.num_slot)
