@@ -89,8 +89,8 @@ is repaired with 10 ps to spare, because the extracted wires of the final layout
 left register loops about 5 ps short of the estimate made during repair. The
 input delays are given against the clock at its port, while the flops see it
 after the clock tree, so paths from inputs need delay added for hold. The
-layout of ``fxn_hif`` inserted 13,098 hold buffers, 5,745 port buffers and 2,216
-tie cells, and removed others, which took it from 35,903 cells to 54,930.
+layout of ``fxn_hif`` inserted 13,624 hold buffers, 5,745 port buffers and 2,216
+tie cells, and removed others, which took it from 35,701 cells to 55,278.
 
 RAM macro placement
 -------------------
@@ -129,6 +129,17 @@ of 33,367 cells.
      - 674
    * - Track 16 nm outside the pin centre (``syn/macro_snap.tcl``)
      - 0
+
+Two more measures keep other shapes off the pin edges. Every macro has M5 supply
+straps of its own, 2 um inside its side edges, and the core straps keep 2 um
+clear of its sides (``syn/pdn.tcl``), because a core strap that falls on or
+beside the pin edge takes the M5 tracks that reach the M4 pins. After the
+alignment, ``syn/macro_snap.tcl`` also blocks M5 over the outer track and the
+next one inward, so that every pin is entered on its own M4 track from outside
+the macro. The pins lie on the M4 tracks at a pitch of three tracks, but on M5
+they all share the outer track, where the via landings of neighbouring pins
+ended within end-of-line spacing of each other. A macro whose pins are off the
+M4 tracks keeps M5 open, with a warning in the floorplan log.
 
 Netlist simulation
 ------------------
@@ -181,27 +192,27 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
      - Equivalence
      - Time
    * - ``fxn_hif``
-     - 35,903
-     - 54,930
+     - 35,701
+     - 55,278
      - 0
      - 0
-     - 180.8
+     - 408.3
      - 54.2
-     - 539.4
-     - 13.2
+     - 657.6
+     - 13.4
      - proved
-     - 257 s
+     - 106 s
    * - ``fxn_decode``
-     - 26,010
-     - 38,717
+     - 26,063
+     - 39,932
      - 0
      - 0
-     - 189.2
-     - 48.6
-     - 550.9
-     - 10.0
+     - 145.9
+     - 49.3
+     - 536.0
+     - 10.9
      - proved
-     - 325 s
+     - 465 s
    * - ``fxn_pi``
      - 20,842
      - 29,393
@@ -212,7 +223,7 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
      - 675.1
      - 12.0
      - proved
-     - 257 s
+     - 428 s
    * - ``fxn_rate``
      - 88,479
      - 105,443
@@ -226,37 +237,37 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
      - 1,087 s
    * - ``fxn_qctx``
      - 33,367
-     - 46,150
+     - 45,859
      - 0
      - 0
-     - 256.1
-     - 42.8
+     - 247.7
+     - 45.3
      - 661.3
-     - 14.2
+     - 14.3
      - proved
-     - 225 s
+     - 377 s
    * - ``fxn_fetch``
-     - 62,036
-     - 81,017
+     - 61,373
+     - 79,824
      - 0
-     - 3
-     - 13.7
-     - 52.9
-     - 825.3
-     - 8.8
+     - 0
+     - 47.9
+     - 54.9
+     - 839.0
+     - 10.0
      - proved
-     - 318 s
+     - 458 s
    * - ``fxn_walk``
      - 88,811
-     - not reached
-     - not reached
-     - 27
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not run
-     - 635 s
+     - 139,071
+     - 0
+     - 0
+     - 209.3
+     - 20.6
+     - 915.2
+     - 4.4
+     - proved
+     - 737 s
    * - ``fxn_cpl``
      - 68,014
      - 104,616
@@ -268,10 +279,22 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
      - 15.4
      - proved
      - 319 s
+   * - ``fxn_track``
+     - 107,529
+     - 152,548
+     - 0
+     - 0
+     - 22.0
+     - 19.3
+     - 493.6
+     - 2.7
+     - proved
+     - 554 s
 
-The times are wall times on the shared 8-core machine at a load average of 25 to
-60, with ``JOBS=3``. ``fxn_rate``, the largest unit that routes, meets setup at
-the slow corner with 20.2 ps to spare.
+The times are wall times on the shared 8-core machine at a load average of 6 to
+60, with ``JOBS=3``. ``fxn_track``, the largest unit laid out, meets setup at the
+slow corner with 22.0 ps to spare, on a path from the input ``copy_go`` into the
+splitter, and ``fxn_rate`` with 20.2 ps.
 
 ``fxn_cpl`` routes clean with the aligned macros (it had 2,012 violations before,
 in a run with 2 um halos), but misses setup at the slow corner by 26.5 ps. Its
@@ -283,26 +306,31 @@ reaches those flops by a short path as well, and its minimum input delay of
 40 ps is checked against a clock that arrives 303 ps later at the flops than at
 the port. The router is not the cause.
 
-``fxn_fetch`` had 1,477 violations before the alignment and has 3 with it. All
-three are one end-of-line fault on M5 between the access vias of two
-neighbouring pins (``rdata_out[10]`` and ``rdata_out[11]``) of one macro, which
-the router could not clear in 18 rounds. A second routing call on the routed
-wires left the same 3 after 20 more rounds. The unit meets both corners and is proved
-equal to its RTL, but fails the unit check on those violations.
+``fxn_track`` first stopped at the clock tree with its output ``piece_gnt_ready``
+199.58 ps short at the slow corner. The ready ran from the splitter's select
+register through its whole step decision, and that register's clock arrives about
+550 ps after the clock at the port, from which the output delay of 650 ps is
+counted. A grant that the splitter refuses is now held in a register at the
+unit's edge, and the ready is low only while that register is full. A skid buffer
+in the same place also met the clock (65.5 ps of setup slack at the slow corner),
+but its cycle on every grant took 128 KiB sequential Reads of 512-byte blocks
+(``make test TEST=perf_seq_512``) from 95.10% to 89.52% of the host port, below
+their target of 90%. With the holding register they are back at 95.10%.
 
-``fxn_walk``, with 56 macros, had 6,444 violations before the alignment and has
-27 with it, all within 1 um of a macro. In 21 of them the other
-shape belongs to a macro or to a supply net. The flow stops at the extraction of the final report,
-which refuses a layout with faults, so the unit has no slack figures and no
-equivalence check. Before the alignment was found, other changes were
-tried on ``fxn_qctx`` and did not help. Two reruns of the router alone on the
+``fxn_fetch`` and ``fxn_walk`` kept 3 and 27 violations at their macros with the
+alignment alone (1,477 and 6,444 before it), and the flow stopped ``fxn_walk``
+before its slack figures. With the macros' own straps and M5 blocked over their
+pins, both route clean, meet both corners and are proved equal to their RTL.
+
+Before the alignment was found, other changes were tried on ``fxn_qctx`` and did
+not help. Two reruns of the router alone on the
 same global routes, one with vias kept inside pins from M4 up
 (``VIA_IN_PIN_MIN_LAYER = M4``) and one with wires allowed off the tracks, left
 1,528 and 1,538 violations. Whole layouts at 25% and 15% core utilization
 instead of 40% left 625 and 845.
 
-The units ``fxn_regs``, ``fxn_media``, ``fxn_cvs``, ``fxn_track`` and
-``fxn_dmov`` have not been laid out. Each of them holds RAMs of the
+The units ``fxn_regs``, ``fxn_media``, ``fxn_cvs`` and ``fxn_dmov`` have not
+been laid out. Each of them holds RAMs of the
 ``fxn_lib_ram_1r1w`` wrapper, which maps to ``fakeregfile_128x64``. ``fxn_dmov`` alone is
 some 350,000 cells. The wires between units are not laid out at all, so paths
 that cross units are timed only by the whole-design synthesis estimate.

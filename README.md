@@ -194,14 +194,15 @@ the lists as they are.
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 90,025 cells, 18,564 registers, 2,222 ps met with 20 ps to spare by the synthesis estimate, with the free admission of stopped commands | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
 | Full design synthesis at the slow corner | 450 MHz | 1,254,737 cells, 276,833 registers, 2,222 ps met with 13 ps to spare by the synthesis estimate, measured before the Copy engine's event stage fix | `make synth` |
-| `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 180.8 and 539.4 ps, hold 54.2 and 13.2 ps, none, none, proved (54,930 cells routed) | `make pnr UNIT=fxn_hif JOBS=3` |
-| `fxn_decode` laid out, the same figures | the same | setup 189.2 and 550.9 ps, hold 48.6 and 10.0 ps, none, none, proved (38,717 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
+| `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 408.3 and 657.6 ps, hold 54.2 and 13.4 ps, none, none, proved (55,278 cells routed) | `make pnr UNIT=fxn_hif JOBS=3` |
+| `fxn_decode` laid out, the same figures | the same | setup 145.9 and 536.0 ps, hold 49.3 and 10.9 ps, none, none, proved (39,932 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
 | `fxn_pi` laid out, the same figures | the same | setup 446.5 and 675.1 ps, hold 50.5 and 12.0 ps, none, none, proved (29,393 cells routed) | `make pnr UNIT=fxn_pi JOBS=3` |
 | `fxn_rate` laid out, the same figures | the same | setup 20.2 and 831.6 ps, hold 50.4 and 11.1 ps, none, none, proved (105,443 cells routed), before the free admission of stopped commands, and not laid out since | `make pnr UNIT=fxn_rate JOBS=3` |
-| `fxn_qctx` laid out, the same figures | the same | setup 256.1 and 661.3 ps, hold 42.8 and 14.2 ps, none, none, proved (46,150 cells routed, with the RAM macros aligned to the tracks) | `make pnr UNIT=fxn_qctx JOBS=3` |
+| `fxn_qctx` laid out, the same figures | the same | setup 247.7 and 661.3 ps, hold 45.3 and 14.3 ps, none, none, proved (45,859 cells routed) | `make pnr UNIT=fxn_qctx JOBS=3` |
 | `fxn_cpl` laid out, the same figures | the same | setup -26.5 and 591.3 ps, hold 21.9 and 15.4 ps, none, none, proved (104,616 cells routed). Setup fails at the slow corner on paths from the input `msix_function_mask` that carry hold buffers (known issue 10) | `make pnr UNIT=fxn_cpl JOBS=3` |
-| `fxn_fetch` laid out, the same figures | the same | setup 13.7 and 825.3 ps, hold 52.9 and 8.8 ps, none, 3 (one M5 end-of-line fault between two macro pin vias), proved (81,017 cells routed) | `make pnr UNIT=fxn_fetch JOBS=3` |
-| `fxn_walk` laid out, router violations | none | 27, all within 1 um of its 56 RAM macros (6,444 before the macros were aligned to the tracks), so the flow stops before timing and equivalence (known issue 10) | `make pnr UNIT=fxn_walk JOBS=3` |
+| `fxn_fetch` laid out, the same figures | the same | setup 47.9 and 839.0 ps, hold 54.9 and 10.0 ps, none, none, proved (79,824 cells routed) | `make pnr UNIT=fxn_fetch JOBS=3` |
+| `fxn_walk` laid out, the same figures | the same | setup 209.3 and 915.2 ps, hold 20.6 and 4.4 ps, none, none, proved (139,071 cells routed) | `make pnr UNIT=fxn_walk JOBS=3` |
+| `fxn_track` laid out, the same figures | the same | setup 22.0 and 493.6 ps, hold 19.3 and 2.7 ps, none, none, proved (152,548 cells routed), with a refused piece grant held in a register at the unit's edge | `make pnr UNIT=fxn_track JOBS=3` |
 | Whole-block netlist from unknown state, control outputs unknown in the 16 cycles after reset | none | none of 19 (17 of 32 payload outputs hold unknown bits while their valids are low) | `make gate-reset` |
 | `smoke` on the whole block's synthesized netlist | passes | passes, in 155 s | `make gate-test TEST=smoke` |
 
@@ -320,21 +321,24 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    32-bit register, which the Sharing section of the interface specification does
    not mention. At which limits the clamp applies was not derived, and no test
    reaches it.
-10. `make pnr` has been run on eight units (see `doc/implementation.rst`).
-    `fxn_hif`, `fxn_decode`, `fxn_pi`, `fxn_rate` and `fxn_qctx` route with every
-    net wired, no router violation and no negative setup or hold slack at either
-    corner, and are proved equal to their RTL. The router left violations at the
-    pin edges of the `fakeregfile_128x64` RAM macros wherever a track of the layer
-    above crossed a pin or the gap behind it, so the macros are now moved onto a fixed offset to the
-    tracks after placement (`syn/macro_snap.tcl`), which took `fxn_qctx` from
-    1,528 violations to none. `fxn_cpl` now routes clean and is proved equal to
-    its RTL, but misses setup at the slow corner by 26.5 ps on paths from the input
-    `msix_function_mask`, on which hold repair placed ten buffers. `fxn_fetch` meets both corners and is
-    proved equal to its RTL, but keeps 3 router violations (one end-of-line fault
-    on M5 between the vias of two neighbouring macro pins). `fxn_walk` keeps 27
-    violations near its 56 macros (6,444 before the alignment), so the flow stops
-    before its slack figures and equivalence check. `fxn_regs`, `fxn_media`, `fxn_cvs`, `fxn_track` and
-    `fxn_dmov`, which hold the same macros, have not been laid out, and the wires
+10. `make pnr` has been run on nine units (see `doc/implementation.rst`). `fxn_hif`,
+    `fxn_decode`, `fxn_pi`, `fxn_rate`, `fxn_qctx`, `fxn_fetch`, `fxn_walk` and
+    `fxn_track` route with every net wired, no router violation and no negative
+    setup or hold slack at either corner, and are proved equal to their RTL. The
+    router left violations at the pin edges of the `fakeregfile_128x64` RAM macros
+    wherever a track of the layer above crossed a pin or the gap behind it, so the
+    macros are now moved onto a fixed offset to the tracks after placement
+    (`syn/macro_snap.tcl`), which took `fxn_qctx` from 1,528 violations to none.
+    `fxn_fetch` and `fxn_walk`, which kept 3 and 27 violations at their macros with
+    the alignment alone, route clean since the macros have supply straps of their
+    own (`syn/pdn.tcl`) and M5 is blocked over their edge pins. `fxn_cpl` now routes
+    clean and is proved equal to its RTL, but misses setup at the slow corner by
+    26.5 ps on paths from the input `msix_function_mask`, on which hold repair
+    placed ten buffers. `fxn_track` meets the clock because a refused piece grant is
+    held in a register at its edge. With its grant ready straight from the splitter,
+    it missed setup at the slow corner by 199.58 ps after clock tree synthesis, and
+    it now keeps 22.0 ps. `fxn_regs`, `fxn_media`, `fxn_cvs` and `fxn_dmov`, which
+    hold the same macros, have not been laid out, and the wires
     between units are not laid out at all. The whole block's netlist leaves reset
     with every control output known and passes `smoke`, but no other test has been
     run on it. The wide FIFOs of the data path have been reviewed. Those that only
