@@ -200,15 +200,16 @@ the lists as they are.
 | Buffer credit stage (`fxn_dmov_credit`) synthesis alone at the slow corner | 450 MHz | 19,725 cells, 2,820 registers, 2,222 ps met with 17 ps to spare by the synthesis estimate, with the landing counts and a cap of 384 (19,880 cells and 12 ps with a cap of 192, and 12,712 cells, 1,897 registers and 8 ps before the counts). The latest path runs from `copy_room` to `pick_need` in all three | `make synth TOP=fxn_dmov_credit` |
 | Host-in (`fxn_dmov_hin` with its tenant read queues and packing stage) synthesis alone at the slow corner | 450 MHz | 106,303 cells, 23,239 registers, 2,222 ps met with 35 ps to spare by the synthesis estimate, with 512 landing slots and their tables in RAM (214,824 cells, 43,166 registers and 30 ps with 256 slots in registers, see known issue 38) | `make synth TOP=fxn_dmov_hin` |
 | Full design synthesis at the slow corner | 450 MHz | 1,281,202 cells, 267,232 registers, 2,222 ps met with 35 ps to spare by the synthesis estimate (1,355,340 cells and 283,457 registers before the MSI-X table and the completion unit's write counters moved into RAM) | `make synth` |
-| `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 180.8 and 539.4 ps, hold 54.2 and 13.2 ps, none, none, proved (54,930 cells routed) | `make pnr UNIT=fxn_hif JOBS=3` |
-| `fxn_decode` laid out, the same figures | the same | setup 189.2 and 550.9 ps, hold 48.6 and 10.0 ps, none, none, proved (38,717 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
+| `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 408.3 and 657.6 ps, hold 54.2 and 13.4 ps, none, none, proved (55,278 cells routed) | `make pnr UNIT=fxn_hif JOBS=3` |
+| `fxn_decode` laid out, the same figures | the same | setup 145.9 and 536.0 ps, hold 49.3 and 10.9 ps, none, none, proved (39,932 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
 | `fxn_pi` laid out, the same figures | the same | setup 446.5 and 675.1 ps, hold 50.5 and 12.0 ps, none, none, proved (29,393 cells routed) | `make pnr UNIT=fxn_pi JOBS=3` |
 | `fxn_rate` laid out, the same figures | the same | setup 20.2 and 831.6 ps, hold 50.4 and 11.1 ps, none, none, proved (105,443 cells routed), before the free admission of stopped commands, and not laid out since | `make pnr UNIT=fxn_rate JOBS=3` |
-| `fxn_qctx` laid out, the same figures | the same | setup 256.1 and 661.3 ps, hold 42.8 and 14.2 ps, none, none, proved (46,150 cells routed, with the RAM macros aligned to the tracks) | `make pnr UNIT=fxn_qctx JOBS=3` |
+| `fxn_qctx` laid out, the same figures | the same | setup 247.7 and 661.3 ps, hold 45.3 and 14.3 ps, none, none, proved (45,859 cells routed) | `make pnr UNIT=fxn_qctx JOBS=3` |
 | `fxn_cpl` laid out, the same figures | the same | setup 32.8 and 706.7 ps, hold 29.4 and 13.7 ps, none, none, proved (77,495 cells routed, with the write counters in RAM and the MSI-X masks and coalescing tick registered at the unit's edge) | `make pnr UNIT=fxn_cpl JOBS=3` |
 | `fxn_regs` laid out, the same figures | the same | setup 170.6 and 545.3 ps, hold 28.6 and 10.4 ps, none, none, proved (133,011 cells routed, with the MSI-X table on four RAM macros) | `make pnr UNIT=fxn_regs JOBS=3` |
-| `fxn_fetch` laid out, the same figures | the same | setup 13.7 and 825.3 ps, hold 52.9 and 8.8 ps, none, 3 (one M5 end-of-line fault between two macro pin vias), proved (81,017 cells routed) | `make pnr UNIT=fxn_fetch JOBS=3` |
-| `fxn_walk` laid out, router violations | none | 27, all within 1 um of its 56 RAM macros (6,444 before the macros were aligned to the tracks), so the flow stops before timing and equivalence (known issue 10) | `make pnr UNIT=fxn_walk JOBS=3` |
+| `fxn_fetch` laid out, the same figures | the same | setup 47.9 and 839.0 ps, hold 54.9 and 10.0 ps, none, none, proved (79,824 cells routed) | `make pnr UNIT=fxn_fetch JOBS=3` |
+| `fxn_walk` laid out, the same figures | the same | setup 209.3 and 915.2 ps, hold 20.6 and 4.4 ps, none, none, proved (139,071 cells routed) | `make pnr UNIT=fxn_walk JOBS=3` |
+| `fxn_track` laid out, the same figures | the same | setup 22.0 and 493.6 ps, hold 19.3 and 2.7 ps, none, none, proved (152,548 cells routed), with a refused piece grant held in a register at the unit's edge | `make pnr UNIT=fxn_track JOBS=3` |
 | Whole-block netlist from unknown state, control outputs unknown in the 16 cycles after reset | none | none of 19 (17 of 32 payload outputs hold unknown bits while their valids are low) | `make gate-reset` |
 | `smoke` on the whole block's synthesized netlist | passes | passes, in 155 s, and in 95 s with the MSI-X table and write counters in RAM | `make gate-test TEST=smoke` |
 
@@ -334,21 +335,19 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    32-bit register, which the Sharing section of the interface specification does
    not mention. At which limits the clamp applies was not derived, and no test
    reaches it.
-10. `make pnr` has been run on nine units (see `doc/implementation.rst`).
-    `fxn_hif`, `fxn_decode`, `fxn_pi`, `fxn_rate`, `fxn_qctx`, `fxn_regs` and `fxn_cpl` route with every
+10. `make pnr` takes the block one unit at a time (see `doc/implementation.rst`).
+    `fxn_hif`, `fxn_decode`, `fxn_pi`, `fxn_rate`, `fxn_qctx`, `fxn_fetch`,
+    `fxn_walk`, `fxn_track`, `fxn_cpl`, `fxn_regs` and `fxn_media` route with every
     net wired, no router violation and no negative setup or hold slack at either
-    corner, and are proved equal to their RTL. The router left violations at the
-    pin edges of the `fakeregfile_128x64` RAM macros wherever a track of the layer
-    above crossed a pin or the gap behind it, so the macros are now moved onto a fixed offset to the
-    tracks after placement (`syn/macro_snap.tcl`), which took `fxn_qctx` from
-    1,528 violations to none. `fxn_cpl` meets setup at the slow corner with
-    32.8 ps to spare, with its write counters in RAM and its MSI-X masks and
-    coalescing tick registered at its edge. `fxn_fetch` meets both corners and is
-    proved equal to its RTL, but keeps 3 router violations (one end-of-line fault
-    on M5 between the vias of two neighbouring macro pins). `fxn_walk` keeps 27
-    violations near its 56 macros (6,444 before the alignment), so the flow stops
-    before its slack figures and equivalence check. `fxn_media`, `fxn_cvs`, `fxn_track` and
-    `fxn_dmov`, which hold the same macros, have not been laid out, and the wires
+    corner, and are proved equal to their RTL. The RAM macros are moved onto a
+    fixed offset to the routing tracks after placement (`syn/macro_snap.tcl`), get
+    supply straps of their own (`syn/pdn.tcl`), and M5 is blocked over their edge
+    pins, without which the router left violations at the pin edges of the
+    `fakeregfile_128x64` macros. `fxn_track` meets the clock because a refused
+    piece grant is held in a register at its edge. With its grant ready straight
+    from the splitter, it missed setup at the slow corner by 199.58 ps after clock
+    tree synthesis. `fxn_cvs` and `fxn_dmov` are listed below with their own
+    results, and the wires
     between units are not laid out at all. The whole block's netlist leaves reset
     with every control output known and passes `smoke`, but no other test has been
     run on it. The wide FIFOs of the data path have been reviewed. Those that only
