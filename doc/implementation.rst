@@ -214,16 +214,16 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
      - proved
      - 257 s
    * - ``fxn_rate``
-     - 88,479
-     - 105,443
+     - 91,806
+     - 112,024
      - 0
      - 0
-     - 20.2
-     - 50.4
-     - 831.6
-     - 11.1
+     - 36.1
+     - 53.7
+     - 838.2
+     - 13.6
      - proved
-     - 1,087 s
+     - 983 s
    * - ``fxn_qctx``
      - 33,367
      - 46,150
@@ -271,7 +271,8 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
 
 The times are wall times on the shared 8-core machine at a load average of 25 to
 60, with ``JOBS=3``. ``fxn_rate``, the largest unit that routes, meets setup at
-the slow corner with 20.2 ps to spare.
+the slow corner with 36.1 ps to spare, with the admission window size registered
+where it enters the unit.
 
 ``fxn_cpl`` routes clean with the aligned macros (it had 2,012 violations before,
 in a run with 2 um halos), but misses setup at the slow corner by 26.5 ps. Its
