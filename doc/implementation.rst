@@ -258,31 +258,29 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
      - not run
      - 635 s
    * - ``fxn_cpl``
-     - 68,014
-     - 104,616
+     - 68,292
+     - 107,013
      - 0
      - 0
-     - -26.5
-     - 21.9
-     - 591.3
-     - 15.4
+     - 49.5
+     - 44.8
+     - 657.2
+     - 16.8
      - proved
-     - 319 s
+     - 658 s
 
 The times are wall times on the shared 8-core machine at a load average of 25 to
 60, with ``JOBS=3``. ``fxn_rate``, the largest unit that routes, meets setup at
 the slow corner with 36.1 ps to spare, with the admission window size registered
 where it enters the unit.
 
-``fxn_cpl`` routes clean with the aligned macros (it had 2,012 violations before,
-in a run with 2 um halos), but misses setup at the slow corner by 26.5 ps. Its
-three failing paths run from the input ``msix_function_mask``, which arrives
-650 ps into the cycle, through about 40 cells to the ``owed`` flags of
-``u_msix``. Ten of the cells on the worst path are hold buffers (about 400 ps),
-eight of them just ahead of the flop. They were added because the same input
-reaches those flops by a short path as well, and its minimum input delay of
-40 ps is checked against a clock that arrives 303 ps later at the flops than at
-the port. The router is not the cause.
+``fxn_cpl`` routes clean with the aligned macros and meets setup at the slow
+corner with 49.5 ps to spare. The MSI-X masks and the coalescing tick period are
+registered where they enter the unit. Each of them fans out to all 129 vectors,
+and the same input also reaches the vector flops by a short path, so hold repair
+placed chains of buffers on it that lengthened its long paths past the clock. The
+layout's hold repair inserted 17,084 buffers after the clock tree and 11,170 after
+global routing.
 
 ``fxn_fetch`` had 1,477 violations before the alignment and has 3 with it. All
 three are one end-of-line fault on M5 between the access vias of two

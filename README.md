@@ -199,7 +199,7 @@ the lists as they are.
 | `fxn_pi` laid out, the same figures | the same | setup 446.5 and 675.1 ps, hold 50.5 and 12.0 ps, none, none, proved (29,393 cells routed) | `make pnr UNIT=fxn_pi JOBS=3` |
 | `fxn_rate` laid out, the same figures | the same | setup 36.1 and 838.2 ps, hold 53.7 and 13.6 ps, none, none, proved (112,024 cells routed) | `make pnr UNIT=fxn_rate JOBS=3` |
 | `fxn_qctx` laid out, the same figures | the same | setup 256.1 and 661.3 ps, hold 42.8 and 14.2 ps, none, none, proved (46,150 cells routed, with the RAM macros aligned to the tracks) | `make pnr UNIT=fxn_qctx JOBS=3` |
-| `fxn_cpl` laid out, the same figures | the same | setup -26.5 and 591.3 ps, hold 21.9 and 15.4 ps, none, none, proved (104,616 cells routed). Setup fails at the slow corner on paths from the input `msix_function_mask` that carry hold buffers (known issue 10) | `make pnr UNIT=fxn_cpl JOBS=3` |
+| `fxn_cpl` laid out, the same figures | the same | setup 49.5 and 657.2 ps, hold 44.8 and 16.8 ps, none, none, proved (107,013 cells routed, with the MSI-X masks and the coalescing tick registered at the unit's edge) | `make pnr UNIT=fxn_cpl JOBS=3` |
 | `fxn_fetch` laid out, the same figures | the same | setup 13.7 and 825.3 ps, hold 52.9 and 8.8 ps, none, 3 (one M5 end-of-line fault between two macro pin vias), proved (81,017 cells routed) | `make pnr UNIT=fxn_fetch JOBS=3` |
 | `fxn_walk` laid out, router violations | none | 27, all within 1 um of its 56 RAM macros (6,444 before the macros were aligned to the tracks), so the flow stops before timing and equivalence (known issue 10) | `make pnr UNIT=fxn_walk JOBS=3` |
 | Whole-block netlist from unknown state, control outputs unknown in the 16 cycles after reset | none | none of 19 (17 of 32 payload outputs hold unknown bits while their valids are low) | `make gate-reset` |
@@ -321,15 +321,15 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    not mention. At which limits the clamp applies was not derived, and no test
    reaches it.
 10. `make pnr` has been run on eight units (see `doc/implementation.rst`).
-    `fxn_hif`, `fxn_decode`, `fxn_pi`, `fxn_rate` and `fxn_qctx` route with every
+    `fxn_hif`, `fxn_decode`, `fxn_pi`, `fxn_rate`, `fxn_qctx` and `fxn_cpl` route with every
     net wired, no router violation and no negative setup or hold slack at either
     corner, and are proved equal to their RTL. The router left violations at the
     pin edges of the `fakeregfile_128x64` RAM macros wherever a track of the layer
     above crossed a pin or the gap behind it, so the macros are now moved onto a fixed offset to the
     tracks after placement (`syn/macro_snap.tcl`), which took `fxn_qctx` from
-    1,528 violations to none. `fxn_cpl` now routes clean and is proved equal to
-    its RTL, but misses setup at the slow corner by 26.5 ps on paths from the input
-    `msix_function_mask`, on which hold repair placed ten buffers. `fxn_fetch` meets both corners and is
+    1,528 violations to none. `fxn_cpl` meets setup at the slow corner with
+    49.5 ps to spare now that its MSI-X masks and coalescing tick are registered at
+    its edge. `fxn_fetch` meets both corners and is
     proved equal to its RTL, but keeps 3 router violations (one end-of-line fault
     on M5 between the vias of two neighbouring macro pins). `fxn_walk` keeps 27
     violations near its 56 macros (6,444 before the alignment), so the flow stops
