@@ -268,6 +268,17 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
      - 16.8
      - proved
      - 658 s
+   * - ``fxn_media``
+     - 75,703
+     - 123,099
+     - 0
+     - 0
+     - 227.4
+     - 17.0
+     - 955.8
+     - 7.6
+     - proved
+     - 610 s
 
 The times are wall times on the shared 8-core machine at a load average of 25 to
 60, with ``JOBS=3``. ``fxn_rate``, the largest unit that routes, meets setup at
@@ -300,7 +311,10 @@ same global routes, one with vias kept inside pins from M4 up
 1,528 and 1,538 violations. Whole layouts at 25% and 15% core utilization
 instead of 40% left 625 and 845.
 
-The units ``fxn_regs``, ``fxn_media``, ``fxn_cvs``, ``fxn_track`` and
+``fxn_media``, with 44 macros, routes clean with the aligned macros and the M5
+blocks over their pins, and meets both corners.
+
+The units ``fxn_regs``, ``fxn_cvs``, ``fxn_track`` and
 ``fxn_dmov`` have not been laid out. Each of them holds RAMs of the
 ``fxn_lib_ram_1r1w`` wrapper, which maps to ``fakeregfile_128x64``. ``fxn_dmov`` alone is
 some 350,000 cells. The wires between units are not laid out at all, so paths
