@@ -85,11 +85,15 @@ density of 0.60, both corners (``CORNERS = WC BC``) with the RAM macros in each,
 and a 10 um halo around macros, which keeps them about 10 um apart. Unit pins are
 placed on every track of M4 and M6 (horizontal) and M5 and M7 (vertical), because
 a unit carries up to several thousand port bits on a die sized by its cells. Hold
-is repaired with 10 ps to spare, because the extracted wires of the final layout
-left register loops about 5 ps short of the estimate made during repair. The
-input delays are given against the clock at its port, while the flops see it
-after the clock tree, so paths from inputs need delay added for hold. The
-layout of ``fxn_hif`` inserted 13,098 hold buffers, 5,745 port buffers and 2,216
+is repaired with 20 ps to spare, because the extracted wires of the final layout
+leave hold slack short of the estimate made during repair. With 10 ps to spare,
+the register copies from stage ``s3`` to ``s3d`` of the source walk of
+``fxn_cvs`` ended 0.9 ps short at the fast corner, where the estimate after global
+routing had given them 11.4 ps. The two flops of each copy hang on branches of
+the clock tree that part near its root, and the final wires took the skew between
+them from 9 to 19 ps. The input delays are given against the clock at its port,
+while the flops see it after the clock tree, so paths from inputs need delay
+added for hold. The layout of ``fxn_hif`` inserted 13,098 hold buffers, 5,745 port buffers and 2,216
 tie cells, and removed others, which took it from 35,903 cells to 54,930.
 
 RAM macro placement

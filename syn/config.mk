@@ -46,9 +46,11 @@ export POST_MACRO_PLACE_TCL = $(FXN_ROOT)/syn/macro_snap.tcl
 export PDN_TCL = $(FXN_ROOT)/syn/pdn.tcl
 export TNS_END_PERCENT = 100
 
-# Repair hold with 10 ps to spare, because the extracted wires of the final
-# layout left register loops about 5 ps short at the fast corner
-export HOLD_SLACK_MARGIN = 10
+# Repair hold with 20 ps to spare. The extracted wires of the final layout left
+# register loops about 5 ps short of the repair's estimate at the fast corner, and
+# register copies in fxn_cvs 12 ps short, where the two flops hang on branches of
+# the clock tree that part near its root
+export HOLD_SLACK_MARGIN = 20
 
 # Keep 20 ps of setup slack in repair, including hold repair, because the final
 # wires left an input path of fxn_cpl 5 ps short of the estimate made there
