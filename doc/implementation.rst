@@ -283,6 +283,17 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
      - 7.6
      - proved
      - 610 s
+   * - ``fxn_cvs``
+     - 54,261
+     - 101,424
+     - 0
+     - 0
+     - 5.1
+     - 29.1
+     - 521.9
+     - 5.4
+     - proved
+     - 908 s
 
 The times are wall times on the shared 8-core machine at a load average of 25 to
 60, with ``JOBS=3``. ``fxn_rate``, the largest unit that routes, meets setup at
@@ -318,7 +329,15 @@ instead of 40% left 625 and 845.
 ``fxn_media``, with 44 macros, routes clean with the aligned macros and the M5
 blocks over their pins, and meets both corners.
 
-The units ``fxn_regs``, ``fxn_cvs``, ``fxn_track`` and
+``fxn_cvs``, with 60 macros, also routes clean. Its first layout, with hold
+repaired to 10 ps, met setup with 25.4 ps to spare but missed hold at the fast
+corner by 0.9 ps (see the hold margin above). With 20 ps it passes, but setup at
+the slow corner keeps only 5.1 ps, on a path from the namespace settings input
+``ns_cfg`` to the ``s3d_edge`` flops of the source walk, and the worst hold slack
+at the fast corner is 5.4 ps, at the write data pins of one of the source walk's
+context RAM macros.
+
+The units ``fxn_regs``, ``fxn_track`` and
 ``fxn_dmov`` have not been laid out. Each of them holds RAMs of the
 ``fxn_lib_ram_1r1w`` wrapper, which maps to ``fakeregfile_128x64``. ``fxn_dmov`` alone is
 some 350,000 cells. The wires between units are not laid out at all, so paths

@@ -201,6 +201,7 @@ the lists as they are.
 | `fxn_qctx` laid out, the same figures | the same | setup 256.1 and 661.3 ps, hold 42.8 and 14.2 ps, none, none, proved (46,150 cells routed, with the RAM macros aligned to the tracks) | `make pnr UNIT=fxn_qctx JOBS=3` |
 | `fxn_cpl` laid out, the same figures | the same | setup 49.5 and 657.2 ps, hold 44.8 and 16.8 ps, none, none, proved (107,013 cells routed, with the MSI-X masks and the coalescing tick registered at the unit's edge) | `make pnr UNIT=fxn_cpl JOBS=3` |
 | `fxn_media` laid out, the same figures | the same | setup 227.4 and 955.8 ps, hold 17.0 and 7.6 ps, none, none, proved (123,099 cells routed, 44 RAM macros) | `make pnr UNIT=fxn_media JOBS=3` |
+| `fxn_cvs` laid out, the same figures | the same | setup 5.1 and 521.9 ps, hold 29.1 and 5.4 ps, none, none, proved (101,424 cells routed, 60 RAM macros, hold repaired with 20 ps to spare) | `make pnr UNIT=fxn_cvs JOBS=3` |
 | `fxn_fetch` laid out, the same figures | the same | setup 13.7 and 825.3 ps, hold 52.9 and 8.8 ps, none, 3 (one M5 end-of-line fault between two macro pin vias), proved (81,017 cells routed) | `make pnr UNIT=fxn_fetch JOBS=3` |
 | `fxn_walk` laid out, router violations | none | 27, all within 1 um of its 56 RAM macros (6,444 before the macros were aligned to the tracks), so the flow stops before timing and equivalence (known issue 10) | `make pnr UNIT=fxn_walk JOBS=3` |
 | Whole-block netlist from unknown state, control outputs unknown in the 16 cycles after reset | none | none of 19 (17 of 32 payload outputs hold unknown bits while their valids are low) | `make gate-reset` |
@@ -321,20 +322,25 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    32-bit register, which the Sharing section of the interface specification does
    not mention. At which limits the clamp applies was not derived, and no test
    reaches it.
-10. `make pnr` has been run on nine units (see `doc/implementation.rst`).
-    `fxn_hif`, `fxn_decode`, `fxn_pi`, `fxn_rate`, `fxn_qctx`, `fxn_cpl` and `fxn_media` route with every
-    net wired, no router violation and no negative setup or hold slack at either
+10. `make pnr` has been run on ten units (see `doc/implementation.rst`).
+    `fxn_hif`, `fxn_decode`, `fxn_pi`, `fxn_rate`, `fxn_qctx`, `fxn_cpl`,
+    `fxn_media` and `fxn_cvs` route with every net wired, no router violation and no negative setup or hold slack at either
     corner, and are proved equal to their RTL. The router left violations at the
     pin edges of the `fakeregfile_128x64` RAM macros wherever a track of the layer
     above crossed a pin or the gap behind it, so the macros are now moved onto a fixed offset to the
     tracks after placement (`syn/macro_snap.tcl`), which took `fxn_qctx` from
     1,528 violations to none. `fxn_cpl` meets setup at the slow corner with
     49.5 ps to spare now that its MSI-X masks and coalescing tick are registered at
-    its edge. `fxn_fetch` meets both corners and is
+    its edge. `fxn_cvs` missed hold at the fast corner by 0.9 ps with hold repaired
+    to 10 ps, because the final wires took 12 ps off the repair's estimate on
+    register copies whose flops part near the root of the clock tree, so hold is now
+    repaired with 20 ps to spare in every unit. With that margin it keeps only
+    5.1 ps of setup slack at the slow corner and 5.4 ps of hold slack at the fast
+    one. `fxn_fetch` meets both corners and is
     proved equal to its RTL, but keeps 3 router violations (one end-of-line fault
     on M5 between the vias of two neighbouring macro pins). `fxn_walk` keeps 27
     violations near its 56 macros (6,444 before the alignment), so the flow stops
-    before its slack figures and equivalence check. `fxn_regs`, `fxn_cvs`, `fxn_track` and
+    before its slack figures and equivalence check. `fxn_regs`, `fxn_track` and
     `fxn_dmov`, which hold the same macros, have not been laid out, and the wires
     between units are not laid out at all. The whole block's netlist leaves reset
     with every control output known and passes `smoke`, but no other test has been
