@@ -219,15 +219,15 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
      - 257 s
    * - ``fxn_rate``
      - 91,806
-     - 112,024
+     - 110,917
      - 0
      - 0
-     - 36.1
-     - 53.7
-     - 838.2
-     - 13.6
+     - 24.9
+     - 58.1
+     - 828.3
+     - 18.7
      - proved
-     - 983 s
+     - 712 s
    * - ``fxn_qctx``
      - 33,367
      - 46,150
@@ -297,8 +297,8 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
 
 The times are wall times on the shared 8-core machine at a load average of 25 to
 60, with ``JOBS=3``. ``fxn_rate``, the largest unit that routes, meets setup at
-the slow corner with 36.1 ps to spare, with the admission window size registered
-where it enters the unit.
+the slow corner with 24.9 ps to spare, with the admission window size registered
+where it enters the unit. It kept 36.1 ps with hold repaired to 10 ps.
 
 ``fxn_cpl`` routes clean with the aligned macros and meets setup at the slow
 corner with 49.5 ps to spare. The MSI-X masks and the coalescing tick period are

@@ -197,7 +197,7 @@ the lists as they are.
 | `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 180.8 and 539.4 ps, hold 54.2 and 13.2 ps, none, none, proved (54,930 cells routed) | `make pnr UNIT=fxn_hif JOBS=3` |
 | `fxn_decode` laid out, the same figures | the same | setup 189.2 and 550.9 ps, hold 48.6 and 10.0 ps, none, none, proved (38,717 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
 | `fxn_pi` laid out, the same figures | the same | setup 446.5 and 675.1 ps, hold 50.5 and 12.0 ps, none, none, proved (29,393 cells routed) | `make pnr UNIT=fxn_pi JOBS=3` |
-| `fxn_rate` laid out, the same figures | the same | setup 36.1 and 838.2 ps, hold 53.7 and 13.6 ps, none, none, proved (112,024 cells routed) | `make pnr UNIT=fxn_rate JOBS=3` |
+| `fxn_rate` laid out, the same figures | the same | setup 24.9 and 828.3 ps, hold 58.1 and 18.7 ps, none, none, proved (110,917 cells routed, hold repaired with 20 ps to spare) | `make pnr UNIT=fxn_rate JOBS=3` |
 | `fxn_qctx` laid out, the same figures | the same | setup 256.1 and 661.3 ps, hold 42.8 and 14.2 ps, none, none, proved (46,150 cells routed, with the RAM macros aligned to the tracks) | `make pnr UNIT=fxn_qctx JOBS=3` |
 | `fxn_cpl` laid out, the same figures | the same | setup 49.5 and 657.2 ps, hold 44.8 and 16.8 ps, none, none, proved (107,013 cells routed, with the MSI-X masks and the coalescing tick registered at the unit's edge) | `make pnr UNIT=fxn_cpl JOBS=3` |
 | `fxn_media` laid out, the same figures | the same | setup 227.4 and 955.8 ps, hold 17.0 and 7.6 ps, none, none, proved (123,099 cells routed, 44 RAM macros) | `make pnr UNIT=fxn_media JOBS=3` |
