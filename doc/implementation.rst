@@ -263,15 +263,15 @@ The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 541
      - 635 s
    * - ``fxn_cpl``
      - 68,292
-     - 107,013
+     - 107,250
      - 0
      - 0
-     - 49.5
-     - 44.8
-     - 657.2
-     - 16.8
+     - 44.6
+     - 52.6
+     - 652.3
+     - 19.8
      - proved
-     - 658 s
+     - 323 s
    * - ``fxn_media``
      - 75,703
      - 123,099
@@ -301,11 +301,11 @@ the slow corner with 24.9 ps to spare, with the admission window size registered
 where it enters the unit. It kept 36.1 ps with hold repaired to 10 ps.
 
 ``fxn_cpl`` routes clean with the aligned macros and meets setup at the slow
-corner with 49.5 ps to spare. The MSI-X masks and the coalescing tick period are
+corner with 44.6 ps to spare (49.5 ps with hold repaired to 10 ps). The MSI-X masks and the coalescing tick period are
 registered where they enter the unit. Each of them fans out to all 129 vectors,
 and the same input also reaches the vector flops by a short path, so hold repair
 placed chains of buffers on it that lengthened its long paths past the clock. The
-layout's hold repair inserted 17,084 buffers after the clock tree and 11,170 after
+layout's hold repair inserted 17,098 buffers after the clock tree and 11,215 after
 global routing.
 
 ``fxn_fetch`` had 1,477 violations before the alignment and has 3 with it. All

@@ -199,7 +199,7 @@ the lists as they are.
 | `fxn_pi` laid out, the same figures | the same | setup 446.5 and 675.1 ps, hold 50.5 and 12.0 ps, none, none, proved (29,393 cells routed) | `make pnr UNIT=fxn_pi JOBS=3` |
 | `fxn_rate` laid out, the same figures | the same | setup 24.9 and 828.3 ps, hold 58.1 and 18.7 ps, none, none, proved (110,917 cells routed, hold repaired with 20 ps to spare) | `make pnr UNIT=fxn_rate JOBS=3` |
 | `fxn_qctx` laid out, the same figures | the same | setup 256.1 and 661.3 ps, hold 42.8 and 14.2 ps, none, none, proved (46,150 cells routed, with the RAM macros aligned to the tracks) | `make pnr UNIT=fxn_qctx JOBS=3` |
-| `fxn_cpl` laid out, the same figures | the same | setup 49.5 and 657.2 ps, hold 44.8 and 16.8 ps, none, none, proved (107,013 cells routed, with the MSI-X masks and the coalescing tick registered at the unit's edge) | `make pnr UNIT=fxn_cpl JOBS=3` |
+| `fxn_cpl` laid out, the same figures | the same | setup 44.6 and 652.3 ps, hold 52.6 and 19.8 ps, none, none, proved (107,250 cells routed, with the MSI-X masks and the coalescing tick registered at the unit's edge, hold repaired with 20 ps to spare) | `make pnr UNIT=fxn_cpl JOBS=3` |
 | `fxn_media` laid out, the same figures | the same | setup 227.4 and 955.8 ps, hold 17.0 and 7.6 ps, none, none, proved (123,099 cells routed, 44 RAM macros) | `make pnr UNIT=fxn_media JOBS=3` |
 | `fxn_cvs` laid out, the same figures | the same | setup 5.1 and 521.9 ps, hold 29.1 and 5.4 ps, none, none, proved (101,424 cells routed, 60 RAM macros, hold repaired with 20 ps to spare) | `make pnr UNIT=fxn_cvs JOBS=3` |
 | `fxn_fetch` laid out, the same figures | the same | setup 13.7 and 825.3 ps, hold 52.9 and 8.8 ps, none, 3 (one M5 end-of-line fault between two macro pin vias), proved (81,017 cells routed) | `make pnr UNIT=fxn_fetch JOBS=3` |
@@ -330,7 +330,7 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     above crossed a pin or the gap behind it, so the macros are now moved onto a fixed offset to the
     tracks after placement (`syn/macro_snap.tcl`), which took `fxn_qctx` from
     1,528 violations to none. `fxn_cpl` meets setup at the slow corner with
-    49.5 ps to spare now that its MSI-X masks and coalescing tick are registered at
+    44.6 ps to spare now that its MSI-X masks and coalescing tick are registered at
     its edge. `fxn_cvs` missed hold at the fast corner by 0.9 ps with hold repaired
     to 10 ps, because the final wires took 12 ps off the repair's estimate on
     register copies whose flops part near the root of the clock tree, so hold is now
