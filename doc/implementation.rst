@@ -85,12 +85,16 @@ density of 0.60, both corners (``CORNERS = WC BC``) with the RAM macros in each,
 and a 10 um halo around macros, which keeps them about 10 um apart. Unit pins are
 placed on every track of M4 and M6 (horizontal) and M5 and M7 (vertical), because
 a unit carries up to several thousand port bits on a die sized by its cells. Hold
-is repaired with 10 ps to spare, because the extracted wires of the final layout
-left register loops about 5 ps short of the estimate made during repair. The
-input delays are given against the clock at its port, while the flops see it
-after the clock tree, so paths from inputs need delay added for hold. The
-layout of ``fxn_hif`` inserted 13,624 hold buffers, 5,745 port buffers and 2,216
-tie cells, and removed others, which took it from 35,701 cells to 55,278.
+is repaired with 20 ps to spare, because the extracted wires of the final layout
+leave hold slack short of the estimate made during repair. With 10 ps to spare,
+the register copies from stage ``s3`` to ``s3d`` of the source walk of
+``fxn_cvs`` ended 0.9 ps short at the fast corner, where the estimate after global
+routing had given them 11.4 ps. The two flops of each copy hang on branches of
+the clock tree that part near its root, and the final wires took the skew between
+them from 9 to 19 ps. The input delays are given against the clock at its port,
+while the flops see it after the clock tree, so paths from inputs need delay
+added for hold. The layout of ``fxn_hif`` inserted 13,098 hold buffers, 5,745 port buffers and 2,216
+tie cells, and removed others, which took it from 35,903 cells to 54,930.
 
 RAM macro placement
 -------------------
@@ -234,16 +238,16 @@ buffer credit stage of ``fxn_dmov`` after.
      - proved
      - 428 s
    * - ``fxn_rate``
-     - 88,479
-     - 105,443
+     - 91,806
+     - 110,917
      - 0
      - 0
-     - 20.2
-     - 50.4
-     - 831.6
-     - 11.1
+     - 24.9
+     - 58.1
+     - 828.3
+     - 18.7
      - proved
-     - 1,087 s
+     - 712 s
    * - ``fxn_qctx``
      - 33,367
      - 45,859
@@ -359,6 +363,19 @@ routes clean and meets both corners. Hold repair inserted 15,673 buffers after
 the clock tree and 5,266 after global routing.
 
 The units ``fxn_media``, ``fxn_cvs``, ``fxn_track`` and
+
+``fxn_media``, with 44 macros, routes clean with the aligned macros and the M5
+blocks over their pins, and meets both corners.
+
+``fxn_cvs``, with 60 macros, also routes clean. Its first layout, with hold
+repaired to 10 ps, met setup with 25.4 ps to spare but missed hold at the fast
+corner by 0.9 ps (see the hold margin above). With 20 ps it passes, but setup at
+the slow corner keeps only 5.1 ps, on a path from the namespace settings input
+``ns_cfg`` to the ``s3d_edge`` flops of the source walk, and the worst hold slack
+at the fast corner is 5.4 ps, at the write data pins of one of the source walk's
+context RAM macros.
+
+The units ``fxn_regs``, ``fxn_track`` and
 ``fxn_dmov`` have not been laid out. Each of them holds RAMs of the
 ``fxn_lib_ram_1r1w`` wrapper, which maps to ``fakeregfile_128x64``. ``fxn_dmov`` alone is
 some 350,000 cells. The wires between units are not laid out at all, so paths

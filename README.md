@@ -203,13 +203,13 @@ the lists as they are.
 | `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 408.3 and 657.6 ps, hold 54.2 and 13.4 ps, none, none, proved (55,278 cells routed) | `make pnr UNIT=fxn_hif JOBS=3` |
 | `fxn_decode` laid out, the same figures | the same | setup 145.9 and 536.0 ps, hold 49.3 and 10.9 ps, none, none, proved (39,932 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
 | `fxn_pi` laid out, the same figures | the same | setup 446.5 and 675.1 ps, hold 50.5 and 12.0 ps, none, none, proved (29,393 cells routed) | `make pnr UNIT=fxn_pi JOBS=3` |
-| `fxn_rate` laid out, the same figures | the same | setup 20.2 and 831.6 ps, hold 50.4 and 11.1 ps, none, none, proved (105,443 cells routed), before the free admission of stopped commands, and not laid out since | `make pnr UNIT=fxn_rate JOBS=3` |
-| `fxn_qctx` laid out, the same figures | the same | setup 247.7 and 661.3 ps, hold 45.3 and 14.3 ps, none, none, proved (45,859 cells routed) | `make pnr UNIT=fxn_qctx JOBS=3` |
-| `fxn_cpl` laid out, the same figures | the same | setup 32.8 and 706.7 ps, hold 29.4 and 13.7 ps, none, none, proved (77,495 cells routed, with the write counters in RAM and the MSI-X masks and coalescing tick registered at the unit's edge) | `make pnr UNIT=fxn_cpl JOBS=3` |
-| `fxn_regs` laid out, the same figures | the same | setup 170.6 and 545.3 ps, hold 28.6 and 10.4 ps, none, none, proved (133,011 cells routed, with the MSI-X table on four RAM macros) | `make pnr UNIT=fxn_regs JOBS=3` |
-| `fxn_fetch` laid out, the same figures | the same | setup 47.9 and 839.0 ps, hold 54.9 and 10.0 ps, none, none, proved (79,824 cells routed) | `make pnr UNIT=fxn_fetch JOBS=3` |
-| `fxn_walk` laid out, the same figures | the same | setup 209.3 and 915.2 ps, hold 20.6 and 4.4 ps, none, none, proved (139,071 cells routed) | `make pnr UNIT=fxn_walk JOBS=3` |
-| `fxn_track` laid out, the same figures | the same | setup 22.0 and 493.6 ps, hold 19.3 and 2.7 ps, none, none, proved (152,548 cells routed), with a refused piece grant held in a register at the unit's edge | `make pnr UNIT=fxn_track JOBS=3` |
+| `fxn_rate` laid out, the same figures | the same | setup 24.9 and 828.3 ps, hold 58.1 and 18.7 ps, none, none, proved (110,917 cells routed, hold repaired with 20 ps to spare) | `make pnr UNIT=fxn_rate JOBS=3` |
+| `fxn_qctx` laid out, the same figures | the same | setup 256.1 and 661.3 ps, hold 42.8 and 14.2 ps, none, none, proved (46,150 cells routed, with the RAM macros aligned to the tracks) | `make pnr UNIT=fxn_qctx JOBS=3` |
+| `fxn_cpl` laid out, the same figures | the same | setup 44.6 and 652.3 ps, hold 52.6 and 19.8 ps, none, none, proved (107,250 cells routed, with the MSI-X masks and the coalescing tick registered at the unit's edge, hold repaired with 20 ps to spare) | `make pnr UNIT=fxn_cpl JOBS=3` |
+| `fxn_media` laid out, the same figures | the same | setup 227.4 and 955.8 ps, hold 17.0 and 7.6 ps, none, none, proved (123,099 cells routed, 44 RAM macros) | `make pnr UNIT=fxn_media JOBS=3` |
+| `fxn_cvs` laid out, the same figures | the same | setup 5.1 and 521.9 ps, hold 29.1 and 5.4 ps, none, none, proved (101,424 cells routed, 60 RAM macros, hold repaired with 20 ps to spare) | `make pnr UNIT=fxn_cvs JOBS=3` |
+| `fxn_fetch` laid out, the same figures | the same | setup 13.7 and 825.3 ps, hold 52.9 and 8.8 ps, none, 3 (one M5 end-of-line fault between two macro pin vias), proved (81,017 cells routed) | `make pnr UNIT=fxn_fetch JOBS=3` |
+| `fxn_walk` laid out, router violations | none | 27, all within 1 um of its 56 RAM macros (6,444 before the macros were aligned to the tracks), so the flow stops before timing and equivalence (known issue 10) | `make pnr UNIT=fxn_walk JOBS=3` |
 | Whole-block netlist from unknown state, control outputs unknown in the 16 cycles after reset | none | none of 19 (17 of 32 payload outputs hold unknown bits while their valids are low) | `make gate-reset` |
 | `smoke` on the whole block's synthesized netlist | passes | passes, in 155 s, and in 95 s with the MSI-X table and write counters in RAM | `make gate-test TEST=smoke` |
 
