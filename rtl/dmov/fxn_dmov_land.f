@@ -1,0 +1,9 @@
+rtl/dmov/fxn_dmov_pkg.sv
+rtl/dmov/fxn_dmov_xlate.sv
+rtl/dmov/fxn_dmov_wreq.sv
+rtl/dmov/fxn_dmov_hseg.sv
+rtl/dmov/fxn_dmov_hpack.sv
+rtl/dmov/fxn_dmov_hrdq.sv
+rtl/dmov/fxn_dmov_hin.sv
+rtl/dmov/fxn_dmov_min.sv
+rtl/dmov/fxn_dmov_land.sv
