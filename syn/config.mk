@@ -4,8 +4,8 @@ ifeq ($(FXN_ROOT),)
   FXN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 endif
 UNIT ?= fxn_top
-UNIT_SHORT = $(patsubst fxn_%,%,$(UNIT))
-UNIT_LIST = $(FXN_ROOT)/rtl/$(UNIT_SHORT)/$(UNIT).f
+# A part of a unit keeps its list in the unit's folder (rtl/dmov/fxn_dmov_land.f)
+UNIT_LIST = $(firstword $(wildcard $(FXN_ROOT)/rtl/*/$(UNIT).f))
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
