@@ -4,7 +4,7 @@ module fxn_dmov_hseg
   import fxn_pkg::*;
   import fxn_dmov_pkg::*;
 #(
-    parameter int unsigned DEPTH = 32
+    parameter int unsigned DEPTH = 64
 ) (
     input  logic        clk,
     input  logic        rst_n,

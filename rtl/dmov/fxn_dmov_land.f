@@ -1,9 +1,5 @@
-rtl/dmov/fxn_dmov_pkg.sv
-rtl/dmov/fxn_dmov_xlate.sv
-rtl/dmov/fxn_dmov_wreq.sv
-rtl/dmov/fxn_dmov_hseg.sv
-rtl/dmov/fxn_dmov_hpack.sv
-rtl/dmov/fxn_dmov_hrdq.sv
-rtl/dmov/fxn_dmov_hin.sv
-rtl/dmov/fxn_dmov_min.sv
+-f rtl/dmov/fxn_dmov_wreq.f
+-f rtl/dmov/fxn_dmov_hseg.f
+-f rtl/dmov/fxn_dmov_hin.f
+-f rtl/dmov/fxn_dmov_min.f
 rtl/dmov/fxn_dmov_land.sv
