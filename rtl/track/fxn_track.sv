@@ -205,6 +205,13 @@ module fxn_track
   logic unused_rel_valid;
   logic gnt_valid;
   tag_t gnt_tag;
+  logic grant_valid;
+  logic grant_ready;
+  ns_t grant_ns;
+  logic grant_free;
+  logic grant_held;
+  ns_t grant_held_ns;
+  logic grant_held_free;
 
   piece_t piece_out;
   piece_t space_piece_out;
@@ -279,6 +286,28 @@ module fxn_track
       .out_ready(adm_ready),
       .out_data(adm)
   );
+
+  // Hold a piece grant that the splitter refuses, so that the grant ready comes from a register.
+  // The splitter's own ready missed setup at the slow corner by about 200 ps as an output, and a
+  // skid buffer's extra cycle on every grant took 512-byte sequential Reads below their target.
+  assign piece_gnt_ready = !grant_held;
+  assign grant_valid = grant_held || piece_gnt_valid;
+  assign grant_ns = grant_held ? grant_held_ns : piece_gnt_ns;
+  assign grant_free = grant_held ? grant_held_free : piece_gnt_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_held <= 1'b0;
+      grant_held_ns <= '0;
+      grant_held_free <= 1'b0;
+    end else if (grant_held) begin
+      grant_held <= !grant_ready;
+    end else if (piece_gnt_valid && !grant_ready) begin
+      grant_held <= 1'b1;
+      grant_held_ns <= piece_gnt_ns;
+      grant_held_free <= piece_gnt_free;
+    end
+  end
 
   fxn_track_table #(
       .NUM_SLOT(CFG.num_slot)
@@ -393,10 +422,10 @@ module fxn_track
       .space_release_ns(space_release_ns),
       .piece_req_valid(piece_req_valid),
       .piece_req(piece_req),
-      .piece_gnt_valid(piece_gnt_valid),
-      .piece_gnt_ready(piece_gnt_ready),
-      .piece_gnt_ns(piece_gnt_ns),
-      .piece_gnt_free(piece_gnt_free),
+      .piece_gnt_valid(grant_valid),
+      .piece_gnt_ready(grant_ready),
+      .piece_gnt_ns(grant_ns),
+      .piece_gnt_free(grant_free),
       .free_ns(free_ns),
       .drop_valid(drop_valid),
       .drop_ready(drop_ready),
