@@ -1305,7 +1305,14 @@ and with 512 slots it gives that tenant more than LANDING_CAP.
 ``victim_write_beside_sgl_blocks``, ``victim_write_beside_three_floods`` and
 ``victim_write_beside_packing`` run the same victim where one tenant's small Data
 Blocks, several tenants together, or one tenant's packed reads could take the
-landing slots or packing entries that the victim's read needs.
+landing slots or packing entries that the victim's read needs. On 512 landing
+slots with LANDING_CAP, ``victim_write_beside_sgl_blocks`` misses the target at
+11.66 times, where each flood piece takes four slots against a charge of two,
+and ``victim_write_beside_packing`` passes at 1.12 times.
+``victim_write_beside_three_floods`` passes at 1.10 times, but its tenants hold
+160 command slots each, so their one-slot pieces charge at most 480 landing slots
+together and never fill the ring. Several tenants near LANDING_CAP are not run at
+the top level.
 
 In the data mover's unit testbench (``dmov_unit``) the media returns the host
 compare data of a Compare or Compare-and-Write piece in media format, with one

@@ -187,9 +187,9 @@ the lists as they are.
 | Queue-depth-1 4 KiB Read victim beside Copies of 128 one-block ranges, one outstanding in each of four namespaces | under 2 times | 2,557 against 2,504 cycles, 1.02 times (each Copy takes about 115,000 cycles, so none of the four completed within the 52,134 cycles of the window) | `make test TEST=victim_copy_flood` |
 | Queue-depth-1 4 KiB Write victim beside 400 waiting one-chunk Writes of a tenant at READ_CAP 4 KiB, 15 samples (review row R37) | under 2 times | 2,212 against 2,081 cycles, 1.06 times, with the flood at 8.8 bytes a cycle, 512 landing slots and the landing cap of 384 (2,137 cycles, 1.03 times, with 256 slots and the cap of 192, and 3,545 cycles, 1.70 times, before the cap) | `make test TEST=victim_write_beside_512_capped` |
 | The same with 60 samples | under 2 times | 2,237 against 2,081 cycles, 1.07 times, with the flood at 8.8 bytes a cycle, 512 landing slots and the landing cap of 384 (2,132 cycles, 1.02 times, with 256 slots and the cap of 192, and 9,211 cycles, 4.43 times, before the cap) | `make test TEST=victim_write_beside_512_long` |
-| Queue-depth-1 4 KiB Write victim beside one-block Writes of a tenant at 400 slots and READ_CAP 4 KiB, each with an SGL of four 128-byte Data Blocks on separate host lines | under 2 times | 31,620 against 2,080 cycles, 15.20 times, with the flood at 4.3 bytes a cycle, missed (known issue 51) | `make test TEST=victim_write_beside_sgl_blocks` |
-| Queue-depth-1 4 KiB Write victim beside aligned one-block 512-byte Writes of three tenants, each at 160 slots and READ_CAP 4 KiB | under 2 times | 3,108 against 2,080 cycles, 1.49 times, with the floods at 26.3 bytes a cycle together | `make test TEST=victim_write_beside_three_floods` |
-| Queue-depth-1 4 KiB Write victim beside one-block Writes at the reset caps, each with one Data Block 4 bytes into a host line | under 2 times | 2,324 against 2,080 cycles, 1.12 times, with the flood at 26.1 bytes a cycle | `make test TEST=victim_write_beside_packing` |
+| Queue-depth-1 4 KiB Write victim beside one-block Writes of a tenant at 400 slots and READ_CAP 4 KiB, each with an SGL of four 128-byte Data Blocks on separate host lines | under 2 times | 24,270 against 2,081 cycles, 11.66 times, with the flood at 4.3 bytes a cycle, 512 landing slots and the landing cap of 384 (31,620 against 2,080 cycles, 15.20 times, before them), missed (known issue 51) | `make test TEST=victim_write_beside_sgl_blocks` |
+| Queue-depth-1 4 KiB Write victim beside aligned one-block 512-byte Writes of three tenants, each at 160 slots and READ_CAP 4 KiB | under 2 times | 2,299 against 2,081 cycles, 1.10 times, with the floods at 26.3 bytes a cycle together, 512 landing slots and the landing cap of 384 (3,108 against 2,080 cycles, 1.49 times, before them) | `make test TEST=victim_write_beside_three_floods` |
+| Queue-depth-1 4 KiB Write victim beside one-block Writes at the reset caps, each with one Data Block 4 bytes into a host line | under 2 times | 2,339 against 2,081 cycles, 1.12 times, with the flood at 26.1 bytes a cycle, 512 landing slots and the landing cap of 384 (2,324 against 2,080 cycles, 1.12 times, before them) | `make test TEST=victim_write_beside_packing` |
 | Queue-depth-1 4 KiB Write victim beside Writes of 2 KiB under a global READ_CAP of 12 KiB (review row R36) | under 2 times | 7,557 against 2,080 cycles, 3.63 times, missed (known issue 37) | `make test TEST=victim_write_beside_2k_writes` |
 | Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo, media model serving ready reads in random order | under 2 times | 13,938 against 4,473 cycles, 3.12 times, missed (known issue 5) | `make test TEST=victim_64k_beside_4k_flood` |
 | The same with the media model serving ready reads oldest first, as the wait bound of Media issue assumes | under 2 times | 7,526 against 4,456 cycles, 1.69 times | `make test TEST=victim_64k_beside_4k_oldest` |
@@ -286,9 +286,14 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    still taken in grant order, so a flood of one-block SGL Writes whose Data Block
    starts 4 bytes into a line holds all 15 entries with five reads. One SGL piece
    of many Data Blocks smaller than 512 bytes can take more slots than its charge,
-   up to every slot. No test runs these three cases. Busy slots are stepped over at
-   one a cycle, which the unit test `dmov_unit` (phase 7b) covers (review rows R23
-   and R30).
+   up to every slot. `victim_write_beside_sgl_blocks` runs many such pieces, each
+   taking four slots against a charge of two, and misses its target (issue 51).
+   `victim_write_beside_packing` runs the packing case and passes, though how many
+   entries its flood held was not measured. `victim_write_beside_three_floods`
+   passes with three flooding tenants, but at 160 command slots each their
+   one-slot pieces charge at most 480 slots together, so no test fills the ring
+   with several tenants. Busy slots are stepped over at one a cycle, which the unit
+   test `dmov_unit` (phase 7b) covers (review rows R23 and R30).
 5. A victim of 64 KiB Reads beside a flood of 4 KiB Reads misses the target of
    2 times (`victim_64k_beside_4k_flood`, 13,938 against 4,473 cycles, 3.12 times,
    with the credit lists, host-in and media issue by tenant), and most of the
@@ -702,9 +707,11 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 51. A victim of 4 KiB Writes at queue depth 1 misses the target of 2 times beside
     a tenant at 400 slots and READ_CAP 4 KiB whose one-block Writes each carry an
     SGL of four 128-byte Data Blocks on separate host lines
-    (`victim_write_beside_sgl_blocks`, 31,620 against 2,080 cycles, 15.20 times).
-    The victim waits 30,272 cycles on average before its media write (1,076
-    alone), and the flood moves 4.3 bytes a cycle. Each flood piece makes four
-    host reads, each with a landing slot of its own, so the flood tenant can hold
-    every landing slot (issue 4) while its READ_CAP lets 4 KiB of its reads out at
-    a time. How many slots it held was not measured.
+    (`victim_write_beside_sgl_blocks`, 24,270 against 2,081 cycles, 11.66 times,
+    on 512 landing slots with the landing cap of 384). The victim waits 22,981
+    cycles on average before its media write (1,077 alone), and the flood moves
+    4.3 bytes a cycle. The SGL rule charges each flood piece two landing slots, but
+    the piece takes four, one for each Data Block. At the cap of 384 charged slots
+    the flood tenant can therefore hold up to 768 slots, more than the ring (issue
+    4), while its READ_CAP lets its reads out 4 KiB at a time. How many slots it
+    held was not measured.
