@@ -100,7 +100,8 @@ keeps a media model with its own queues and return path for each instance, takes
 one request a cycle over all of them in round robin, and keeps running through
 their resets. Odd instances use 4 KiB blocks with 8 bytes of separate metadata and
 even ones 512-byte blocks. Each instance runs rounds of eight Reads and Writes on
-separate ranges. An instance is reset once the backend holds its requests, and
+separate ranges. The instances beside a reset keep up their rounds until the reset
+ones have recovered, and stop after the round in progress. An instance is reset once the backend holds its requests, and
 in the cycle its reset rises it is offered an AXI-Lite read of VS or a write of
 IRQ_MASK, which must be answered normally. Until its drain ends, no media request
 or write beat, host transfer or MSI-X message may start, and the media read and

@@ -347,6 +347,7 @@ module fxn_tb_quad_port
 
   // Traffic of one instance
   bit traffic_stop;
+  bit traffic_end;
   bit traffic_waiting = 1;
   int rounds_done;
   int resets;
@@ -398,7 +399,8 @@ module fxn_tb_quad_port
   task automatic quad_traffic(int rounds);
     /*verilator no_inline_task*/
     traffic_stop = 0;
-    for (int round = 0; round < rounds && !traffic_stop; round++) begin
+    traffic_end = 0;
+    for (int round = 0; round < rounds && !traffic_stop && !traffic_end; round++) begin
       round_writes.delete();
       traffic_waiting = 0;
       for (int i = 0; i < 8; i++) begin
@@ -414,6 +416,11 @@ module fxn_tb_quad_port
     end
     traffic_waiting = 1;
   endtask
+
+  // End the traffic after the round in progress, which runs to its end and counts
+  function automatic void quad_end_traffic();
+    traffic_end = 1;
+  endfunction
 
   // Stop submitting and let the AXI-Lite driver go quiet
   task automatic quad_quiet();

@@ -19,6 +19,15 @@
     endcase
   endtask
 
+  function automatic void quad_end_one(int index);
+    case (index)
+      0: port0.quad_end_traffic();
+      1: port1.quad_end_traffic();
+      2: port2.quad_end_traffic();
+      default: port3.quad_end_traffic();
+    endcase
+  endfunction
+
   task automatic quad_quiet_one(int index);
     case (index)
       0: port0.quad_quiet();
@@ -118,6 +127,14 @@
              cycle, index, backend_holds(index), offers_read(index));
   endtask
 
+  // End the traffic of the instances beside the reset ones once those have recovered
+  // The bystanders finish the round in progress. Rounds after the recovery would only repeat
+  // the traffic of a bench without resets.
+  function automatic void quad_end_bystanders(bit [Instances-1:0] reset_ones);
+    for (int i = 0; i < Instances; i++) if (!reset_ones[i]) quad_end_one(i);
+    $display("[%0d] traffic beside the reset ends with the rounds in progress", cycle);
+  endfunction
+
   // Bring a reset instance back and give it traffic
   task automatic quad_recover(int index, bit write_first, int rounds);
     quad_release_one(index, write_first);
@@ -132,9 +149,9 @@
     int rounds_before[Instances];
     quad_setup_all();
     fork
-      quad_traffic_one(0, 5);
-      quad_traffic_one(2, 5);
-      quad_traffic_one(3, 5);
+      quad_traffic_one(0, 100);
+      quad_traffic_one(2, 100);
+      quad_traffic_one(3, 100);
       begin
         quad_traffic_one(1, 100);
       end
@@ -143,6 +160,7 @@
         for (int i = 0; i < Instances; i++) rounds_before[i] = rounds_of(i);
         quad_reset_one(1);
         quad_recover(1, 0, 2);
+        quad_end_bystanders(4'b0010);
       end
     join
     for (int i = 0; i < Instances; i++)
@@ -153,8 +171,8 @@
   task automatic test_quad_reset_two();
     quad_setup_all();
     fork
-      quad_traffic_one(1, 5);
-      quad_traffic_one(3, 5);
+      quad_traffic_one(1, 100);
+      quad_traffic_one(3, 100);
       quad_traffic_one(0, 100);
       quad_traffic_one(2, 100);
       begin
@@ -171,6 +189,7 @@
           quad_recover(0, 1, 2);
           quad_recover(2, 0, 2);
         join
+        quad_end_bystanders(4'b0101);
       end
     join
   endtask
@@ -179,9 +198,9 @@
   task automatic test_quad_first_access();
     quad_setup_all();
     fork
-      quad_traffic_one(0, 5);
-      quad_traffic_one(1, 5);
-      quad_traffic_one(2, 5);
+      quad_traffic_one(0, 100);
+      quad_traffic_one(1, 100);
+      quad_traffic_one(2, 100);
       quad_traffic_one(3, 100);
       begin
         quad_stop_in_traffic(3, 1, 1);
@@ -195,6 +214,7 @@
         quad_stop_in_traffic(3, rounds_of(3) + 1, 1);
         quad_reset_one(3);
         quad_recover(3, 0, 1);
+        quad_end_bystanders(4'b1000);
       end
     join
   endtask
