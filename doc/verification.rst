@@ -280,7 +280,9 @@ In ``hard_caw`` the Hard limit is lifted for the drain after each window. In
 ``victim_write_flood_caps``, ``victim_write_flood_64k_caps``,
 ``victim_write_flood_64k_small_caps`` and ``victim_write_beside_512_capped`` the
 flood tenant gets its reset caps back for the drain, which its lowered caps
-would otherwise pace.
+would otherwise pace. In ``victim_copy_flood`` the host latency is shortened to
+60 cycles and the media latencies to 120 cycles for reads and 80 for writes before
+the drain, because each running Copy reads its ranges one after another.
 
 .. list-table::
    :header-rows: 1

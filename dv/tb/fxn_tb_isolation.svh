@@ -318,6 +318,14 @@
              env.completions - done_before - samples, env.cycle - flood_start);
     flood_on = 0;
     victim_verdict(solo, latencies);
+
+    // Shorten the latencies for the drain, which is not measured. Each Copy reads its ranges
+    // one after another, so at the measured latencies the drain took over half of the test.
+    env.host_read_latency = 60;
+    env.host_write_latency = 60;
+    env.media_read_latency = 120;
+    env.media_write_latency = 80;
+    $display("[%0d] host and media latencies shortened for the drain", env.cycle);
     wait_idle(600000);
     foreach (copy_running[n])
     if (copy_running[n] != null && copy_running[n].status != StSuccess) failed++;
