@@ -648,7 +648,11 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     higher than a two-core machine would give, but how much was not measured. Since
     that run the drains after the measured windows of the Hard runs (issue 28) and of
     the capped Write floods were shortened, and the host model keeps write beats
-    whole, but the whole list has not been timed again. The completion and decode
+    whole. The four-instance tests now end the traffic beside their resets once the
+    reset instances have recovered, which took each of them from 74 to 92 CPU
+    seconds down to 45 to 48 in runs one at a time, and `victim_copy_flood` drains
+    its Copies at short latencies (268,033 cycles down to 166,777). The whole list
+    has not been timed again. The completion and decode
     proofs added since then take `make formal` alone from 108 to 368 CPU seconds
     (365 s of wall time), and no `.ci/run` has been made with them.
 45. `track_unit` fails on its Verilator model (`make test-verilator
