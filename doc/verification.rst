@@ -100,7 +100,8 @@ keeps a media model with its own queues and return path for each instance, takes
 one request a cycle over all of them in round robin, and keeps running through
 their resets. Odd instances use 4 KiB blocks with 8 bytes of separate metadata and
 even ones 512-byte blocks. Each instance runs rounds of eight Reads and Writes on
-separate ranges. An instance is reset once the backend holds its requests, and
+separate ranges. The instances beside a reset keep up their rounds until the reset
+ones have recovered, and stop after the round in progress. An instance is reset once the backend holds its requests, and
 in the cycle its reset rises it is offered an AXI-Lite read of VS or a write of
 IRQ_MASK, which must be answered normally. Until its drain ends, no media request
 or write beat, host transfer or MSI-X message may start, and the media read and
@@ -280,7 +281,9 @@ In ``hard_caw`` the Hard limit is lifted for the drain after each window. In
 ``victim_write_flood_64k_small_caps``, ``victim_write_beside_512_capped``,
 ``victim_write_beside_sgl_blocks`` and ``victim_write_beside_three_floods`` the
 flood tenants get their reset caps back for the drain, which their lowered caps
-would otherwise pace.
+would otherwise pace. In ``victim_copy_flood`` the host latency is shortened to
+60 cycles and the media latencies to 120 cycles for reads and 80 for writes before
+the drain, because each running Copy reads its ranges one after another.
 
 .. list-table::
    :header-rows: 1
