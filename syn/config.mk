@@ -44,6 +44,8 @@ export MACRO_PLACE_HALO = 10 10
 export POST_MACRO_PLACE_TCL = $(FXN_ROOT)/syn/macro_snap.tcl
 # Keep the supply straps off the macros' pin edges
 export PDN_TCL = $(FXN_ROOT)/syn/pdn.tcl
+# Let hold repair after the clock tree insert more buffers than the stock limit
+export POST_CTS_TCL = $(FXN_ROOT)/syn/post_cts.tcl
 export TNS_END_PERCENT = 100
 
 # Repair hold with 20 ps to spare. The extracted wires of the final layout left
