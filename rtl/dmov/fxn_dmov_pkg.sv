@@ -17,6 +17,19 @@ package fxn_dmov_pkg;
 
   typedef logic [DMOV_CHARGE_W-1:0] dmov_charge_t;
 
+  // Host-in read tag: first slot, slot count and how the beats map to slots
+  localparam int unsigned DMOV_SLOT_W = $clog2(DMOV_LAND_SLOTS);
+  localparam int unsigned DMOV_MERGE_W = 3;
+
+  typedef struct packed {
+    logic [CTAG_W-DMOV_SLOT_W-DMOV_MERGE_W-3-1:0] spare;
+    logic [DMOV_MERGE_W-1:0] count_less;
+    logic side;
+    logic stride_two;
+    logic merged;
+    logic [DMOV_SLOT_W-1:0] first;
+  } dmov_read_tag_t;
+
   // Count the 4 KiB host pages that a run of bytes touches
   function automatic dmov_charge_t dmov_host_pages(logic [11:0] page_offset, bytes_t offset,
                                                    bytes_t length);

@@ -1642,7 +1642,7 @@ module tb_dmov;
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.u_land.u_hin.take_seg) slots_held[int'(u_dut.u_land.u_hin.take_tenant)]++;
-      if (u_dut.u_land.u_hin.retire) slots_held[int'(u_dut.u_land.u_hin.retire_tenant)]--;
+      if (u_dut.u_land.u_hin.u_retire.retire) slots_held[int'(u_dut.u_land.u_hin.u_retire.retire_tenant)]--;
       for (int tenant = 0; tenant < 4; tenant++) begin
         int charged;
         charged = int'(u_dut.u_grant.u_alloc.u_credit.land_held[tenant]);
