@@ -585,12 +585,11 @@ bits. The large tables below stay in flops for these reasons.
    * - Barrier contexts by namespace (``fxn_cvs_space_barrier``)
      - about 5,500 in 10 arrays
      - Every namespace's context is updated in parallel.
-   * - Host-in ring fields (``fxn_dmov_hin``)
-     - 19,456 in 11 arrays of 256 entries
-     - Read at up to four entries a cycle (the landing beat, the first entry of its
-       read, the unpacked side word and the retired entry), and the landed count of
-       every entry is compared in parallel. Moving the beat fields would add a
-       stage on the 512-bit host read data.
+   * - Host-in slot state (``fxn_dmov_hin_beat``, ``fxn_dmov_hin_retire``)
+     - 5,120 in 4 arrays of 512 entries
+     - The error and open-read bits are written at every slot that a merged read
+       serves in one cycle, the line counts at up to three slots a cycle, and the
+       done state of every tenant's head slot is read in each cycle.
    * - Open lines of the host read packer (``fxn_dmov_hpack``)
      - 8,192
      - Written by entry so that it is built as registers (see Whole-design

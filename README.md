@@ -198,7 +198,7 @@ the lists as they are.
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 90,025 cells, 18,564 registers, 2,222 ps met with 20 ps to spare by the synthesis estimate, with the free admission of stopped commands | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
 | Buffer credit stage (`fxn_dmov_credit`) synthesis alone at the slow corner | 450 MHz | 19,725 cells, 2,820 registers, 2,222 ps met with 17 ps to spare by the synthesis estimate, with the landing counts and a cap of 384 (19,880 cells and 12 ps with a cap of 192, and 12,712 cells, 1,897 registers and 8 ps before the counts). The latest path runs from `copy_room` to `pick_need` in all three | `make synth TOP=fxn_dmov_credit` |
-| Host-in (`fxn_dmov_hin` with its tenant read queues and packing stage) synthesis alone at the slow corner | 450 MHz | 106,303 cells, 23,239 registers, 2,222 ps met with 35 ps to spare by the synthesis estimate, with 512 landing slots and their tables in RAM (214,824 cells, 43,166 registers and 30 ps with 256 slots in registers, see known issue 38) | `make synth TOP=fxn_dmov_hin` |
+| Host-in (`fxn_dmov_hin` with its tenant read queues and packing stage) synthesis alone at the slow corner | 450 MHz | 105,267 cells, 23,239 registers, 2,222 ps met with 16 ps to spare by the synthesis estimate, with 512 landing slots and their tables in RAM, split along its stages (106,303 cells and 35 ps as one module, and 214,824 cells, 43,166 registers and 30 ps with 256 slots in registers, see known issue 38) | `make synth TOP=fxn_dmov_hin` |
 | Full design synthesis at the slow corner | 450 MHz | 1,281,202 cells, 267,232 registers, 2,222 ps met with 35 ps to spare by the synthesis estimate (1,355,340 cells and 283,457 registers before the MSI-X table and the completion unit's write counters moved into RAM) | `make synth` |
 | `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 408.3 and 657.6 ps, hold 54.2 and 13.4 ps, none, none, proved (55,278 cells routed) | `make pnr UNIT=fxn_hif JOBS=3` |
 | `fxn_decode` laid out, the same figures | the same | setup 145.9 and 536.0 ps, hold 49.3 and 10.9 ps, none, none, proved (39,932 cells routed) | `make pnr UNIT=fxn_decode JOBS=3` |
@@ -446,12 +446,14 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     module is split. Lines of logic here leave out blank lines, comments and
     simulation checks. It has been split along its stages into `fxn_dmov_grant`
     (365 lines of logic), `fxn_dmov_land` (304), `fxn_dmov_drain` (501) and
-    `fxn_dmov_evt` (75). `fxn_media`, `fxn_regs`, `fxn_track_event` and
-    `fxn_track_split` have been split the same way, into `fxn_media_land` and
-    `fxn_media_record`, `fxn_regs_write` and `fxn_regs_read`,
-    `fxn_track_event_take` and `fxn_track_event_out`, and
-    `fxn_track_split_request` (287) and `fxn_track_split_step` (500), and now hold
-    310, 531, 421 and 188 lines of logic.
+    `fxn_dmov_evt` (75). `fxn_media`, `fxn_regs`, `fxn_track_event`,
+    `fxn_track_split` and `fxn_dmov_hin` have been split the same way, into
+    `fxn_media_land` and `fxn_media_record`, `fxn_regs_write` and
+    `fxn_regs_read`, `fxn_track_event_take` and `fxn_track_event_out`,
+    `fxn_track_split_request` (287) and `fxn_track_split_step` (500), and
+    `fxn_dmov_hin_read` (391), `fxn_dmov_hin_beat` (308) and
+    `fxn_dmov_hin_retire` (308), and now hold 310, 531, 421, 188 and 250 lines of
+    logic.
 20. Copy reads the sources of one destination piece one read at a time, each after
     the response of the one before, and a Copy's next piece reads only after the
     last read of the piece before it, so a Copy of 128 one-block ranges makes 128
@@ -585,18 +587,21 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     has no host read port and checks only the tenant caps, and no top-level run
     lowers the global READ_CAP beside a flood.
 38. Synthesized alone at the slow corner (`make synth TOP=fxn_dmov_hin`), host-in
-    with its tenant read queues and 512 landing slots takes 106,303 cells and
-    23,239 registers and meets 2,222 ps with 35 ps to spare by the synthesis
-    estimate, on a path from the segment input to `piece_ready`. Its slot tables
-    are kept in RAM (see Host-in order in the design guide). With 256 slots and
-    the tables in registers it took 214,824 cells and 43,166 registers and met
-    2,222 ps with 30 ps to spare, on a path from the host read data input to the
-    packing stage (238,508 cells, 51,834 registers and 10 ps before its retire pick
-    was staged and the retire fields moved to RAM, and 154,605 cells and 42,307
-    registers before reads and landing slots went by tenant). Synthesis refuses a
-    512-slot ring whose tables stay in registers, because the successor table alone
-    holds 4,608 bits, over its limit of 4,096 for a memory kept in registers. The
-    full design has not been synthesized since the change.
+    with its tenant read queues and 512 landing slots takes 105,267 cells and
+    23,239 registers and meets 2,222 ps with 16 ps to spare by the synthesis
+    estimate, on a path from the piece input to `cmp_write_data`. As one module,
+    before it was split along its stages with the same logic, it took 106,303
+    cells and met 2,222 ps with 35 ps to spare, on a path from the segment input
+    to `piece_ready`. Its slot tables are kept in RAM (see Host-in order in the
+    design guide). With 256 slots and the tables in registers it took 214,824
+    cells and 43,166 registers and met 2,222 ps with 30 ps to spare, on a path
+    from the host read data input to the packing stage (238,508 cells, 51,834
+    registers and 10 ps before its retire pick was staged and the retire fields
+    moved to RAM, and 154,605 cells and 42,307 registers before reads and landing
+    slots went by tenant). Synthesis refuses a 512-slot ring whose tables stay in
+    registers, because the successor table alone holds 4,608 bits, over its limit
+    of 4,096 for a memory kept in registers. The full design has not been
+    synthesized since the change.
 39. A tenant's media tags are limited only through the admission hold of the
     credit stage: a tenant with two pieces waiting for credit is not admitted, so
     its pieces that wait for credit, each holding a tag and no chunk, stay within
