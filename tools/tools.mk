@@ -16,14 +16,17 @@ ASAP7_DONT_USE := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
 # Simulator, one thread a test because tests run side by side, and one thread for the
 # simulator's own code builds, which otherwise run beside the simulation and about doubled a
 # test's CPU time (random_pi on seed 19 took 125 CPU seconds with them and 64 without). The
-# tests share one cache of compiled code, which is keyed by the sources, so only the first test
-# to reach a part of the design pays for compiling it. A run ends at its first error, because a
-# fault that fails an assertion every cycle would otherwise fill the log and slow the run far
-# past its cycle budget.
+# tests of a bench share one cache entry, which stores the compiled code of its first runs. A
+# run ends at its first error, because a fault that fails an assertion every cycle would
+# otherwise fill the log and slow the run far past its cycle budget.
 SIM_CACHE := $(abspath $(BUILD))/sim_cache
 SIM_TEST := poppy sim --threads 1 --build-threads 1 --stop-after-errors 1 --cache $(SIM_CACHE)
 SIM_ELAB := poppy elab
 TEST_RUNNER := tools/run_tests.sh
+
+# Clear the cache's slow markers, because one left by an earlier run makes every later run of
+# its design compile from scratch
+SIM_PREPARE = mkdir -p $(SIM_CACHE) && rm -f $(SIM_CACHE)/*.slow
 
 # Structural lint in the synthesis front end
 ELAB_LINT = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(DESIGN_FLAT)
