@@ -98,6 +98,7 @@ lint-slang: check-design $(DESIGN_FLAT)
 
 # Simulate every listed test, the longest first, or TEST=name
 test:
+	@$(SIM_PREPARE)
 	@TEST_COMMAND='$(SIM_TEST)' ELAB_COMMAND='$(SIM_ELAB)' $(TEST_RUNNER) --list $(TEST_LIST) \
 	  --known $(KNOWN_FAILING) --out $(BUILD)/test --jobs $(JOBS) \
 	  $(if $(TEST_TIMEOUT),--timeout $(TEST_TIMEOUT)) $(if $(TEST_ELAB_FIRST),--elab-first) \
