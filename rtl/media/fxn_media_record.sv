@@ -290,9 +290,17 @@ module fxn_media_record
   assign record_out.drop = verify_tags[TAG_IDX_W'(record_user.tag)];
   assign record_out.beat = record_beat;
 
-  // Hand beats and events on through registered skids
-  fxn_lib_skid #(
-      .T(out_beat_t)
+  logic [1:0] unused_mbeat_count;
+  logic [1:0] unused_evt_count;
+  logic [1:0] unused_cmp_evt_count;
+
+  // Hand beats and events on through two-entry FIFOs, which act as skids at their ports.
+  // A FIFO's ready steers only its pointers and count, while a skid's ready steered the
+  // load of every data bit, and the hold buffers on the short paths from mbeat_ready
+  // pushed those loads past the clock.
+  fxn_lib_fifo #(
+      .T(out_beat_t),
+      .DEPTH(2)
   ) u_mbeat_skid (
       .clk(clk),
       .rst_n(rst_n),
@@ -301,15 +309,17 @@ module fxn_media_record
       .in_data(record_out),
       .out_valid(skid_valid),
       .out_ready(skid_ready),
-      .out_data(skid_out)
+      .out_data(skid_out),
+      .count(unused_mbeat_count)
   );
 
   assign mbeat_valid = skid_valid && !skid_out.drop;
   assign skid_ready = mbeat_ready || skid_out.drop;
   assign mbeat_out = skid_out.beat;
 
-  fxn_lib_skid #(
-      .T(piece_evt_t)
+  fxn_lib_fifo #(
+      .T(piece_evt_t),
+      .DEPTH(2)
   ) u_evt_skid (
       .clk(clk),
       .rst_n(rst_n),
@@ -318,11 +328,13 @@ module fxn_media_record
       .in_data(rsp_evt),
       .out_valid(evt_valid),
       .out_ready(evt_ready),
-      .out_data(evt_out)
+      .out_data(evt_out),
+      .count(unused_evt_count)
   );
 
-  fxn_lib_skid #(
-      .T(piece_evt_t)
+  fxn_lib_fifo #(
+      .T(piece_evt_t),
+      .DEPTH(2)
   ) u_cmp_evt_skid (
       .clk(clk),
       .rst_n(rst_n),
@@ -331,7 +343,8 @@ module fxn_media_record
       .in_data(rsp_evt),
       .out_valid(cmp_evt_valid),
       .out_ready(cmp_evt_ready),
-      .out_data(cmp_evt_out)
+      .out_data(cmp_evt_out),
+      .count(unused_cmp_evt_count)
   );
 
   assign evt_room = tracker_room && compare_room;

@@ -8,14 +8,14 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS --top fxn_media_record_m71_check fxn_pkg.sv fxn_media_pkg.sv fxn_lib_ram_1r1w.sv fxn_lib_skid.sv fxn_media_record.sv fxn_media_record_mutant.sv fxn_media_record_m71_check.sv
+read_slang -D SYNTHESIS --top fxn_media_record_m71_check fxn_pkg.sv fxn_media_pkg.sv fxn_lib_ram_1r1w.sv fxn_lib_fifo.sv fxn_media_record.sv fxn_media_record_mutant.sv fxn_media_record_m71_check.sv
 prep -top fxn_media_record_m71_check
 
 [files]
 rtl/pkg/fxn_pkg.sv
 rtl/media/fxn_media_pkg.sv
 rtl/lib/fxn_lib_ram_1r1w.sv
-rtl/lib/fxn_lib_skid.sv
+rtl/lib/fxn_lib_fifo.sv
 rtl/media/fxn_media_record.sv
 fxn_media_record_mutant.sv
 fxn_media_record_m71_check.sv
