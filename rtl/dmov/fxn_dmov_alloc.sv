@@ -247,6 +247,12 @@ module fxn_dmov_alloc
   logic push_detach;
   logic list_push;
   logic loose_take;
+  logic taken_free;
+  logic taken_detach;
+  logic [NCHUNK_W-1:0] taken_count;
+  tenant_t taken_tenant;
+  logic taken_loose;
+  tenant_t taken_loose_tenant;
   logic [$clog2(RELEASE_DEPTH+1)-1:0] release_count;
   logic walk_valid;
   logic [VCHUNK_W-1:0] walk_next;
@@ -324,10 +330,10 @@ module fxn_dmov_alloc
     end
   end
 
+  // Load the first stage in every cycle, because a_valid marks its piece. An enable would put
+  // the slot request input of the settings stage on the load of every bit.
   always_ff @(posedge clk) begin
-    if (enter) begin
-      a_carry <= enter_carry;
-    end
+    a_carry <= enter_carry;
     if (a_valid) begin
       b_carry <= a_piece;
     end
@@ -510,9 +516,8 @@ module fxn_dmov_alloc
   always_comb begin
     for (int tenant = 0; tenant < CFG.num_tenant; tenant++) begin
       tenant_kept_next[tenant] = tenant_kept[tenant] +
-          ((range_accept && accept_detach && (grant_tenant == TENANT_W'(tenant))) ?
-           COUNT_W'(grant_count) : '0) -
-          COUNT_W'(loose_take && (loose_free_tenant == TENANT_W'(tenant)));
+          ((taken_detach && (taken_tenant == TENANT_W'(tenant))) ? COUNT_W'(taken_count) : '0) -
+          COUNT_W'(taken_loose && (taken_loose_tenant == TENANT_W'(tenant)));
     end
   end
 
@@ -570,7 +575,7 @@ module fxn_dmov_alloc
 
   assign job = job_held;
 
-  // Take one freed or detached range a cycle, and return the credit of a freed one at once
+  // Take one freed or detached range a cycle
   assign range_request = {detach_valid, free_valid} & {NUM_RANGE_SRC{release_in_ready}};
 
   fxn_lib_rr_arb #(
@@ -689,6 +694,27 @@ module fxn_dmov_alloc
   assign loose_free_ready = !list_push;
   assign loose_take = loose_free_valid && loose_free_ready;
 
+  // Count a taken range and a taken loose chunk in the cycle after the take. The counters feed
+  // the credit checks of every tenant, and a take in the same cycle put the free ports on their
+  // long paths, where the hold buffers of the ports' short paths pushed them past the clock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_free   <= 1'b0;
+      taken_detach <= 1'b0;
+      taken_loose  <= 1'b0;
+    end else begin
+      taken_free   <= free_accept;
+      taken_detach <= range_accept && accept_detach;
+      taken_loose  <= loose_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    taken_count <= grant_count;
+    taken_tenant <= grant_tenant;
+    taken_loose_tenant <= loose_free_tenant;
+  end
+
   // Free list, fresh chunks first
   fxn_lib_fifo #(
       .T(logic [PCHUNK_W-1:0]),
@@ -717,7 +743,7 @@ module fxn_dmov_alloc
   // Next counter values
   assign tail_advance = (vring_tail != fill_ptr) && vchunk_released[vring_tail[VCHUNK_W-1:0]];
   assign free_total_next = free_total - (pick_valid ? COUNT_W'(pick_need) : '0) +
-      (free_accept ? COUNT_W'(accept_range.count) : '0) + COUNT_W'(loose_take);
+      (taken_free ? COUNT_W'(taken_count) : '0) + COUNT_W'(taken_loose);
   assign vring_head_next = vring_head + (pick_valid ? (VCHUNK_W + 1)'(pick_need) : '0);
   assign vring_tail_next = vring_tail + (VCHUNK_W + 1)'(tail_advance);
 
@@ -725,9 +751,8 @@ module fxn_dmov_alloc
     for (int tenant = 0; tenant < CFG.num_tenant; tenant++) begin
       tenant_used_next[tenant] = tenant_used[tenant] +
           ((pick_valid && pick_tenant == TENANT_W'(tenant)) ? COUNT_W'(pick_need) : '0) -
-          ((free_accept && accept_range.tenant == TENANT_W'(tenant)) ?
-           COUNT_W'(accept_range.count) : '0) -
-          COUNT_W'(loose_take && (loose_free_tenant == TENANT_W'(tenant)));
+          ((taken_free && taken_tenant == TENANT_W'(tenant)) ? COUNT_W'(taken_count) : '0) -
+          COUNT_W'(taken_loose && (taken_loose_tenant == TENANT_W'(tenant)));
     end
   end
 
@@ -774,8 +799,8 @@ module fxn_dmov_alloc
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) list_push || loose_take |-> list_in_ready)
   else $error("fxn_dmov_alloc: free list overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) loose_take |->
-      tenant_kept[loose_free_tenant[TENANT_AW-1:0]] != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) taken_loose |->
+      tenant_kept[taken_loose_tenant[TENANT_AW-1:0]] != '0)
   else $error("fxn_dmov_alloc: detached chunk given back by a tenant that holds none");
   assert property (@(posedge clk) disable iff (!rst_n) piece_valid && !piece_ready |=> $stable(
       piece
@@ -805,7 +830,7 @@ module fxn_dmov_alloc
       (VCHUNK_W + 1)'(accept_distance) + (VCHUNK_W + 1)'(accept_range.count) <= vring_head - vring_tail)
   else $error("fxn_dmov_alloc: freed range outside the granted chunks");
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_accept |-> COUNT_W'(accept_range.count) <= tenant_used[accept_range.tenant[TENANT_AW-1:0]])
+      taken_free |-> COUNT_W'(taken_count) <= tenant_used[taken_tenant[TENANT_AW-1:0]])
   else $error("fxn_dmov_alloc: tenant frees more chunks than it holds");
 `endif
 

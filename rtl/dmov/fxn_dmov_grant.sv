@@ -142,6 +142,8 @@ module fxn_dmov_grant
   logic stage_free;
   logic [LAND_SEQ_W-1:0] land_take_seq;
   logic [LAND_SEQ_W-1:0] land_commit_seq;
+  logic land_take_seen;
+  logic land_commit_seen;
   logic [LAND_SEQ_W-1:0] record_stamp;
   logic [LAND_SEQ_W-1:0] record_gap;
   logic record_stamped;
@@ -152,6 +154,14 @@ module fxn_dmov_grant
   logic write_piece_in_ready;
   logic read_piece_in_ready;
   logic job_in_ready;
+  tenant_cfg_t held_cfg[CFG.num_tenant];
+
+  // Register the tenant settings where they enter. Each cap reaches its tenant's credit check
+  // by a short path as well as a long one, and the hold buffers of the short path pushed the
+  // long one past the clock.
+  always_ff @(posedge clk) begin
+    held_cfg <= tenant_cfg;
+  end
 
   fxn_dmov_alloc #(
       .CFG(CFG),
@@ -160,7 +170,7 @@ module fxn_dmov_grant
       .clk(clk),
       .rst_n(rst_n),
       .ns_cfg(ns_cfg),
-      .tenant_cfg(tenant_cfg),
+      .tenant_cfg(held_cfg),
       .ctx_valid(ctx_valid),
       .ctx_slot(ctx.slot),
       .ctx_data_aligned((ctx.psdt == PSDT_PRP) && (ctx.prp1[5:0] == '0)),
@@ -237,17 +247,23 @@ module fxn_dmov_grant
       (stage_free && all_free_ready[FREE_PORTS]);
 
   // Record a staged piece only once every media beat taken before its request is in the buffer,
-  // so its write never streams a line that is still on its way
+  // so its write never streams a line that is still on its way. Takes and commits are counted
+  // a cycle late and added back where the counts are read, which keeps the port inputs off the
+  // carry chains of the counters.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      land_take_seq   <= '0;
-      land_commit_seq <= '0;
-      record_stamped  <= 1'b0;
+      land_take_seen   <= 1'b0;
+      land_commit_seen <= 1'b0;
+      land_take_seq    <= '0;
+      land_commit_seq  <= '0;
+      record_stamped   <= 1'b0;
     end else begin
-      if (mbeat_valid && mbeat_ready) begin
+      land_take_seen   <= mbeat_valid && mbeat_ready;
+      land_commit_seen <= land_commit;
+      if (land_take_seen) begin
         land_take_seq <= land_take_seq + 1'b1;
       end
-      if (land_commit) begin
+      if (land_commit_seen) begin
         land_commit_seq <= land_commit_seq + 1'b1;
       end
       if (stage_record && copy_stage_ready) begin
@@ -260,11 +276,11 @@ module fxn_dmov_grant
 
   always_ff @(posedge clk) begin
     if (stage_record && !record_stamped) begin
-      record_stamp <= land_take_seq;
+      record_stamp <= land_take_seq + LAND_SEQ_W'(land_take_seen);
     end
   end
 
-  assign record_gap = record_stamp - land_commit_seq;
+  assign record_gap = record_stamp - land_commit_seq - LAND_SEQ_W'(land_commit_seen);
   assign record_landed = record_stamped && ((record_gap == '0) || record_gap[LAND_SEQ_W-1]);
 
   assign min_write_en = (grant_valid && grant_media_in) || stage_land;
