@@ -974,7 +974,7 @@ unless the table says otherwise:
    * - ``copy_piece`` (``copy_piece_t``, no ready), ``copy_piece_room``
      - data mover to engine
      - a granted destination piece and its staging region. The allocator grants a
-       Copy piece only while the engine shows room.
+       Copy piece only while the engine showed room in the cycle before.
    * - ``copy_stage`` (``copy_stage_t``)
      - engine to data mover
      - the landing place of the next source read, the write record of a staged

@@ -155,12 +155,25 @@ module fxn_dmov_grant
   logic read_piece_in_ready;
   logic job_in_ready;
   tenant_cfg_t held_cfg[CFG.num_tenant];
+  logic copy_room_held;
 
   // Register the tenant settings where they enter. Each cap reaches its tenant's credit check
   // by a short path as well as a long one, and the hold buffers of the short path pushed the
   // long one past the clock.
   always_ff @(posedge clk) begin
     held_cfg <= tenant_cfg;
+  end
+
+  // Register the Copy engine's room as well, which reached every credit check through the pick.
+  // The engine keeps room for two pieces it does not count yet, and the credit stage picks a Copy
+  // destination at most every third cycle, so a room one cycle old still covers the piece picked
+  // three cycles before and the one picked now.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_room_held <= 1'b0;
+    end else begin
+      copy_room_held <= copy_piece_room;
+    end
   end
 
   fxn_dmov_alloc #(
@@ -185,7 +198,7 @@ module fxn_dmov_grant
       .piece_ready(credit_piece_ready),
       .piece(piece),
       .sink_room(sink_room),
-      .copy_room(copy_piece_room),
+      .copy_room(copy_room_held),
       .credit_room(credit_room),
       .tenant_hold(tenant_hold),
       .grant_valid(grant_valid),
