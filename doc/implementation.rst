@@ -365,7 +365,68 @@ the clock tree and 5,266 after global routing.
 The units ``fxn_media``, ``fxn_cvs``, ``fxn_track`` and
 
 ``fxn_media``, with 44 macros, routes clean with the aligned macros and the M5
-blocks over their pins, and meets both corners.
+blocks over their pins, and meets both corners. A later layout missed setup at
+the slow corner by 4.3 ps, from the input ``mbeat_ready`` to a data flop of the
+beat skid buffer in ``fxn_media_record``. A skid's ready steers the load of every
+data bit, and the hold buffers on the short paths from the input lay on that long
+fan-out too. The record stage now hands beats and events on through two-entry
+FIFOs (``fxn_lib_fifo``), whose ready steers only the pointers and the count. They
+give the same valid and ready as the skids in every cycle, and the same data
+while valid. The unit then meets setup at the slow corner with 387.3 ps to spare
+and hold at the fast corner with 12.7 ps, with 118,985 cells routed.
+
+``fxn_dmov_grant``, the credit and allocation part of the data mover, is laid
+out from its own list ``rtl/dmov/fxn_dmov_grant.f``. The clock reaches its flops
+about 450 ps after the port, so every short path from an input needs that much
+added delay for hold. Where hold repair put it on an input's trunk, the long paths
+from the same input missed the clock. Each layout below removed the paths that
+failed the one before, all of which started at inputs.
+
+.. list-table:: Layouts of ``fxn_dmov_grant``, slack in ps
+   :header-rows: 1
+
+   * - Design
+     - Setup, WC
+     - Hold, WC
+     - Setup, BC
+     - Hold, BC
+     - Worst path
+   * - Inputs straight into the credit checks
+     - -9.8
+     - -213.3
+     - 522.5
+     - -131.1
+     - ``copy_stage`` to ``fit`` for setup, ``tenant_cfg`` to ``holds`` for hold
+   * - Tenant settings registered, taken frees counted a cycle later
+     - -6.5
+     - 25.3
+     - 486.7
+     - 7.3
+     - ``verify_slot_request`` to the first sizing stage
+   * - First sizing stage loaded in every cycle, record counts a cycle late
+     - -11.3
+     - 26.0
+     - 513.1
+     - 11.1
+     - ``copy_piece_room`` to ``fit``
+   * - Copy engine's room registered
+     - 39.8
+     - 29.0
+     - 510.2
+     - 15.6
+     - met
+
+The tenant settings and the Copy engine's room are registered where they enter
+the part, so a change of CREDIT_CAP reaches the credit checks one cycle later. The
+engine keeps room for two pieces it does not count yet, and a Copy destination is
+picked at most every third cycle, so a room one cycle old still covers every piece
+in flight. A range taken at a free port and a chunk taken at the loose free port
+are counted in the cycle after the take, which delays the return of their credit
+by one cycle. The first sizing stage of the allocator loads in every cycle instead
+of on each piece. The counts of media beats taken and committed, which hold back
+the record of a staged Copy piece, are kept a cycle late and corrected where they
+are read, so the record check is unchanged. The last layout routes clean with
+78,996 cells (41,929 after synthesis) and is proved equal to its RTL.
 
 ``fxn_cvs``, with 60 macros, also routes clean. Its first layout, with hold
 repaired to 10 ps, met setup with 25.4 ps to spare but missed hold at the fast
