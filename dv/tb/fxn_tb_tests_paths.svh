@@ -18,6 +18,8 @@
       "queue_paths": test_queue_paths();
       "compare_crowd": test_compare_crowd();
       "guard_abort_race": test_guard_abort_race();
+      "sgl_carry_error": test_sgl_carry_error();
+      "space_write_contention": test_space_write_contention();
       default: found = 0;
     endcase
   endtask
@@ -314,15 +316,17 @@
     return cmd;
   endfunction
 
-  // Read of 8 blocks through a last segment that starts 8 bytes before a line ends
-  function automatic fxn_tb_cmd straddling_read(longint unsigned slba, output addr_t line);
-    fxn_tb_cmd cmd = make_sgl_io(1, OpRead, 1, slba, 7, '{512});
+  // Transfer of one 512-byte block per descriptor through a last segment that starts 8 bytes
+  // before a line ends
+  function automatic fxn_tb_cmd straddling_io(bit [7:0] opcode, longint unsigned slba, output addr_t line,
+                                              input int unsigned count = 8, int unsigned align = 64);
+    fxn_tb_cmd cmd = make_sgl_io(1, opcode, 1, slba, count - 1, '{512});
     addr_t segment;
-    line = sgl_place(fxn_tb_sgl_pkg::SglDescBytes * 8 + 128, 64);
+    line = sgl_place(fxn_tb_sgl_pkg::SglDescBytes * count + 128, align);
     segment = line + 56;
     foreach (sgl_descs[i]) sgl_write_desc(segment + fxn_tb_sgl_pkg::SglDescBytes * i, sgl_descs[i]);
     sgl_set_first(cmd, fxn_tb_sgl_pkg::sgl_pack(fxn_tb_sgl_pkg::SglLastSegment, segment,
-                                                32'(fxn_tb_sgl_pkg::SglDescBytes * 8)));
+                                                32'(fxn_tb_sgl_pkg::SglDescBytes * count)));
     return cmd;
   endfunction
 
@@ -351,13 +355,13 @@
     for (int half = 0; half < 2; half++) begin
       env.note($sformatf("read error on the %s line of a descriptor that straddles two lines",
                          half ? "second" : "first"));
-      cmd = straddling_read(256 + 8 * half, line);
+      cmd = straddling_io(OpRead, 256 + 8 * half, line);
       env.host_read_errors.push_back(make_range(line + 64 * half, line + 64 * half + 64));
       sgl_submit(cmd, StDataTransfer);
       wait_idle();
       env.host_read_errors.delete();
     end
-    cmd = straddling_read(280, line);
+    cmd = straddling_io(OpRead, 280, line);
     sgl_submit(cmd, StSuccess);
     wait_idle();
 
@@ -397,6 +401,65 @@
       io(cmd, 1, OpRead, nsid, border - 128, 255);
       wait_idle();
     end
+  endtask
+
+  task automatic test_sgl_carry_error();
+    /*verilator no_inline_task*/
+    fxn_tb_cmd cmd;
+    addr_t line;
+    basic_setup();
+    env.preload_blocks(0, 0, 64);
+
+    // The walker reads four lines of a segment in one burst. Start the segment at the top of a
+    // page, so that descriptor 12 takes its lower half from the last line of the first burst and
+    // its upper half from the first line of the next, which fails.
+    for (int i = 0; i < 2; i++) begin
+      bit [7:0] opcode = i ? OpWrite : OpRead;
+      env.note($sformatf("%s with a read error on the line that ends a carried descriptor",
+                         string'(i ? "Write" : "Read")));
+      cmd = straddling_io(opcode, 16 * i, line, 16, PageBytes);
+      env.host_read_errors.push_back(make_range(line + 256, line + 320));
+      sgl_submit(cmd, StDataTransfer);
+      wait_idle();
+      env.host_read_errors.delete();
+    end
+
+    env.note("the same segment shape without an error");
+    cmd = straddling_io(OpRead, 32, line, 16, PageBytes);
+    sgl_submit(cmd, StSuccess);
+    wait_idle();
+  endtask
+
+  task automatic test_space_write_contention();
+    /*verilator no_inline_task*/
+    fxn_tb_source_range ranges[$];
+    fxn_tb_cmd cmd;
+    basic_setup();
+    create_sq(2, 64, 1, 0);
+    set_namespace(1, 0, 0, 0, 0, 1000000);
+    env.preload_blocks(0, 0, 1024);
+
+    // Deallocate ranges of two media requests each while another namespace's Writes reach the
+    // media port, so that the two ask for the port in the same cycles
+    for (int round = 0; round < 2; round++) begin
+      env.note($sformatf("deallocate of 6 ranges of 70,000 blocks beside 24 Writes%s",
+                         string'(round ? ", with the media request port stalling" : "")));
+      media.request_stall_max = round ? 30 : 0;
+      spread_ranges(ranges, 500000 * round, 6, 70000, 80000);
+      submit_cvs(make_dsm(1, 2, ranges), StSuccess, 0, 0);
+      for (int i = 0; i < 24; i++) begin
+        cmd = make_io(2, OpWrite, 1, 512 * round + 16 * i, $urandom_range(0, 7));
+        submit(cmd, 0);
+      end
+      ring_sq(1);
+      ring_sq(2);
+      wait_idle();
+    end
+    media.request_stall_max = 0;
+
+    env.note("Reads of the written blocks");
+    for (int i = 0; i < 4; i++) io(cmd, 1, OpRead, 1, 256 * i, 255);
+    wait_idle();
   endtask
 
   // Run one queue operation whose status may be any of two
