@@ -190,7 +190,7 @@ the lists as they are.
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,092 against 2,080 cycles, 1.49 times, with the flood at 58.4 bytes a cycle | `make test TEST=victim_zeroes_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.00%, -0.12% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.8% of branches, every unit at 95.9% or more, every cover point of the corner cases hit, in one run of the whole list (170 passed, 4 known-failing), when the target still took every test | `make coverage` |
-| Line and branch coverage of the tests of the coverage list, merged | 90% | 98.8% of lines and 98.1% of branches, every unit at 95.6% or more, every cover point hit | `make coverage` |
+| Line and branch coverage of the tests of the coverage list, merged | 90% | 99.8% of lines and 99.4% of branches, every unit at 98.4% or more, every cover point hit, in the last run of 118 tests | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 90,025 cells, 18,564 registers, 2,222 ps met with 20 ps to spare by the synthesis estimate, with the free admission of stopped commands | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
 | Full design synthesis at the slow corner | 450 MHz | 1,254,737 cells, 276,833 registers, 2,222 ps met with 13 ps to spare by the synthesis estimate, measured before the Copy engine's event stage fix | `make synth` |
@@ -302,24 +302,24 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    `dv/verilator/coverage.list` rather than the whole list, to save CPU time (see
    Coverage in the verification guide). A run of 152 tests on Verilator models,
    the whole list less 22 long runs, reached 99.0% of the lines and 98.7% of the
-   branches with every cover point hit. The last run of the coverage list left
-   101 line points and 52 branch points unhit, and all of them have been sorted
-   (see Sorting of the unhit points in the verification guide). 10 line points and
-   5 branch points are excluded as unreachable, each with its reason in
-   `dv/verilator/coverage_exclusions.txt`, and these reasons rest on reading the
-   RTL, not on a proof. 17 line points and 1 branch point are function arms that
-   ended in `return`, which the line coverage of Verilator 5.052 does not count.
-   The two functions now assign their result instead, and a run of 12 tests of the
-   coverage list on a model of the changed RTL hits 13 of those line points and the
-   branch point. 19 line and 6 branch points are hit by tests of `dv/tests.list`
-   that are not in the coverage list. The remaining 48 line and 32 branch points
-   are reachable and no test hits them yet, and for another 11 line and 8 branch
-   points the path from the ports was not traced in full. No test was added for
-   them.
+   branches with every cover point hit. The last `make coverage` run, on the 118
+   tests of the coverage list, reached 8,180 of 8,193 lines (99.8%) and 2,757 of
+   2,773 branches (99.4%) with every cover point hit, and left 13 line points and
+   16 branch points unhit (see Sorting of the unhit points in the verification
+   guide). 2 of those branch points are hit by `media_unit` and `rate_unit`, which
+   stay out of the coverage list for the CPU time of their models. 1 line point and
+   4 branch points can be reached by the RTL and no test hits them, and for 12 line
+   points and 10 branch points the path from the ports was not traced in full.
+   10 line points and 5 branch points are excluded as unreachable, each with its
+   reason in `dv/verilator/coverage_exclusions.txt`, and these reasons rest on
+   reading the RTL, not on a proof. The line coverage of Verilator 5.052 does not
+   count an arm of a function that ends in `return`, so RTL functions assign their
+   result instead.
    The normalized cost of a piece in the rate limiter's sharing is clamped to its
    32-bit register, which the Sharing section of the interface specification does
-   not mention. At which limits the clamp applies was not derived, and no test
-   reaches it.
+   not mention. At which limits the clamp applies was not derived. Of the tests,
+   only `rate_unit` reaches the clamp of the byte cost, and none reaches the clamp
+   of the command cost.
 10. `make pnr` has been run on eight units (see `doc/implementation.rst`).
     `fxn_hif`, `fxn_decode`, `fxn_pi`, `fxn_rate` and `fxn_qctx` route with every
     net wired, no router violation and no negative setup or hold slack at either
@@ -640,10 +640,13 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     error of 9.50% against the 5% target (seed 612). Why the shallower backlog
     moves the split was not analysed, and the test keeps its full queues.
 47. The tests of the group Rarely taken paths in `doc/verification.rst` were
-    written for lines and branches that the coverage list left unhit. Each has
-    passed in the simulator and on its Verilator model, but no `make coverage` run
-    has included them, so which of their points they reach is not measured. The
-    parked-completion sweep of `completion_events`, `reserve_cut` and
+    written for lines and branches that the coverage list left unhit, and the last
+    two `make coverage` runs included them. With them, 1 line point and 4 branch
+    points that the RTL can reach are still unhit (see known issue 9).
+    `space_write_contention` does not reach the wait of a space request for the
+    media port that it was written for, so it runs in `make test` only, and
+    `completion_events` misses the forward of a link in the parked completion
+    list. The parked-completion sweep of `completion_events`, `reserve_cut` and
     `barrier_replay` step a doorbell or a delete over a window of cycles to meet an
     event inside the block, and a change of the block's latencies can move that
     event out of the window without any test failing.
