@@ -435,27 +435,32 @@
     fxn_tb_source_range ranges[$];
     fxn_tb_cmd cmd;
     basic_setup();
-    create_sq(2, 64, 1, 0);
+    for (int sqid = 2; sqid <= 4; sqid++) create_sq(sqid, 64, 1, 0);
     set_namespace(1, 0, 0, 0, 0, 1000000);
     env.preload_blocks(0, 0, 1024);
 
-    // Deallocate ranges of two media requests each while another namespace's Writes reach the
-    // media port, so that the two ask for the port in the same cycles
-    for (int round = 0; round < 2; round++) begin
-      env.note($sformatf("deallocate of 6 ranges of 70,000 blocks beside 24 Writes%s",
-                         string'(round ? ", with the media request port stalling" : "")));
-      media.request_stall_max = round ? 30 : 0;
-      spread_ranges(ranges, 500000 * round, 6, 70000, 80000);
-      submit_cvs(make_dsm(1, 2, ranges), StSuccess, 0, 0);
-      for (int i = 0; i < 24; i++) begin
-        cmd = make_io(2, OpWrite, 1, 512 * round + 16 * i, $urandom_range(0, 7));
-        submit(cmd, 0);
-      end
-      ring_sq(1);
-      ring_sq(2);
-      wait_idle();
+    // The media queue takes a request whenever its port is open, so a space request waits only
+    // when the tracker's round robin grants a Write of another namespace in the same cycle
+    env.note("deallocate of 6 ranges of 70,000 blocks beside 24 Writes");
+    spread_ranges(ranges, 0, 6, 70000, 80000);
+    submit_cvs(make_dsm(1, 2, ranges), StSuccess, 0, 0);
+    for (int i = 0; i < 24; i++) begin
+      cmd = make_io(2, OpWrite, 1, 16 * i, $urandom_range(0, 7));
+      submit(cmd, 0);
     end
-    media.request_stall_max = 0;
+    ring_sq(1);
+    ring_sq(2);
+    wait_idle();
+
+    env.note("deallocate of 200 one-block ranges beside 96 one-block Writes on three SQs");
+    spread_ranges(ranges, 600000, 200, 1, 3);
+    submit_cvs(make_dsm(1, 2, ranges), StSuccess, 0, 0);
+    for (int i = 0; i < 96; i++) begin
+      cmd = make_io(2 + i % 3, OpWrite, 1, 512 + 2 * i, 0);
+      submit(cmd, 0);
+    end
+    for (int sqid = 1; sqid <= 4; sqid++) ring_sq(sqid);
+    wait_idle();
 
     env.note("Reads of the written blocks");
     for (int i = 0; i < 4; i++) io(cmd, 1, OpRead, 1, 256 * i, 255);
