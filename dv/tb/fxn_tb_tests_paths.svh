@@ -307,6 +307,37 @@
     reserve_pair(3, 400, slow, first, second);
     wait_idle();
     set_tenant(0, 16);
+
+    // Fail the fetch of each second half, then delete its SQ while commands of SQ 2 that fail in
+    // decode reach the route stage, stepping the delete over two periods of their completions
+    env.note("held first halves dropped on SQ deletion beside failing commands of SQ 2");
+    for (int offset = 0; offset < 6; offset++) begin
+      if (offset > 0) create_sq(3, 64, 1, 0);
+      first = compare_media(3, 1, 480 + 2 * offset, 0);
+      first.fuse = 2'b01;
+      second = make_io(3, OpWrite, 1, 480 + 2 * offset, 0);
+      second.fuse = 2'b10;
+      submit(first, 0);
+      submit(second, 0);
+      env.host_read_errors.push_back(make_range(env.sqs[3].base + 64 * second.sq_index,
+                                                env.sqs[3].base + 64 * (second.sq_index + 1)));
+      first.allowed = '{StMissingFused};
+      second.allowed.delete();
+      second.may_vanish = 1;
+      ring_sq(3);
+      expect_event(EvSqFetchError, 3);
+      for (int i = 0; i < 24; i++) begin
+        cmd = make_io(2, 8'h7F, 1, 0, 0);
+        submit(cmd, i == 23);
+      end
+      repeat (50 + offset) @(posedge clk);
+      delete_sq(3);
+      expect_event(EvSqDeleted, 3);
+      if (!first.done) env.fail("held first fused command did not complete on SQ deletion");
+      env.outstanding.delete(env.command_key(3, second.cid));
+      env.host_read_errors.delete();
+      wait_idle();
+    end
   endtask
 
   // Read of 64 blocks whose PRP list starts at 0xFF0, so that its second entry links the next page
@@ -797,9 +828,12 @@
     wait_idle();
     latency = cmd.done_cycle - cmd.submit_cycle;
     env.note($sformatf("a Flush on CQ 3 takes %0d cycles to its CQE", latency));
-    for (int offset = 0; offset < 16; offset++) begin
+    // Let the consumer ring the head up to date first, so that the CQ holds three entries and
+    // exactly one Flush parks behind them
+    for (int offset = 0; offset < 24; offset++) begin
       longint unsigned start = env.cycle;
       int seen = 0;
+      while (env.cqs[3].head_rung != env.cqs[3].expected_index) @(posedge clk);
       env.cqs[3].hold = 1;
       for (int i = 0; i < 4; i++) io(cmd, 3, OpFlush, 1, 0, 0, 0, 0, i == 3);
       for (int i = 0; i < 3000 && seen < 3; i++) begin
@@ -810,7 +844,7 @@
       repeat (100) @(posedge clk);
       start = env.cycle;
       io(cmd, 3, OpFlush, 1, 0, 0);
-      while (env.cycle < start + latency - env.host_write_latency - 24 + 2 * offset) @(posedge clk);
+      while (env.cycle < start + latency - env.host_write_latency - 32 + offset) @(posedge clk);
       ring_cq(3, (env.cqs[3].head_rung + 1) % 4);
       repeat (200) @(posedge clk);
       env.cqs[3].hold = 0;
