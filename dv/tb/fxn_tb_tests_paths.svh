@@ -189,6 +189,34 @@
 
     env.note("I/O after the register accesses");
     write_read(1, 1, 0, 3);
+
+    // Write a queue operation at each of 16 cycles after CC.EN clears, so that some reach the
+    // queue port while the queue contexts are being cleared
+    env.note("queue operations written as the controller clears its queues");
+    wait_idle();
+    lite_gap_max = 0;
+    for (int offset = 0; offset < 16; offset++) begin
+      lite_write(FwQcmdQid, 9);
+      lite_write(RegCc, 32'h0046_0000);
+      repeat (offset) @(posedge clk);
+      lite_write(FwQcmdOp, QopDeleteCq);
+      do begin
+        repeat (10) @(posedge clk);
+        lite_read(RegCsts, status);
+      end while (status[0]);
+      repeat (20) @(posedge clk);
+      lite_expect(FwQcmdStatus, {21'b0, 3'(QopDeleteCq), 4'b0, 4'(QstNotReady)}, 32'h8000_07FF);
+      expect_event(EvCtrlStopped, 0);
+      expect_event(EvCtrlCleared, 0);
+      expect_event(EvQcmdDone, {4'(QstNotReady), 1'b0, 3'(QopDeleteCq), 8'd9});
+      foreach (env.sqs[q]) env.sqs[q].exists = 0;
+      foreach (env.cqs[q]) env.cqs[q].exists = 0;
+      host_enable();
+    end
+    lite_gap_max = 3;
+    create_cq(1, 64, 1, 1);
+    create_sq(1, 64, 1, 0);
+    write_read(1, 1, 8, 3);
   endtask
 
   // Fail when the model does not give exactly the statuses the specification gives a pair
