@@ -883,6 +883,8 @@
   task automatic test_small_limits();
     /*verilator no_inline_task*/
     fxn_tb_cmd cmd;
+    fxn_tb_cmd first;
+    fxn_tb_cmd second;
     basic_setup();
     set_namespace(1, 1, 8, 0, 0, 4096);
     env.note("admission window, buffer credit and read caps far below one command");
@@ -893,6 +895,19 @@
     write_read(1, 2, 0, 15, 'h100);
     for (int i = 0; i < 6; i++) io(cmd, 1, i % 2 ? OpRead : OpWrite, 1 + i % 2, 64 + 16 * i, 15);
     wait_idle();
+
+    // A 64 KiB piece at RATE_BW 1 and a fused pair at RATE_IOPS 1 with WRIOPSR 255 both cost more
+    // than the 32-bit cost register holds. Soft limits admit them alone on the block.
+    env.note("Soft limits at which the cost of a piece saturates");
+    env.namespaces[2].granule_shift = 4;
+    set_namespace(2, 1, 0, 0, 0, 4096);
+    set_rate(2, 0, 16, 255, 1, 0);
+    write_read(1, 3, 256, 15);
+    set_rate(2, 0, 16, 255, 0, 1);
+    caw(first, second, 1, 3, 256, 0, 1);
+    expect_pair(first, StSuccess, second, StSuccess);
+    wait_idle();
+    set_rate(2, 0, 0, 0, 0, 0);
   endtask
 
   // Count messages seen on one vector
