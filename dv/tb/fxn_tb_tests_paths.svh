@@ -492,7 +492,9 @@
   task automatic test_space_write_contention();
     /*verilator no_inline_task*/
     fxn_tb_source_range ranges[$];
+    fxn_tb_source_range sources[$];
     fxn_tb_cmd cmd;
+    fxn_tb_cmd copy;
     basic_setup();
     for (int sqid = 2; sqid <= 4; sqid++) create_sq(sqid, 64, 1, 0);
     set_namespace(1, 0, 0, 0, 0, 1000000);
@@ -520,6 +522,20 @@
     end
     for (int sqid = 1; sqid <= 4; sqid++) ring_sq(sqid);
     wait_idle();
+
+    // Start the list 8 bytes into a line, so that every fourth range ends in the next line, and
+    // let the list reads of a Copy take the list port between the two line reads of such a range
+    env.note("deallocate of 256 ranges, every fourth across two lines, beside a Copy of 64 ranges");
+    env.media_read_latency = 20;
+    spread_ranges(ranges, 700000, 256, 1, 3);
+    spread_ranges(sources, 760, 64, 1, 2);
+    copy = make_copy(3, 1, 2048, sources);
+    submit_cvs(make_dsm(1, 2, ranges, 1, 8), StSuccess, 0, 0);
+    submit_cvs(copy, StSuccess, 0, 0);
+    ring_sq(1);
+    ring_sq(3);
+    wait_idle();
+    env.media_read_latency = 900;
 
     env.note("Reads of the written blocks");
     for (int i = 0; i < 4; i++) io(cmd, 1, OpRead, 1, 256 * i, 255);
