@@ -1021,12 +1021,12 @@
     cmd.allow(StAbortSqDeletion);
     start = env.cycle;
     do @(posedge clk);
-    while ((cvs.media_requests.exists(MediaDeallocate) ? cvs.media_requests[MediaDeallocate] : 0) == earlier
+    while ((cvs.media_requests.exists(MediaDeallocate) ? cvs.media_requests[MediaDeallocate] : 0) < earlier + 16
            && env.cycle < start + 50000);
     at_delete = cvs.media_requests[MediaDeallocate] - earlier;
-    if (at_delete == 0) env.fail("no deallocate request reached the media");
+    if (at_delete < 16) env.fail($sformatf("%0d deallocate requests reached the media, expected 16", at_delete));
 
-    env.note("delete SQ 1 once the first request is out");
+    env.note("delete SQ 1 once 16 requests are out and the next waits for a spare tag");
     start = env.cycle;
     qcmd_start(QopDeleteSq, 1);
     expect_event(EvSqDeleted, 1, 100000);

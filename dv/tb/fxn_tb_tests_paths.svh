@@ -1187,7 +1187,10 @@
       end
     end
 
-    for (int round = 0; round < 2; round++) begin
+    // The last round only writes, with the media write stream ready one cycle in three, so that
+    // the generator's steps back up while a piece hands its metadata chunks back
+    for (int round = 0; round < 3; round++) begin
+      env.media_ready_percent = (round == 2) ? 30 : 100;
       env.note($sformatf("round %0d: a Write on every format at a random offset in a 64-byte line", round));
       writes.delete();
       for (int unsigned n = 1; n <= count; n++) begin
@@ -1201,6 +1204,7 @@
         writes.push_back(cmd);
       end
       wait_idle();
+      if (round == 2) break;
 
       env.note($sformatf("round %0d: each Write read back and compared", round));
       foreach (writes[i]) begin
@@ -1214,6 +1218,7 @@
       end
       wait_idle();
     end
+    env.media_ready_percent = 100;
   endtask
 
   // Delete SQ 2 a given number of cycles after the doorbell that makes its fused Write fetchable
