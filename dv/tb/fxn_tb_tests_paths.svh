@@ -1187,10 +1187,7 @@
       end
     end
 
-    // The last round only writes, with the media write stream ready one cycle in three, so that
-    // the generator's steps back up while a piece hands its metadata chunks back
-    for (int round = 0; round < 3; round++) begin
-      env.media_ready_percent = (round == 2) ? 30 : 100;
+    for (int round = 0; round < 2; round++) begin
       env.note($sformatf("round %0d: a Write on every format at a random offset in a 64-byte line", round));
       writes.delete();
       for (int unsigned n = 1; n <= count; n++) begin
@@ -1204,7 +1201,6 @@
         writes.push_back(cmd);
       end
       wait_idle();
-      if (round == 2) break;
 
       env.note($sformatf("round %0d: each Write read back and compared", round));
       foreach (writes[i]) begin
@@ -1218,6 +1214,21 @@
       end
       wait_idle();
     end
+
+    // Pieces of 512-byte blocks with more than 32 bytes of separate metadata hand back their
+    // metadata chunks after the data, in a step that waits while the media write stream is slow
+    env.note("Writes whose separate metadata fills two chunks, with the media write stream ready one cycle in three");
+    env.media_ready_percent = 30;
+    for (int unsigned n = 1; n <= count; n++) begin
+      fxn_tb_namespace space = env.namespaces[n];
+      if (space.lba4k || space.extended || space.md_bytes <= 32) continue;
+      for (int i = 0; i < 8; i++) begin
+        cmd = pi_io(OpWrite, n + 1, 256 + 16 * i, 15, {1'b0, format_checks(space)}, 16'h5A3C + 16'(n), 0);
+        if (space.pi_type != 0) env.host_valid_pi(cmd);
+        submit_expect(cmd, StSuccess, i == 7);
+      end
+    end
+    wait_idle();
     env.media_ready_percent = 100;
   endtask
 
