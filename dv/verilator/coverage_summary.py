@@ -113,7 +113,7 @@ def read_cover_names(path):
 ENTRY_KEYS = ("file", "rule", "at", "from", "lines", "span", "arm", "class", "reason")
 ARMS = ("if", "else", "elsif", "case", "block", "cond_then", "cond_else")
 CLASSES = ("not-taped-out", "checker", "fixed-state", "configuration", "earlier-check", "bounded-wait",
-           "interface")
+           "stream-order", "interface")
 BLOCK_OPEN = re.compile(r"\b(begin|case|casez|casex)\b")
 BLOCK_CLOSE = re.compile(r"\b(end|endcase)\b")
 
