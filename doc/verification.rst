@@ -150,7 +150,7 @@ Tests
    * - Group
      - Tests
    * - Data path
-     - ``smoke``, ``prp2``, ``prp_list``, ``first_offset``, ``formats``, ``nlb_zero``, ``lba_range`` (a range ending at NSZE - 1 and one block past it), ``media_reorder``, ``overlap``, ``write_burst`` (16 Writes of 4 blocks behind one doorbell on three formats), ``small_limits``
+     - ``smoke``, ``prp2``, ``prp_list``, ``first_offset``, ``formats``, ``nlb_zero``, ``lba_range`` (a range ending at NSZE - 1 and one block past it), ``media_reorder``, ``overlap``, ``write_burst`` (16 Writes of 4 blocks behind one doorbell on three formats), ``small_limits`` (an admission window, buffer credit and read caps far below one command, then a 64 KiB piece at RATE_BW 1 and a fused pair at RATE_IOPS 1 with WRIOPSR 255 on a Soft namespace, whose costs saturate the cost register)
    * - Command checks
      - ``validation`` (every row of the validation table), ``fused``
    * - Queues
@@ -172,9 +172,9 @@ Tests
    * - SGL
      - ``sgl_segments`` (SGL1 alone, one last segment, chains of segments, data blocks inside 64-byte beats, zero-length blocks, 4 KiB blocks), ``sgl_bit_bucket``, ``sgl_metadata`` (PSDT 01b and 10b, metadata lists over several segments, extended blocks split across descriptors), ``sgl_errors`` (each descriptor check and its status, segment read errors, faults past the end of the transfer, a last segment and a metadata SGL 8 bytes off a 16-byte boundary), ``sgl_small_blocks`` (64 KiB in 8-byte data blocks both ways), ``sgl_pi``
    * - Admin data, resets and deletion
-     - ``admin_data`` (Identify and a PRP-list log page to the host, an image download, move checks, a held ADM_DATA read, host errors, CQE order), ``ctrl_reset_stages`` and ``shutdown_stages`` (CC.EN cleared or CC.SHN set with commands in every stage), ``reset_instance`` (an instance reset with a read beat and a response on offer, a held drain acknowledge with a Read waiting, and a reset during a drain), ``sq_delete_stages`` (including a doorbell to the SQ being deleted), ``sq_fetch_error_recreate``, ``cvs_ctrl_reset`` (CC.EN cleared while a Verify, a Copy of 64 ranges, Write Zeroes, a deallocate of 16 ranges and Writes run on namespaces of their own, and while a Hard command limit holds a Verify, a Write Zeroes and a Write with no piece issued. Each command must have changed all of its blocks or none, or for a Write or a Copy cut by the stop a run of blocks from its first, the held ones none, and the controller is enabled again with the access that follows the CSTS read that shows RDY clear). In the stage tests a command of a deleted SQ, or any command in flight at a shutdown, may end with Command Aborted due to SQ Deletion, and its written blocks must run from its first block. ``stop_hard`` (an SQ deleted while its Write, Verify and Read wait behind another SQ's commands in a namespace held to one 4 KiB piece in about a million cycles, then CC.EN cleared with a Verify of 2,048 blocks on a second such namespace. The deleted commands must end with Command Aborted due to SQ Deletion, the other SQ's commands must still wait, and the delete and the stop must end within the stop bound of 2^21 cycles), ``stop_dsm`` (the SQ of a deallocate of 256 ranges of 65,536 blocks deleted once its first media request is out. The command must end with Command Aborted due to SQ Deletion with fewer than 256 requests sent, and exactly the ranges of the requests sent must be deallocated), ``stop_reset_hard`` and ``stop_shutdown_hard`` (CC.EN cleared, or CC.SHN set, while a Verify of 65,536 blocks and a Write Zeroes with PRACT of 4,096 blocks have each issued a piece on namespaces Hard-limited to 256 bytes per 1024 cycles, with CSTS.RDY or CSTS.SHST polled until it changes or 2^20 cycles have passed), ``stop_delete_hard`` (SQ 2 deleted while its Verify has issued a piece at that Hard rate and its Write waits behind a Read of SQ 1 in the namespace's queue. The delete must end within 2^20 cycles, and the Read must reach the media within 16,384 + 1,056 + 2,000 cycles of the Verify's first piece, which it can only if the Verify's requested pieces were not charged), ``copy_mcl_limit`` (MCL written past 131,071 and a Copy of 131,072 blocks), ``quad_reset_one``, ``quad_reset_two`` and ``quad_first_access`` (the four-instance bench: one instance reset in mid-traffic, two reset in the same cycle, and one reset twice with a read beat or response on offer, each beside the others' traffic)
+     - ``admin_data`` (Identify and a PRP-list log page to the host, an image download, move checks, a held ADM_DATA read, host errors, CQE order), ``ctrl_reset_stages`` and ``shutdown_stages`` (CC.EN cleared or CC.SHN set with commands in every stage), ``reset_instance`` (an instance reset with a read beat and a response on offer, a held drain acknowledge with a Read waiting, and a reset during a drain), ``sq_delete_stages`` (including a doorbell to the SQ being deleted), ``sq_fetch_error_recreate``, ``cvs_ctrl_reset`` (CC.EN cleared while a Verify, a Copy of 64 ranges, Write Zeroes, a deallocate of 16 ranges and Writes run on namespaces of their own, and while a Hard command limit holds a Verify, a Write Zeroes and a Write with no piece issued. Each command must have changed all of its blocks or none, or for a Write or a Copy cut by the stop a run of blocks from its first, the held ones none, and the controller is enabled again with the access that follows the CSTS read that shows RDY clear). In the stage tests a command of a deleted SQ, or any command in flight at a shutdown, may end with Command Aborted due to SQ Deletion, and its written blocks must run from its first block. ``stop_hard`` (an SQ deleted while its Write, Verify and Read wait behind another SQ's commands in a namespace held to one 4 KiB piece in about a million cycles, then CC.EN cleared with a Verify of 2,048 blocks on a second such namespace. The deleted commands must end with Command Aborted due to SQ Deletion, the other SQ's commands must still wait, and the delete and the stop must end within the stop bound of 2^21 cycles), ``stop_dsm`` (the SQ of a deallocate of 256 ranges of 65,536 blocks deleted once 16 media requests are out and the next waits for a spare tag. The command must end with Command Aborted due to SQ Deletion with fewer than 256 requests sent, and exactly the ranges of the requests sent must be deallocated), ``stop_reset_hard`` and ``stop_shutdown_hard`` (CC.EN cleared, or CC.SHN set, while a Verify of 65,536 blocks and a Write Zeroes with PRACT of 4,096 blocks have each issued a piece on namespaces Hard-limited to 256 bytes per 1024 cycles, with CSTS.RDY or CSTS.SHST polled until it changes or 2^20 cycles have passed), ``stop_delete_hard`` (SQ 2 deleted while its Verify has issued a piece at that Hard rate and its Write waits behind a Read of SQ 1 in the namespace's queue. The delete must end within 2^20 cycles, and the Read must reach the media within 16,384 + 1,056 + 2,000 cycles of the Verify's first piece, which it can only if the Verify's requested pieces were not charged), ``copy_mcl_limit`` (MCL written past 131,071 and a Copy of 131,072 blocks), ``quad_reset_one``, ``quad_reset_two`` and ``quad_first_access`` (the four-instance bench: one instance reset in mid-traffic, two reset in the same cycle, and one reset twice with a read beat or response on offer, each beside the others' traffic)
    * - Rarely taken paths
-     - ``registers_readback`` (AQA, ASQ, ACQ, an MSI-X address high word, the move, queue command and admin completion registers and VEC_CFG written and read back, an enable with a one-entry admin CQ and one with a one-entry admin SQ, which must leave CSTS.RDY clear and raise no CTRL_READY, SQ creates with a size of one entry and with base bits 11:0 of 800h, reads of the write-only firmware words and of ADM_SQE with and without an admin command waiting, unmapped words past namespace word 2Ch, past tenant 31 and past vector 128, whose neighbours must keep their values, and ADM_DATA writes inside and outside a running move, which must be held until it ends), ``fused_paths`` (a fused pair whose Compare runs past NSZE and one whose Write has PRP1 bits 1:0 set, a matching pair whose write gets WRITE_FAULT, second halves fetched one entry at a time from the reserve slot of a tenant at a SLOT_QUOTA of 2, a read error on the fetch of such a second half with the SQ deleted while another SQ sends Invalid Command Opcode entries, and the reserve used again after the SQ is created anew), ``transfer_paths`` (a Read whose PRP list starts at byte FF0h of its page, once with the link to the next list page off by 100h and once with a read error on that page, a last segment that starts 8 bytes before the end of a line with a read error on either of the two lines its first descriptor spans, 64 KiB Reads and Writes through PRP lists on one SQ beside SGLs of chained segments on another, and Writes, Reads and fused pairs across block 2^17 and block 2^31 of namespaces whose lock granules are that large), ``stop_paths`` (a read error on a fetch burst of three admin entries beside I/O, CC.EN cleared while the host write port holds six Flush CQEs back, with no-change doorbells written until CSTS.RDY clears, then a tenant at a SLOT_QUOTA of 16 that must have 16 Reads at the media at once, and queue commands issued as CC.EN clears and after CSTS.RDY clears, the latter ending with status 8, a controller reset with the event queue full, which must drop CTRL_STOPPED and CTRL_CLEARED and set the overflow bit, and an enable and reset among doorbell events, which must raise CTRL_READY, CTRL_STOPPED and CTRL_CLEARED once each and in that order), ``completion_events`` (MSI-X write responses 0 to 20 cycles after each message, with no address offered before the response and every CQE followed by a message, then 32 rounds in which every message fails and every CQE write of another CQ fails, with responses 0 to 3 cycles late, which must raise exactly one MSIX_WRITE_ERROR or CQ_WRITE_ERROR each and free every slot, then a CQ of 4 entries holding a parked completion whose head doorbell is rung at 16 offsets around the arrival of the next completion, and SQ deletes beside SQ doorbells past the queue's entries and CQ creates beside doorbells to queues 129 and up, each of whose events must be raised), ``space_paths`` (a Copy on a Type 3 namespace with the Guard and Application Tag checked at the destination, Copies on Type 3 and Type 1 whose spoiled source Guard only the destination check sees, which must fail with range 1 in DW0, Write Zeroes, Write Uncorrectable and deallocates of three SQs on one namespace beside Reads of two others while the media request port stalls for up to 50 cycles at a time, a Copy of 12 ranges in format 1h and a deallocate of 64 ranges under the same stalls, barrier commands submitted as the one before them completes with Writes queued between, and Writes, Reads and Copies on a namespace that holds all 1024 lock buckets), ``failure_paths`` (pieces with two failures each: a Read with an UNRECOVERED_READ response, an uncorrectable block 2 and a deallocated block 5 under DULBE, a Write with a host read error and a WRITE_FAULT response, and a Compare with a difference in block 3 and an uncorrectable block 1. The Read and the Compare must end with the status of their lowest failing block, which the model does not check. Then two Reads with an uncorrectable block and a host write error on another block of the same piece, in both orders, with host write responses 200 cycles late, each allowed either status, then 64 one-block Writes on eight SQs answered together, Reads of 16 to 64 KiB while the media read stream has gaps, and a Write Zeroes with PRACT cut by an SQ delete while its next pieces wait for Hard tokens, which must leave a zeroed run from its first block and let the tenant's next one run), ``metadata_formats`` (two rounds of a Write, a Read and a Compare on each of 24 formats of 512 B and 4 KiB blocks with 8, 16, 24, 40, 56 and 64 bytes of metadata, extended and separate, with PI Types 0 to 3 and both Guards, PRACT at random and the host buffer at any 4-byte offset in its 64-byte line), ``reserve_cut`` (an SQ deleted 76 to 96 cycles after the doorbell that makes a fused Write fetchable from the reserve slot of a tenant at a SLOT_QUOTA of 2, one cycle apart, then a pair fetched from the reserve to show it was given back), ``barrier_replay`` (a Write held behind the barrier of a Write Zeroes and an overlapping Write whose doorbell is rung so that it reaches the media side from 16 cycles before to 14 cycles after the barrier falls, in steps of 2, timed by a lone Write first), ``drain_ack_hold`` (an instance reset, then a second reset 0 to 9 cycles after ``med_drain_req`` falls while the backend holds ``med_drain_ack`` high for 20 more cycles, in which the instance must not raise its request again, then normal traffic, with queue commands written right after one release, a create of queue 0 that must end with status 1 and a create of CQ 7 that must end with status 8), ``queue_paths`` (SQ 1 deleted 44 to 86 cycles after the doorbell of 16 Reads, while six Reads of SQ 2 wait in the namespace queue behind an admission window of one 4 KiB piece, which must all succeed, then Reads of 200 and 300 blocks, a Write of 200 blocks and a Copy of 5, 7 and 11 blocks under a Soft command limit with WRIOPSR 1.5, and 12 admin commands rung while 504 slow one-block Reads hold all but 8 of the 512 command slots), ``compare_crowd`` (four rounds of 48 one-block Compares, fused pairs and Reads on four SQs and four formats at once, a third of the Compares and pairs miscomparing, with media reads landing 20 cycles after their request), ``guard_abort_race`` (six rounds of four Type 1 Writes with the Guard checked and one spoiled Guard each, answered by the media one cycle after their last beat, beside 12 Reads and Writes on three other SQs, each of which must end with End-to-end Guard Check Error), ``sgl_carry_error`` (a Read and a Write through a last segment of 16 descriptors that starts 8 bytes before the end of the first line of a page, with a read error on the fifth line, so that descriptor 12 joins its lower half, kept from the walker's first four-line burst, with a failing line of the next burst. Each must end with Data Transfer Error, and the same segment without the error with Success), ``space_write_contention`` (two rounds of a deallocate of 6 ranges of 70,000 blocks, two media requests each, beside 24 Writes of another namespace on another SQ, the second round with the media request port stalling for up to 30 cycles at a time, then the written blocks read back)
+     - ``registers_readback`` (AQA, ASQ, ACQ, an MSI-X address high word, the move, queue command and admin completion registers and VEC_CFG written and read back, an enable with a one-entry admin CQ and one with a one-entry admin SQ, which must leave CSTS.RDY clear and raise no CTRL_READY, SQ creates with a size of one entry and with base bits 11:0 of 800h, reads of the write-only firmware words and of ADM_SQE with and without an admin command waiting, unmapped words past namespace word 2Ch, past tenant 31 and past vector 128, whose neighbours must keep their values, and ADM_DATA writes inside and outside a running move, which must be held until it ends, then a queue operation written 0 to 15 cycles after CC.EN clears, which must end with status 8), ``fused_paths`` (a fused pair whose Compare runs past NSZE and one whose Write has PRP1 bits 1:0 set, a matching pair whose write gets WRITE_FAULT, second halves fetched one entry at a time from the reserve slot of a tenant at a SLOT_QUOTA of 2, a read error on the fetch of such a second half with the SQ deleted while another SQ sends Invalid Command Opcode entries, and the reserve used again after the SQ is created anew, then six SQ deletes of a first half whose second half failed its fetch, stepped one cycle apart while another SQ sends Invalid Command Opcode entries, each of which must end the first half with Missing Fused Command), ``transfer_paths`` (a Read whose PRP list starts at byte FF0h of its page, once with the link to the next list page off by 100h and once with a read error on that page, a last segment that starts 8 bytes before the end of a line with a read error on either of the two lines its first descriptor spans, 64 KiB Reads and Writes through PRP lists on one SQ beside SGLs of chained segments on another, and Writes, Reads and fused pairs across block 2^17 and block 2^31 of namespaces whose lock granules are that large), ``stop_paths`` (a read error on a fetch burst of three admin entries beside I/O, CC.EN cleared while the host write port holds six Flush CQEs back, with no-change doorbells written until CSTS.RDY clears, then a tenant at a SLOT_QUOTA of 16 that must have 16 Reads at the media at once, and queue commands issued as CC.EN clears and after CSTS.RDY clears, the latter ending with status 8, a controller reset with the event queue full, which must drop CTRL_STOPPED and CTRL_CLEARED and set the overflow bit, and an enable and reset among doorbell events, which must raise CTRL_READY, CTRL_STOPPED and CTRL_CLEARED once each and in that order), ``completion_events`` (MSI-X write responses 0 to 20 cycles after each message, with no address offered before the response and every CQE followed by a message, then 32 rounds in which every message fails and every CQE write of another CQ fails, with responses 0 to 3 cycles late, which must raise exactly one MSIX_WRITE_ERROR or CQ_WRITE_ERROR each and free every slot, then a CQ of 4 entries holding one parked completion whose head doorbell is rung at 24 offsets one cycle apart around the arrival of the next completion, and SQ deletes beside SQ doorbells past the queue's entries and CQ creates beside doorbells to queues 129 and up, each of whose events must be raised), ``space_paths`` (a Copy on a Type 3 namespace with the Guard and Application Tag checked at the destination, Copies on Type 3 and Type 1 whose spoiled source Guard only the destination check sees, which must fail with range 1 in DW0, Write Zeroes, Write Uncorrectable and deallocates of three SQs on one namespace beside Reads of two others while the media request port stalls for up to 50 cycles at a time, a Copy of 12 ranges in format 1h and a deallocate of 64 ranges under the same stalls, barrier commands submitted as the one before them completes with Writes queued between, and Writes, Reads and Copies on a namespace that holds all 1024 lock buckets), ``failure_paths`` (pieces with two failures each: a Read with an UNRECOVERED_READ response, an uncorrectable block 2 and a deallocated block 5 under DULBE, a Write with a host read error and a WRITE_FAULT response, and a Compare with a difference in block 3 and an uncorrectable block 1. The Read and the Compare must end with the status of their lowest failing block, which the model does not check. Then two Reads with an uncorrectable block and a host write error on another block of the same piece, in both orders, with host write responses 200 cycles late, each allowed either status, then 64 one-block Writes on eight SQs answered together, Reads of 16 to 64 KiB while the media read stream has gaps, and a Write Zeroes with PRACT cut by an SQ delete while its next pieces wait for Hard tokens, which must leave a zeroed run from its first block and let the tenant's next one run), ``metadata_formats`` (two rounds of a Write, a Read and a Compare on each of 24 formats of 512 B and 4 KiB blocks with 8, 16, 24, 40, 56 and 64 bytes of metadata, extended and separate, with PI Types 0 to 3 and both Guards, PRACT at random and the host buffer at any 4-byte offset in its 64-byte line, then 8 Writes of 16 blocks to each 512-byte format with 40 bytes or more of separate metadata while the media write stream is ready one cycle in three), ``reserve_cut`` (an SQ deleted 76 to 96 cycles after the doorbell that makes a fused Write fetchable from the reserve slot of a tenant at a SLOT_QUOTA of 2, one cycle apart, then a pair fetched from the reserve to show it was given back), ``barrier_replay`` (a Write held behind the barrier of a Write Zeroes and an overlapping Write whose doorbell is rung so that it reaches the media side from 16 cycles before to 14 cycles after the barrier falls, in steps of 2, timed by a lone Write first), ``drain_ack_hold`` (an instance reset, then a second reset 0 to 9 cycles after ``med_drain_req`` falls while the backend holds ``med_drain_ack`` high for 20 more cycles, in which the instance must not raise its request again, then normal traffic, with queue commands written right after one release, a create of queue 0 that must end with status 1 and a create of CQ 7 that must end with status 8), ``queue_paths`` (SQ 1 deleted 44 to 86 cycles after the doorbell of 16 Reads, while six Reads of SQ 2 wait in the namespace queue behind an admission window of one 4 KiB piece, which must all succeed, then Reads of 200 and 300 blocks, a Write of 200 blocks and a Copy of 5, 7 and 11 blocks under a Soft command limit with WRIOPSR 1.5, and 12 admin commands rung while 504 slow one-block Reads hold all but 8 of the 512 command slots), ``compare_crowd`` (four rounds of 48 one-block Compares, fused pairs and Reads on four SQs and four formats at once, a third of the Compares and pairs miscomparing, with media reads landing 20 cycles after their request), ``guard_abort_race`` (six rounds of four Type 1 Writes with the Guard checked and one spoiled Guard each, answered by the media one cycle after their last beat, beside 12 Reads and Writes on three other SQs, each of which must end with End-to-end Guard Check Error), ``sgl_carry_error`` (a Read and a Write through a last segment of 16 descriptors that starts 8 bytes before the end of the first line of a page, with a read error on the fifth line, so that descriptor 12 joins its lower half, kept from the walker's first four-line burst, with a failing line of the next burst. Each must end with Data Transfer Error, and the same segment without the error with Success), ``space_write_contention`` (a deallocate of 6 ranges of 70,000 blocks, two media requests each, beside 24 Writes of another namespace on another SQ, a deallocate of 200 one-block ranges beside 96 one-block Writes on three SQs, and a deallocate of 256 ranges whose list starts 8 bytes into a line beside a Copy of 64 ranges, then the written blocks read back)
    * - Targets
      - ``perf_random_read``, ``perf_seq_4k``, ``perf_seq_512``, ``hard_bytes``, ``hard_commands``
    * - Isolation
@@ -929,10 +929,10 @@ adds ``random_atomic`` and the unit tests ``dmov_unit``, ``dmov_hsched_unit_gate
 branches that no other test of the list reaches (40, 70, 32, 10, 10 and 9 points
 in the coverage files of a run of 152 tests). The other unit benches add at most
 13 points each, and are left out to save the CPU time of their models. The list
-also holds ``stop_dsm`` and the tests of the group Rarely taken paths but
-``space_write_contention``, which were written for lines and branches that the
-other tests of the list leave unhit, and the unit tests ``dmov_cmp_unit`` and
-``track_unit_delete``, which hit points that no test of the list hits. Sorting of
+also holds ``stop_dsm`` and the tests of the group Rarely taken paths, which were
+written for lines and branches that the other tests of the list leave unhit, and
+the unit tests ``dmov_cmp_unit`` and ``track_unit_delete``, which hit points that
+no test of the list hits. Sorting of
 the unhit points below gives what each of them was measured to reach. With this
 list the coverage target builds 8 models instead of 23. The target merges the
 results with
@@ -1003,15 +1003,19 @@ queue 200 straight into ``fxn_qctx`` and hits the entry of ``fxn_qctx_sq``.
      - An error path that an earlier check in the same unit always takes first
    * - ``bounded-wait``
      - A wait that a bound on another handshake of the same unit always ends first
+   * - ``stream-order``
+     - An arm of a window search over buffer lines that the order in which a stream
+       loads its lines rules out
    * - ``interface``
      - A point that only a fault of another unit could reach, such as a piece that
        breaks a limit which the sending unit guarantees and asserts
 
-Last coverage run
-^^^^^^^^^^^^^^^^^
+Run of the whole list
+^^^^^^^^^^^^^^^^^^^^^
 
-The last coverage run went from start to end on the final RTL: ``make coverage``
-built the 23 coverage models and ran the whole list in 2,321 s of wall time with
+The last coverage run of the whole list went from start to end on the final RTL,
+when the target still took every test: ``make coverage`` built the 23 coverage
+models and ran the whole list in 2,321 s of wall time with
 ``JOBS=7``, beside a CI run on the same 8 cores. It reached 99.0% of the lines and
 98.8% of the branches, every unit at 95.9% or more, and every cover point was hit.
 It ended with 170 tests passed and 4 known-failing, the three 64 KiB victim runs
@@ -1112,108 +1116,152 @@ after a run.
 Sorting of the unhit points
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The first ``make coverage`` run that included the tests of the group Rarely taken
-paths ran 115 tests and passed them all. It reached 8,174 of 8,193 lines (99.8%) and
-2,754 of 2,773 branches (99.3%), hit every cover point, and left 19 line points and
-19 branch points unhit. Each of them was read in the RTL and sorted as the table
-gives. To find which points the tests outside the list reach, some of them were run
-one at a time on Verilator coverage models built with the target's options, outside
-``make coverage``: the unit tests ``regs_unit``, ``cpl_unit``, ``decode_unit``,
-``rate_unit``, ``media_unit``, ``dmov_cmp_unit``, ``dmov_hpack_unit``,
-``dmov_unit_seed7``, ``track_unit_delete``, ``track_lock_random_hot``,
-``track_barrier_race``, ``track_barrier_second_lock``, ``track_barrier_held_order``
-and ``track_fused_hold``, and the top-level tests ``perf_seq_4k`` and
-``pi_pract_type3``. The long top-level tests outside the list, such as ``hard_caw``,
-``copy_cap_two_ns`` and the Hard, victim and isolation runs, were not run on
-coverage models.
+The first ``make coverage`` run after the merge of the data mover's credit stage
+and host-in, the RAMs of the completion unit and the register block, and the
+tracker's edge register ran the 119 tests of the list and passed them all. It
+reached 8,287 of 8,303 lines (99.8%) and 2,776 of 2,793 branches (99.4%), hit every
+cover point, and left 16 line points and 17 branch points unhit. Each of them was
+read in the RTL and sorted as the table gives.
 
-.. list-table:: Unhit points of the first run with the Rarely taken paths, sorted
+.. list-table:: Unhit points of the first run after the merge, sorted
    :header-rows: 1
 
    * - Outcome
      - Line points
      - Branch points
-   * - Excluded as unreachable (no new entry)
-     - 0
-     - 0
-   * - Hit by ``dmov_cmp_unit`` or ``track_unit_delete``, now in the coverage list
+   * - Excluded as unreachable (six new entries)
+     - 8
      - 4
-     - 3
-   * - Hit by ``media_unit`` or ``rate_unit``, left out of the coverage list
-     - 0
-     - 2
-   * - Hit by the new test ``sgl_carry_error``, now in the coverage list
-     - 2
-     - 0
-   * - Reachable, no test hits them
+   * - Hit by tests of the list that gained a round for them
      - 1
+     - 7
+   * - Hit by ``media_unit``, left out of the coverage list
+     - 0
+     - 1
+   * - Reachable, no test hits them
+     - 7
      - 4
    * - Path from the ports not traced in full
-     - 12
-     - 10
+     - 0
+     - 1
    * - Total
-     - 19
-     - 19
+     - 16
+     - 17
 
-``dmov_cmp_unit`` hits the two arms of ``fxn_dmov_cmp`` where the compare pipeline
-holds while its result can't be taken. ``track_unit_delete`` hits the arm of
-``merge`` in ``fxn_track_event`` that keeps a failure of a sent write over an
-earlier failure of an unsent one, and the forward of a held link in
-``fxn_track_lock_gate`` (``track_lock_random_hot`` hits the latter as well). The
-two add about 86 CPU seconds to the target with their models. ``media_unit`` hits
-the stall of the response stage of ``fxn_media_record``, and ``rate_unit`` the clamp
-of the byte cost in ``fxn_rate_cost``. Their models and runs would add about 72 and
-84 CPU seconds more, which the CPU budget of the coverage target does not allow, so
-they stay out of the list and their points stay unhit in ``make coverage``.
+``space_write_contention`` joined the list in that run. Its deallocate of 200
+one-block ranges beside 96 one-block Writes from three SQs makes a space request
+wait for the media port three times on its Verilator model, when the tracker's
+round robin grants a Write in the same cycle.
 
-``sgl_carry_error`` was written for the read error that ``fxn_walk_sgl_ctx`` finds
-on the line that ends a descriptor carried over from the previous burst, and its run
-on the coverage model hits both lines. ``space_write_contention`` was written for
-the wait of a space request for the media port in ``fxn_cvs_space_barrier``, which
-can happen by the RTL whenever the media port's round robin grants a Write or a
-Copy first. Its run does not reach that arm, and why the Writes never meet a space
-request there was not traced. It runs in ``make test`` only.
+The tests of the next table gained a round or a sweep for the points it names. Each
+change was checked first in the simulator with a temporary monitor of the point's
+signals, which was not kept, and then in the run of the list below.
 
-The points that can be reached by the RTL and that no test hits are the wait above,
-the stop of a deallocate in ``fxn_cvs_space_barrier`` while its next request waits
-to be fetched or sent (a failing response or an SQ delete in that window, which
-needs such a wait first), the forward of the next link in ``fxn_cpl_park`` when a
-CQ with one parked completion parks another in the cycle that its head is popped,
-and a held fused first in ``fxn_decode_route`` whose drop waits because the route
-stage posts a completion in the same cycle. Each needs two events inside the block
-in the same cycle. ``completion_events`` sweeps the doorbell over 16 offsets for the
-one in ``fxn_cpl_park`` and misses it. No test was written for the others, because
-a sweep that lands on such a cycle was not worked out in the time given to this
-sorting.
+.. list-table:: Points reached by extended tests
+   :header-rows: 1
 
-The path from the ports was not traced in full for the media write windows of
-``fxn_dmov_mout`` (7 lines and 2 branches, metadata or data found in the previous
-window register), the first beat of ``fxn_dmov_hpack`` that lands past the end of
-its line (1 line and 1 branch), the gate of ``fxn_dmov_hout`` waiting for its map,
-the second line of a range in ``fxn_cvs_space_range`` arriving late, a barrier
-raise of ``fxn_cvs_space_barrier`` that waits for the namespace's last barrier to
-fall, the clamp of the command cost in ``fxn_rate_cost`` (1 line and 1 branch), the
-drop of a granted zero piece in ``fxn_track_split_request`` (1 line and 1 branch),
-the wait of ``fxn_regs_ctrl`` for the queue port and for a pending event in
-CTRL_CLEARED, which ``regs_unit`` does not reach either, and the choice between a
-PRP and an SGL read request in the same cycle in ``fxn_walk`` (2 lines). If no
-stimulus reaches them, they must be traced again and either excluded with a reason
-or given other stimulus.
+   * - Point
+     - Test
+     - Stimulus
+   * - Forward of the head link of a parked list, ``fxn_cpl_park``
+     - ``completion_events``
+     - The CQ head doorbell is stepped over 24 single cycles around a Flush's arrival,
+       with the head rung up to date first so that exactly one Flush parks. Two of
+       the offsets in the simulator, and one on the Verilator model, meet the
+       retry's pop in the cycle the next Flush parks.
+   * - Drop of a held first half that waits for a completion of the route stage,
+       ``fxn_decode_route``
+     - ``fused_paths``
+     - SQ 3, whose second half failed its fetch, is deleted at six offsets while 24
+       commands of SQ 2 fail in decode, one every third cycle.
+   * - Second line of a range that arrives late, ``fxn_cvs_space_range``
+     - ``space_write_contention``
+     - A deallocate of 256 ranges whose list starts 8 bytes into a line, so that every
+       fourth range ends in the next line, beside a Copy of 64 ranges whose list
+       reads take the shared list port between the two line reads.
+   * - Free step of metadata chunks that waits for room, ``fxn_dmov_mout``
+     - ``metadata_formats``
+     - 8 Writes of 16 blocks to each 512-byte format with more than 32 bytes of
+       separate metadata, whose metadata fills two chunks, with the media write
+       stream ready one cycle in three.
+   * - Clamps of the byte cost and the command cost, ``fxn_rate_cost``
+     - ``small_limits``
+     - A 64 KiB piece on a Soft namespace at RATE_BW 1, and a fused pair at RATE_IOPS 1
+       with WRIOPSR 255.
+   * - Wait of a queue operation for the queue port, ``fxn_regs_ctrl``
+     - ``registers_readback``
+     - A queue operation written 0 to 15 cycles after CC.EN clears, which meets the
+       clear of the queue contexts.
+   * - Stop of a deallocate while its next request waits to be sent,
+       ``fxn_cvs_space_barrier``
+     - ``stop_dsm``
+     - The SQ is deleted once 16 requests are out, while the next waits 2,000 cycles
+       for a spare tag. The first run hit this point once, by the timing of the
+       delete after the first request.
 
-The run before it, without the tests of the group Rarely taken paths, left 101 line
-points and 52 branch points unhit, and its sorting gave the exclusions of the
-present list.
+The six new exclusions are described with the others below. ``media_unit`` hits the
+stall of the response stage of ``fxn_media_record``. Its model and run would add
+about 72 CPU seconds to the target, so it stays out of the list and the point stays
+unhit in ``make coverage``. The clamp of the byte cost, which only ``rate_unit`` hit
+before, is now reached by ``small_limits``.
+
+These points can be reached by the RTL, and no test of the list hits them:
+
+- The wait of the Copy engine's list end in STATE_END of ``fxn_cvs`` for the walk
+  or the list port, and a Verify setting written in ``fxn_cvs_space_verify`` while
+  a Copy setting waits (2 lines). The list hit both in the run before the merge,
+  by the timing of its Copy runs, which the new RTL has moved. A round of Verifies
+  beside a Copy that checks the Guard, tried in the simulator in ``space_paths``,
+  did not meet the second either.
+- The link of a new segment to the slot that the retire stage of
+  ``fxn_dmov_hin`` holds (1 branch and 2 lines). It needs the staged slot to be its
+  tenant's last and to wait for room in the event, free or list notice queues while
+  the tenant's next segment is taken.
+- CTRL_CLEARED of ``fxn_regs_ctrl`` with the CTRL_STOPPED event still pending. The
+  queue clear can end 5 cycles after that event is raised, and the event queue
+  takes it within 6, so the wait needs the other five event sources pending in the
+  same cycles.
+- The drop of a zero piece's grant in ``fxn_track_split_request`` that arrives after
+  the delete of its command and before the command ends (1 branch and 1 line).
+- A PRP list read and an SGL segment read that ask for the host read port of
+  ``fxn_walk`` in the same cycle (2 lines). ``transfer_paths`` runs both kinds
+  together, and a trial that stepped the SGL doorbell over 12 cycles after the PRP
+  one did not meet it.
+
+They are listed with their reasons in known issue 9 of the README. The path from
+the ports was not traced in full for the gate of ``fxn_dmov_hout`` that waits in
+GATE_LOOK for the chunk map to cover the block it looks at. Credit comes back before
+released chunks reach the free list, so a map can lag behind its piece, but whether
+the host-out scheduler can serve a piece before its map covers a later block was
+not worked out.
+
+The run before the merge, the first with the tests of the group Rarely taken paths,
+left 19 line points and 19 branch points unhit, and its sorting added
+``dmov_cmp_unit``, ``track_unit_delete`` and ``sgl_carry_error`` to the list. The
+run before that left 101 line points and 52 branch points unhit, and its sorting
+gave the older exclusions.
 
 The ``fixed-state`` entries are the default arms of five state machines whose
 registers are reset to a named state and only ever written with named states. The
 ``interface`` entries are points that only a fault of another unit could reach: a
 list piece of zero bytes or a data piece of zero blocks in ``fxn_dmov_alloc``, a
 piece of more than 16 turns of 4 KiB, which the splitter's 64 KiB cap rules out, an
-SQ operation on a queue number of 129 or more in ``fxn_qctx_sq``, and a step of a
-command of no kind in ``fxn_track_split``. The ``bounded-wait`` entry is the wait of
-CTRL_READY for a pending controller event in ``fxn_regs_ctrl``, which the event
-queue's round robin ends within 6 cycles, while the path from CTRL_CLEARED to
-CTRL_ANNOUNCE takes at least 11. The ``earlier-check`` entry is the wait of a
+SQ operation on a queue number of 129 or more in ``fxn_qctx_sq``, a step of a
+command of no kind in ``fxn_track_split``, and a first beat of ``fxn_dmov_hpack``
+that lands past the end of its line, which can't happen because host-in places the
+first segment of a stream at its own host offset. The first ``bounded-wait`` entry
+is the wait of CTRL_READY for a pending controller event in ``fxn_regs_ctrl``,
+which the event queue's round robin ends within 6 cycles, while the path from
+CTRL_CLEARED to CTRL_ANNOUNCE takes at least 11. The second is a barrier raise of
+``fxn_cvs_space_barrier`` that finds its namespace's barrier still up. The barrier
+of the command before is lowered two cycles after that command finishes, and the
+next raise of the namespace comes three cycles after it at the earliest. The four
+``stream-order`` entries are arms of the window searches of ``fxn_dmov_mout``:
+metadata found in the previous register alone, an unshifted data line already
+loaded at its output line, a shifted pair loaded before its first line is emitted,
+and a metadata step that loads no data. Lines are loaded in stream order, and the
+metadata and data of each block start at or after the last line loaded for the
+block before. The ``earlier-check`` entry is the wait of a
 QCMD_DONE event for a pending one in ``fxn_regs_ctrl``, because the write stage
 holds a QCMD_OP write until the last QCMD_DONE has been taken. No entry is of class
 ``configuration`` at present. No dead code was deleted from the RTL.
@@ -1238,15 +1286,19 @@ and a command share rounded up is hit by the coverage list.
 Last run of the coverage list
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The last ``make coverage JOBS=4`` ran the 118 tests of the present list and passed
-them all, in 280 s of wall time and 1,058 CPU seconds of tests, and hit every cover
-point. Its 8 models had been built before from the same sources with the target's
-options, so the run built none. The models of ``tb_dmov_cmp`` and ``tb_track`` took
-28 and 53 CPU seconds, and ``sgl_carry_error``, ``dmov_cmp_unit`` and
-``track_unit_delete`` ran in 1.4, 0.2 and 5.1, so the list grew by about 88 CPU
-seconds. The run left 13 line points and 16 branch points unhit, which are exactly
-those that the table above leaves unhit: the rows reachable and not traced, and the
-points of ``media_unit`` and ``rate_unit``.
+The last ``make coverage JOBS=2`` ran the 119 tests of the present list and passed
+them all, in 869 s of wall time and 1,632 CPU seconds of tests, and hit every cover
+point. Only the top-level model was out of date, and most of its objects were left
+from a build that had stopped when the disk filled, so the run built it in 41 CPU
+seconds. Against the first run after the merge, the extended tests take about 18
+CPU seconds more on their models (``small_limits``, ``metadata_formats`` and
+``stop_dsm`` about 5 each, ``space_write_contention`` 4, ``registers_readback`` and
+``fused_paths`` 2 each, and ``completion_events`` 4 less). The run left 7 line
+points and 6 branch points unhit, which are exactly those that the sorting above
+leaves unhit: the rows reachable and not traced, and the point of ``media_unit``.
+A run between the two, with an earlier round of ``metadata_formats`` that met the
+wait of the metadata free step only in the simulator, left that point unhit as
+well.
 
 .. list-table:: Coverage of the tests of the coverage list, merged
    :header-rows: 1
@@ -1255,17 +1307,17 @@ points of ``media_unit`` and ``rate_unit``.
      - Lines hit
      - Branches hit
    * - ``rtl/cpl/``
-     - 313 of 313 (100.0%)
-     - 103 of 104 (99.0%)
+     - 350 of 350 (100.0%)
+     - 110 of 110 (100.0%)
    * - ``rtl/cvs/``
-     - 848 of 849 (99.9%)
-     - 270 of 274 (98.5%)
+     - 847 of 849 (99.8%)
+     - 272 of 273 (99.6%)
    * - ``rtl/decode/``
      - 316 of 316 (100.0%)
-     - 79 of 80 (98.8%)
+     - 80 of 80 (100.0%)
    * - ``rtl/dmov/``
-     - 2,224 of 2,232 (99.6%)
-     - 764 of 768 (99.5%)
+     - 2,273 of 2,275 (99.9%)
+     - 769 of 771 (99.7%)
    * - ``rtl/fetch/``
      - 461 of 461 (100.0%)
      - 180 of 180 (100.0%)
@@ -1285,23 +1337,23 @@ points of ``media_unit`` and ``rate_unit``.
      - 412 of 412 (100.0%)
      - 135 of 135 (100.0%)
    * - ``rtl/rate/``
-     - 448 of 449 (99.8%)
-     - 122 of 124 (98.4%)
+     - 449 of 449 (100.0%)
+     - 124 of 124 (100.0%)
    * - ``rtl/regs/``
-     - 699 of 699 (100.0%)
-     - 244 of 246 (99.2%)
+     - 708 of 708 (100.0%)
+     - 247 of 248 (99.6%)
    * - ``rtl/top/``
      - 3 of 3 (100.0%)
      - 6 of 6 (100.0%)
    * - ``rtl/track/``
-     - 1,178 of 1,179 (99.9%)
-     - 389 of 390 (99.7%)
+     - 1,191 of 1,192 (99.9%)
+     - 395 of 396 (99.7%)
    * - ``rtl/walk/``
      - 585 of 587 (99.7%)
      - 170 of 170 (100.0%)
    * - All
-     - 8,180 of 8,193 (99.8%)
-     - 2,757 of 2,773 (99.4%)
+     - 8,288 of 8,295 (99.9%)
+     - 2,783 of 2,789 (99.8%)
 
 Continuous integration
 ----------------------
