@@ -194,7 +194,7 @@ the lists as they are.
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,092 against 2,080 cycles, 1.49 times, with the flood at 58.4 bytes a cycle | `make test TEST=victim_zeroes_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.00%, -0.12% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.8% of branches, every unit at 95.9% or more, every cover point of the corner cases hit, in one run of the whole list (170 passed, 4 known-failing), when the target still took every test | `make coverage` |
-| Line and branch coverage of the tests of the coverage list, merged | 90% | 99.8% of lines and 99.4% of branches, every unit at 98.4% or more, every cover point hit, in the last run of 118 tests | `make coverage` |
+| Line and branch coverage of the tests of the coverage list, merged | 90% | 99.9% of lines and 99.8% of branches, every unit at 99.0% or more, every cover point hit, in the last run of 119 tests | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 90,025 cells, 18,564 registers, 2,222 ps met with 20 ps to spare by the synthesis estimate, with the free admission of stopped commands | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
 | Buffer credit stage (`fxn_dmov_credit`) synthesis alone at the slow corner | 450 MHz | 19,725 cells, 2,820 registers, 2,222 ps met with 17 ps to spare by the synthesis estimate, with the landing counts and a cap of 384 (19,880 cells and 12 ps with a cap of 192, and 12,712 cells, 1,897 registers and 8 ps before the counts). The latest path runs from `copy_room` to `pick_need` in all three | `make synth TOP=fxn_dmov_credit` |
@@ -317,24 +317,38 @@ Each line gives the issue and its reason. Tests that fail are also listed in
    `dv/verilator/coverage.list` rather than the whole list, to save CPU time (see
    Coverage in the verification guide). A run of 152 tests on Verilator models,
    the whole list less 22 long runs, reached 99.0% of the lines and 98.7% of the
-   branches with every cover point hit. The last `make coverage` run, on the 118
-   tests of the coverage list, reached 8,180 of 8,193 lines (99.8%) and 2,757 of
-   2,773 branches (99.4%) with every cover point hit, and left 13 line points and
-   16 branch points unhit (see Sorting of the unhit points in the verification
-   guide). 2 of those branch points are hit by `media_unit` and `rate_unit`, which
-   stay out of the coverage list for the CPU time of their models. 1 line point and
-   4 branch points can be reached by the RTL and no test hits them, and for 12 line
-   points and 10 branch points the path from the ports was not traced in full.
-   10 line points and 5 branch points are excluded as unreachable, each with its
+   branches with every cover point hit. The last `make coverage` run, on the 119
+   tests of the coverage list, reached 8,288 of 8,295 lines (99.9%) and 2,783 of
+   2,789 branches (99.8%) with every cover point hit, and left 7 line points and 6
+   branch points unhit (see Sorting of the unhit points in the verification
+   guide). 1 branch point is hit by `media_unit`, which stays out of the coverage
+   list for the CPU time of its model. For the wait of the host-out gate of
+   `fxn_dmov_hout` for the chunk map (1 branch point), the path from the ports was
+   not traced. The other 7 line points and 4 branch points can be reached by the
+   RTL, and no test hits them:
+   - The wait of the Copy engine's list end for the walk or the list port in
+     `fxn_cvs`, and a Verify setting written beside a waiting Copy setting in
+     `fxn_cvs_space_verify`. The list hit both before the merge of the credit
+     stage and host-in, and no longer meets them with the new timings.
+   - The link of a new segment to the staged retire slot of `fxn_dmov_hin`, which
+     needs that slot to be its tenant's last and to wait for room in the same
+     cycles.
+   - CTRL_CLEARED with the CTRL_STOPPED event still pending in `fxn_regs_ctrl`,
+     which needs the other five event sources pending at once.
+   - The drop of a zero piece's grant in `fxn_track_split_request` between the
+     delete of its command and the command's end.
+   - A PRP list read and an SGL segment read in the same cycle in `fxn_walk`, which
+     a trial stepping the SGL doorbell over 12 cycles did not meet.
+
+   18 line points and 9 branch points are excluded as unreachable, each with its
    reason in `dv/verilator/coverage_exclusions.txt`, and these reasons rest on
    reading the RTL, not on a proof. The line coverage of Verilator 5.052 does not
    count an arm of a function that ends in `return`, so RTL functions assign their
    result instead.
    The normalized cost of a piece in the rate limiter's sharing is clamped to its
    32-bit register, which the Sharing section of the interface specification does
-   not mention. At which limits the clamp applies was not derived. Of the tests,
-   only `rate_unit` reaches the clamp of the byte cost, and none reaches the clamp
-   of the command cost.
+   not mention. `small_limits` reaches the clamp of the byte cost and that of the
+   command cost with one piece each (issue 50).
 10. `make pnr` takes the block one unit at a time (see `doc/implementation.rst`).
     `fxn_hif`, `fxn_decode`, `fxn_pi`, `fxn_rate`, `fxn_qctx`, `fxn_fetch`,
     `fxn_walk`, `fxn_track`, `fxn_cpl`, `fxn_regs` and `fxn_media` route with every
@@ -671,16 +685,18 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     error of 9.50% against the 5% target (seed 612). Why the shallower backlog
     moves the split was not analysed, and the test keeps its full queues.
 47. The tests of the group Rarely taken paths in `doc/verification.rst` were
-    written for lines and branches that the coverage list left unhit, and the last
-    two `make coverage` runs included them. With them, 1 line point and 4 branch
-    points that the RTL can reach are still unhit (see known issue 9).
-    `space_write_contention` does not reach the wait of a space request for the
-    media port that it was written for, so it runs in `make test` only, and
-    `completion_events` misses the forward of a link in the parked completion
-    list. The parked-completion sweep of `completion_events`, `reserve_cut` and
-    `barrier_replay` step a doorbell or a delete over a window of cycles to meet an
-    event inside the block, and a change of the block's latencies can move that
-    event out of the window without any test failing.
+    written for lines and branches that the coverage list left unhit, and all of
+    them are in the coverage list. With them, 7 line points and 4 branch points
+    that the RTL can reach are still unhit (see known issue 9).
+    `space_write_contention` reaches the wait of a space request for the media
+    port, and `completion_events` the forward of a link in the parked completion
+    list, in one of its 24 doorbell offsets on its Verilator model. The
+    parked-completion sweep of `completion_events`, the deletes of `fused_paths`,
+    `reserve_cut` and `barrier_replay`, and the queue operations that
+    `registers_readback` writes while the controller clears step a doorbell, a
+    delete or a register write over a window of cycles to meet an event inside the
+    block, and a change of the block's latencies can move that event out of the
+    window without any test failing.
 48. The reference model accepts the status of any failure that a command meets,
     not only that of its lowest failing block, when one command meets several (an
     uncorrectable and a deallocated block of one Read under DULBE, or an
@@ -697,5 +713,6 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     cycle, in a 32-bit register), a 64 KiB Read piece reaches the clamp once
     RATE_BW is 4,096 or less, and a Write piece at a higher RATE_BW by its WRBWR, so
     namespaces at such limits may not share a backend shortage in proportion to
-    their limits. No test runs there, because a sharing run at such limits takes
-    millions of cycles.
+    their limits. `small_limits` admits one piece at each clamp, a 64 KiB piece at
+    RATE_BW 1 and a fused pair at RATE_IOPS 1 with WRIOPSR 255, but no sharing run
+    goes there, because a sharing run at such limits takes millions of cycles.
