@@ -18,6 +18,8 @@
       "queue_paths": test_queue_paths();
       "compare_crowd": test_compare_crowd();
       "guard_abort_race": test_guard_abort_race();
+      "sgl_carry_error": test_sgl_carry_error();
+      "space_write_contention": test_space_write_contention();
       default: found = 0;
     endcase
   endtask
@@ -187,6 +189,34 @@
 
     env.note("I/O after the register accesses");
     write_read(1, 1, 0, 3);
+
+    // Write a queue operation at each of 16 cycles after CC.EN clears, so that some reach the
+    // queue port while the queue contexts are being cleared
+    env.note("queue operations written as the controller clears its queues");
+    wait_idle();
+    lite_gap_max = 0;
+    for (int offset = 0; offset < 16; offset++) begin
+      lite_write(FwQcmdQid, 9);
+      lite_write(RegCc, 32'h0046_0000);
+      repeat (offset) @(posedge clk);
+      lite_write(FwQcmdOp, QopDeleteCq);
+      do begin
+        repeat (10) @(posedge clk);
+        lite_read(RegCsts, status);
+      end while (status[0]);
+      repeat (20) @(posedge clk);
+      lite_expect(FwQcmdStatus, {21'b0, 3'(QopDeleteCq), 4'b0, 4'(QstNotReady)}, 32'h8000_07FF);
+      expect_event(EvCtrlStopped, 0);
+      expect_event(EvCtrlCleared, 0);
+      expect_event(EvQcmdDone, {4'(QstNotReady), 1'b0, 3'(QopDeleteCq), 8'd9});
+      foreach (env.sqs[q]) env.sqs[q].exists = 0;
+      foreach (env.cqs[q]) env.cqs[q].exists = 0;
+      host_enable();
+    end
+    lite_gap_max = 3;
+    create_cq(1, 64, 1, 1);
+    create_sq(1, 64, 1, 0);
+    write_read(1, 1, 8, 3);
   endtask
 
   // Fail when the model does not give exactly the statuses the specification gives a pair
@@ -305,6 +335,37 @@
     reserve_pair(3, 400, slow, first, second);
     wait_idle();
     set_tenant(0, 16);
+
+    // Fail the fetch of each second half, then delete its SQ while commands of SQ 2 that fail in
+    // decode reach the route stage, stepping the delete over two periods of their completions
+    env.note("held first halves dropped on SQ deletion beside failing commands of SQ 2");
+    for (int offset = 0; offset < 6; offset++) begin
+      if (offset > 0) create_sq(3, 64, 1, 0);
+      first = compare_media(3, 1, 480 + 2 * offset, 0);
+      first.fuse = 2'b01;
+      second = make_io(3, OpWrite, 1, 480 + 2 * offset, 0);
+      second.fuse = 2'b10;
+      submit(first, 0);
+      submit(second, 0);
+      env.host_read_errors.push_back(make_range(env.sqs[3].base + 64 * second.sq_index,
+                                                env.sqs[3].base + 64 * (second.sq_index + 1)));
+      first.allowed = '{StMissingFused};
+      second.allowed.delete();
+      second.may_vanish = 1;
+      ring_sq(3);
+      expect_event(EvSqFetchError, 3);
+      for (int i = 0; i < 24; i++) begin
+        cmd = make_io(2, 8'h7F, 1, 0, 0);
+        submit(cmd, i == 23);
+      end
+      repeat (50 + offset) @(posedge clk);
+      delete_sq(3);
+      expect_event(EvSqDeleted, 3);
+      if (!first.done) env.fail("held first fused command did not complete on SQ deletion");
+      env.outstanding.delete(env.command_key(3, second.cid));
+      env.host_read_errors.delete();
+      wait_idle();
+    end
   endtask
 
   // Read of 64 blocks whose PRP list starts at 0xFF0, so that its second entry links the next page
@@ -314,15 +375,17 @@
     return cmd;
   endfunction
 
-  // Read of 8 blocks through a last segment that starts 8 bytes before a line ends
-  function automatic fxn_tb_cmd straddling_read(longint unsigned slba, output addr_t line);
-    fxn_tb_cmd cmd = make_sgl_io(1, OpRead, 1, slba, 7, '{512});
+  // Transfer of one 512-byte block per descriptor through a last segment that starts 8 bytes
+  // before a line ends
+  function automatic fxn_tb_cmd straddling_io(bit [7:0] opcode, longint unsigned slba, output addr_t line,
+                                              input int unsigned count = 8, int unsigned align = 64);
+    fxn_tb_cmd cmd = make_sgl_io(1, opcode, 1, slba, count - 1, '{512});
     addr_t segment;
-    line = sgl_place(fxn_tb_sgl_pkg::SglDescBytes * 8 + 128, 64);
+    line = sgl_place(fxn_tb_sgl_pkg::SglDescBytes * count + 128, align);
     segment = line + 56;
     foreach (sgl_descs[i]) sgl_write_desc(segment + fxn_tb_sgl_pkg::SglDescBytes * i, sgl_descs[i]);
     sgl_set_first(cmd, fxn_tb_sgl_pkg::sgl_pack(fxn_tb_sgl_pkg::SglLastSegment, segment,
-                                                32'(fxn_tb_sgl_pkg::SglDescBytes * 8)));
+                                                32'(fxn_tb_sgl_pkg::SglDescBytes * count)));
     return cmd;
   endfunction
 
@@ -351,13 +414,13 @@
     for (int half = 0; half < 2; half++) begin
       env.note($sformatf("read error on the %s line of a descriptor that straddles two lines",
                          half ? "second" : "first"));
-      cmd = straddling_read(256 + 8 * half, line);
+      cmd = straddling_io(OpRead, 256 + 8 * half, line);
       env.host_read_errors.push_back(make_range(line + 64 * half, line + 64 * half + 64));
       sgl_submit(cmd, StDataTransfer);
       wait_idle();
       env.host_read_errors.delete();
     end
-    cmd = straddling_read(280, line);
+    cmd = straddling_io(OpRead, 280, line);
     sgl_submit(cmd, StSuccess);
     wait_idle();
 
@@ -397,6 +460,86 @@
       io(cmd, 1, OpRead, nsid, border - 128, 255);
       wait_idle();
     end
+  endtask
+
+  task automatic test_sgl_carry_error();
+    /*verilator no_inline_task*/
+    fxn_tb_cmd cmd;
+    addr_t line;
+    basic_setup();
+    env.preload_blocks(0, 0, 64);
+
+    // The walker reads four lines of a segment in one burst. Start the segment at the top of a
+    // page, so that descriptor 12 takes its lower half from the last line of the first burst and
+    // its upper half from the first line of the next, which fails.
+    for (int i = 0; i < 2; i++) begin
+      bit [7:0] opcode = i ? OpWrite : OpRead;
+      env.note($sformatf("%s with a read error on the line that ends a carried descriptor",
+                         string'(i ? "Write" : "Read")));
+      cmd = straddling_io(opcode, 16 * i, line, 16, PageBytes);
+      env.host_read_errors.push_back(make_range(line + 256, line + 320));
+      sgl_submit(cmd, StDataTransfer);
+      wait_idle();
+      env.host_read_errors.delete();
+    end
+
+    env.note("the same segment shape without an error");
+    cmd = straddling_io(OpRead, 32, line, 16, PageBytes);
+    sgl_submit(cmd, StSuccess);
+    wait_idle();
+  endtask
+
+  task automatic test_space_write_contention();
+    /*verilator no_inline_task*/
+    fxn_tb_source_range ranges[$];
+    fxn_tb_source_range sources[$];
+    fxn_tb_cmd cmd;
+    fxn_tb_cmd copy;
+    basic_setup();
+    for (int sqid = 2; sqid <= 4; sqid++) create_sq(sqid, 64, 1, 0);
+    set_namespace(1, 0, 0, 0, 0, 1000000);
+    env.preload_blocks(0, 0, 1024);
+
+    // The media queue takes a request whenever its port is open, so a space request waits only
+    // when the tracker's round robin grants a Write of another namespace in the same cycle
+    env.note("deallocate of 6 ranges of 70,000 blocks beside 24 Writes");
+    spread_ranges(ranges, 0, 6, 70000, 80000);
+    submit_cvs(make_dsm(1, 2, ranges), StSuccess, 0, 0);
+    for (int i = 0; i < 24; i++) begin
+      cmd = make_io(2, OpWrite, 1, 16 * i, $urandom_range(0, 7));
+      submit(cmd, 0);
+    end
+    ring_sq(1);
+    ring_sq(2);
+    wait_idle();
+
+    env.note("deallocate of 200 one-block ranges beside 96 one-block Writes on three SQs");
+    spread_ranges(ranges, 600000, 200, 1, 3);
+    submit_cvs(make_dsm(1, 2, ranges), StSuccess, 0, 0);
+    for (int i = 0; i < 96; i++) begin
+      cmd = make_io(2 + i % 3, OpWrite, 1, 512 + 2 * i, 0);
+      submit(cmd, 0);
+    end
+    for (int sqid = 1; sqid <= 4; sqid++) ring_sq(sqid);
+    wait_idle();
+
+    // Start the list 8 bytes into a line, so that every fourth range ends in the next line, and
+    // let the list reads of a Copy take the list port between the two line reads of such a range
+    env.note("deallocate of 256 ranges, every fourth across two lines, beside a Copy of 64 ranges");
+    env.media_read_latency = 20;
+    spread_ranges(ranges, 700000, 256, 1, 3);
+    spread_ranges(sources, 760, 64, 1, 2);
+    copy = make_copy(3, 1, 2048, sources);
+    submit_cvs(make_dsm(1, 2, ranges, 1, 8), StSuccess, 0, 0);
+    submit_cvs(copy, StSuccess, 0, 0);
+    ring_sq(1);
+    ring_sq(3);
+    wait_idle();
+    env.media_read_latency = 900;
+
+    env.note("Reads of the written blocks");
+    for (int i = 0; i < 4; i++) io(cmd, 1, OpRead, 1, 256 * i, 255);
+    wait_idle();
   endtask
 
   // Run one queue operation whose status may be any of two
@@ -729,9 +872,12 @@
     wait_idle();
     latency = cmd.done_cycle - cmd.submit_cycle;
     env.note($sformatf("a Flush on CQ 3 takes %0d cycles to its CQE", latency));
-    for (int offset = 0; offset < 16; offset++) begin
+    // Let the consumer ring the head up to date first, so that the CQ holds three entries and
+    // exactly one Flush parks behind them
+    for (int offset = 0; offset < 24; offset++) begin
       longint unsigned start = env.cycle;
       int seen = 0;
+      while (env.cqs[3].head_rung != env.cqs[3].expected_index) @(posedge clk);
       env.cqs[3].hold = 1;
       for (int i = 0; i < 4; i++) io(cmd, 3, OpFlush, 1, 0, 0, 0, 0, i == 3);
       for (int i = 0; i < 3000 && seen < 3; i++) begin
@@ -742,7 +888,7 @@
       repeat (100) @(posedge clk);
       start = env.cycle;
       io(cmd, 3, OpFlush, 1, 0, 0);
-      while (env.cycle < start + latency - env.host_write_latency - 24 + 2 * offset) @(posedge clk);
+      while (env.cycle < start + latency - env.host_write_latency - 32 + offset) @(posedge clk);
       ring_cq(3, (env.cqs[3].head_rung + 1) % 4);
       repeat (200) @(posedge clk);
       env.cqs[3].hold = 0;
@@ -1068,6 +1214,22 @@
       end
       wait_idle();
     end
+
+    // Pieces of 512-byte blocks with more than 32 bytes of separate metadata hand back their
+    // metadata chunks after the data, in a step that waits while the media write stream is slow
+    env.note("Writes whose separate metadata fills two chunks, with the media write stream ready one cycle in three");
+    env.media_ready_percent = 30;
+    for (int unsigned n = 1; n <= count; n++) begin
+      fxn_tb_namespace space = env.namespaces[n];
+      if (space.lba4k || space.extended || space.md_bytes <= 32) continue;
+      for (int i = 0; i < 8; i++) begin
+        cmd = pi_io(OpWrite, n + 1, 256 + 16 * i, 15, {1'b0, format_checks(space)}, 16'h5A3C + 16'(n), 0);
+        if (space.pi_type != 0) env.host_valid_pi(cmd);
+        submit_expect(cmd, StSuccess, i == 7);
+      end
+    end
+    wait_idle();
+    env.media_ready_percent = 100;
   endtask
 
   // Delete SQ 2 a given number of cycles after the doorbell that makes its fused Write fetchable
