@@ -170,9 +170,19 @@ module fxn_fetch
   EVENT_T event_in;
   logic [1:0] event_count;
 
+  // Registered arbitration settings
+  arb_cfg_t arb_setting;
+
   // Registered slot release
   logic free_valid;
   slot_t free_slot;
+
+  // Register the arbitration settings at the unit's edge. Their short paths into the class
+  // credits took hold buffers that pushed the long paths from the weights past the clock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) arb_setting <= '0;
+    else arb_setting <= arb_cfg;
+  end
 
   // Arbiter
   assign arb_enable = ctrl_en && buffer_any && request_in_ready;
@@ -182,10 +192,10 @@ module fxn_fetch
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .wrr_en(arb_cfg.wrr_en),
-      .high_weight(arb_cfg.high_weight),
-      .medium_weight(arb_cfg.medium_weight),
-      .low_weight(arb_cfg.low_weight),
+      .wrr_en(arb_setting.wrr_en),
+      .high_weight(arb_setting.high_weight),
+      .medium_weight(arb_setting.medium_weight),
+      .low_weight(arb_setting.low_weight),
       .enable(arb_enable),
       .sq_ready(sq_ready),
       .sq_tenant(sq_tenant),
@@ -216,7 +226,7 @@ module fxn_fetch
   ) u_quota (
       .clk(clk),
       .rst_n(rst_n),
-      .burst_cfg(arb_cfg.burst),
+      .burst_cfg(arb_setting.burst),
       .tenant_cfg(tenant_cfg),
       .tenant_normal_ok(tenant_normal_ok),
       .tenant_reserve_ok(tenant_reserve_ok),
