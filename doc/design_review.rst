@@ -273,7 +273,7 @@ Review of the per-tenant shared stages
      - Every READ_CAP is at its reset value. Tenant 1 floods Writes that each make one 2 KiB host read and keeps the global window full with 20 of them, and tenant 0's head read needs 4 KiB. Each time a tenant 1 read ends, 2 KiB of global room frees and tenant 1's next head fits and is picked within three cycles, so tenant 0's head never fits the global room and is passed over for as long as the flood lasts.
      - high
      - Host-in no longer checks the global READ_CAP and passes over a tenant only for its own cap, its 24 reads in flight or the two-cycle hold. The host read port applies the global cap to the picked reads in pick order, so a read that does not fit waits in the port's register and every read picked after it waits behind it, and room for it frees as the reads in flight return. The specification states this and adds the wait for global room to the bound.
-     - Unit test ``dmov_unit`` (its phases run unchanged with the global check removed from host-in) and the top-level runs ``victim_write_flood`` and ``smoke`` after the change. The top-level run ``victim_write_beside_2k_writes`` (global READ_CAP 12 KiB, 2 KiB Writes of tenant 1 beside 4 KiB Writes of tenant 0), written from the specification on another branch, was run once on this host-in in a scratch merge and gave 3.77 times the solo 99th percentile (7,817 against 2,071 cycles), still above the target of 2 times. Where the rest of the wait goes was not measured.
+     - Unit test ``dmov_unit`` (its phases run unchanged with the global check removed from host-in) and the top-level runs ``victim_write_flood`` and ``smoke`` after the change. The top-level run ``victim_write_beside_2k_writes`` (global READ_CAP 12 KiB, 2 KiB Writes of tenant 1 beside 4 KiB Writes of tenant 0), written from the specification on another branch, was run once on this host-in in a scratch merge and gave 3.77 times the solo 99th percentile (7,817 against 2,071 cycles), still above the target of 2 times. Where the rest of the wait goes was not measured. On the current design, with the landing credit of row R37 and the registered inputs of the credit stage, it gives 1.45 times (3,009 against 2,081 cycles) in the last CI run.
    * - R37
      - Tenant 1 has SLOT_QUOTA 480, CREDIT_CAP 300 and READ_CAP 4 KiB and floods aligned one-block 512-byte Writes, each one chunk and one segment. Its first 256 segments take every landing slot, and its slots retire about one per 57 cycles as its reads go 8 at a time. The take position finds no free slot, and a victim Write granted behind 44 more of its segments waits about 2,500 cycles (about 14,600 with CREDIT_CAP 512) against about 2,070 alone.
      - medium
