@@ -5,7 +5,8 @@ The block is built for one 450 MHz clock (2,222 ps) in ASAP7. You synthesize the
 whole design at the slow corner to check that it meets the clock, and you place and
 route it one unit at a time in the stock OpenROAD flow, because the whole block is
 far past 40,000 cells. Every unit is laid out at its full size from the same
-``syn/config.mk`` and ``syn/fxn.sdc``. The commands of the synthesis tool, the
+``syn/config.mk`` and ``syn/fxn.sdc``, and the data mover, which is far larger than
+the others, part by part (see The data mover). The commands of the synthesis tool, the
 router, the simulator and the equivalence checker are kept in ``tools/`` (see
 ``tools/README.rst``).
 
@@ -64,8 +65,9 @@ Unit layout
 ``make pnr UNIT=fxn_hif JOBS=3`` takes one unit of ``rtl/`` through these steps,
 into ``build/pnr/UNIT``:
 
-1. The unit's file list ``rtl/UNIT_SHORT/UNIT.f`` (``rtl/hif/fxn_hif.f``), after the
-   package and the library, is synthesized at the slow corner.
+1. The unit's file list, the first ``rtl/*/UNIT.f`` (``rtl/hif/fxn_hif.f``, or
+   ``rtl/dmov/fxn_dmov_hin.f`` for a part of the data mover), after the package and
+   the library, is synthesized at the slow corner.
 2. The netlist is placed and routed by the stock flow as its synthesis result, so
    the flow's own synthesis step does not run.
 3. ``syn/unit_checks.tcl`` reads the final layout and its extracted parasitics and
@@ -79,6 +81,7 @@ A unit passes when every slack is zero or more, no signal net is left without a
 wire, the router reports no violation and the equivalence check proves the
 netlists equal. A step that does not run is a failure. ``JOBS`` sets the cores of
 the flow and of synthesis, and should stay at 3 or fewer on a shared machine.
+``make pnr-report`` prints one line a unit from the layouts in ``build/pnr``.
 
 ``syn/config.mk`` sets the floorplan to 40% core utilization with a placement
 density of 0.60, both corners (``CORNERS = WC BC``) with the RAM macros in each,
@@ -93,8 +96,9 @@ routing had given them 11.4 ps. The two flops of each copy hang on branches of
 the clock tree that part near its root, and the final wires took the skew between
 them from 9 to 19 ps. The input delays are given against the clock at its port,
 while the flops see it after the clock tree, so paths from inputs need delay
-added for hold. The layout of ``fxn_hif`` inserted 13,098 hold buffers, 5,745 port buffers and 2,216
-tie cells, and removed others, which took it from 35,903 cells to 54,930.
+added for hold. After the clock tree, ``syn/post_cts.tcl`` repeats hold repair
+with room for more buffers than the stock limit (see Hold repair after the clock
+tree).
 
 RAM macro placement
 -------------------
@@ -178,209 +182,256 @@ Results
      - 1,355,340
      - 283,457
      - 635
-     - 6 ps, by the synthesis estimate
+     - 6 ps
    * - After
      - 1,281,202
      - 267,232
      - 651
-     - 35 ps, by the synthesis estimate
+     - 35 ps
+   * - Current, with the landing credit, the landing slot tables in RAM and the edge registers below
+     - 1,177,937
+     - 248,956
+     - 677
+     - 60 ps
 
-The RAM macros are 32 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 603
-``fakeregfile_128x64`` (587 before). The latest path runs from the host read
-port's input register to the host landing packing stage before, and inside the
-buffer credit stage of ``fxn_dmov`` after.
+Slack is the synthesis estimate. The RAM macros of the current design are 32
+``fakeram7_256x256``, 16 ``fakeram_256x64`` and 629 ``fakeregfile_128x64``. Its
+latest path runs from the register of the Copy engine's room in the grant part of ``fxn_dmov`` to the ``fit`` flops of its credit stage.
 
-.. list-table:: Unit layouts (``make pnr UNIT=name JOBS=3``), slack in ps
+Every net of every layout below is routed, the router reports no violation, and
+no slack is negative. Every routed netlist but that of ``fxn_dmov_drain`` is proved
+equal to its RTL, so those layouts pass. The equivalence check of
+``fxn_dmov_drain``, at 233,596 cells routed the largest layout, reached the end of
+its budget of 1,800 s of wall time without a verdict, so that part fails ``make
+pnr``.
+
+.. list-table:: Unit layouts (``make pnr UNIT=name JOBS=2``), slack in ps
    :header-rows: 1
 
    * - Unit
      - Cells after synthesis
      - Cells routed
-     - Nets without wire
-     - Router violations
      - Setup, WC
      - Hold, WC
      - Setup, BC
      - Hold, BC
-     - Equivalence
-     - Time
    * - ``fxn_hif``
      - 35,701
-     - 55,278
-     - 0
-     - 0
-     - 408.3
-     - 54.2
-     - 657.6
-     - 13.4
-     - proved
-     - 106 s
+     - 56,617
+     - 395.3
+     - 65.5
+     - 661.8
+     - 19.0
    * - ``fxn_decode``
      - 26,063
-     - 39,932
-     - 0
-     - 0
-     - 145.9
-     - 49.3
-     - 536.0
-     - 10.9
-     - proved
-     - 465 s
+     - 40,220
+     - 146.0
+     - 62.8
+     - 533.8
+     - 14.3
    * - ``fxn_pi``
      - 20,842
-     - 29,393
-     - 0
-     - 0
-     - 446.5
-     - 50.5
-     - 675.1
-     - 12.0
-     - proved
-     - 428 s
+     - 29,637
+     - 445.6
+     - 64.6
+     - 674.6
+     - 19.3
+   * - ``fxn_qctx``
+     - 33,367
+     - 46,327
+     - 250.4
+     - 47.0
+     - 724.9
+     - 19.4
+   * - ``fxn_fetch``
+     - 61,505
+     - 82,775
+     - 53.0
+     - 67.3
+     - 844.6
+     - 16.6
+   * - ``fxn_walk``
+     - 88,811
+     - 147,575
+     - 196.0
+     - 34.2
+     - 916.6
+     - 15.4
+   * - ``fxn_track``
+     - 107,529
+     - 166,602
+     - 38.7
+     - 32.1
+     - 497.7
+     - 12.9
    * - ``fxn_rate``
      - 91,806
      - 110,917
-     - 0
-     - 0
      - 24.9
      - 58.1
      - 828.3
      - 18.7
-     - proved
-     - 712 s
-   * - ``fxn_qctx``
-     - 33,367
-     - 45,859
-     - 0
-     - 0
-     - 247.7
-     - 45.3
-     - 661.3
-     - 14.3
-     - proved
-     - 377 s
-   * - ``fxn_fetch``
-     - 61,373
-     - 79,824
-     - 0
-     - 0
-     - 47.9
-     - 54.9
-     - 839.0
-     - 10.0
-     - proved
-     - 458 s
-   * - ``fxn_walk``
-     - 88,811
-     - 139,071
-     - 0
-     - 0
-     - 209.3
-     - 20.6
-     - 915.2
-     - 4.4
-     - proved
-     - 737 s
    * - ``fxn_cpl``
      - 43,985
-     - 77,495
-     - 0
-     - 0
-     - 32.8
-     - 29.4
-     - 706.7
-     - 13.7
-     - proved
-     - 458 s
+     - 81,540
+     - 86.4
+     - 40.0
+     - 699.7
+     - 19.4
    * - ``fxn_regs``
      - 85,163
-     - 133,011
-     - 0
-     - 0
-     - 170.6
-     - 28.6
-     - 545.3
-     - 10.4
-     - proved
-     - 801 s
-   * - ``fxn_track``
-     - 107,529
-     - 152,548
-     - 0
-     - 0
-     - 22.0
-     - 19.3
-     - 493.6
-     - 2.7
-     - proved
-     - 554 s
+     - 134,738
+     - 88.9
+     - 29.8
+     - 510.0
+     - 19.1
+   * - ``fxn_media``
+     - 73,640
+     - 119,427
+     - 346.9
+     - 32.0
+     - 986.1
+     - 13.2
+   * - ``fxn_cvs``
+     - 54,261
+     - 103,405
+     - 40.2
+     - 34.7
+     - 494.6
+     - 8.7
+   * - ``fxn_dmov_grant``
+     - 41,929
+     - 78,604
+     - 70.6
+     - 24.4
+     - 539.0
+     - 16.2
+   * - ``fxn_dmov_buf``
+     - 43,353
+     - 106,367
+     - 242.3
+     - 66.9
+     - 870.2
+     - 19.1
+   * - ``fxn_dmov_mout``
+     - 59,706
+     - 104,980
+     - 165.4
+     - 23.1
+     - 633.4
+     - 16.2
+   * - ``fxn_dmov_drain``
+     - 118,227
+     - 233,596
+     - 53.8
+     - 20.4
+     - 490.0
+     - 18.0
+   * - ``fxn_dmov_hin``
+     - 105,267
+     - 180,386
+     - 32.5
+     - 36.1
+     - 477.1
+     - 17.3
+   * - ``fxn_dmov_min``
+     - 5,613
+     - 19,284
+     - 165.7
+     - 47.7
+     - 527.1
+     - 20.7
+   * - ``fxn_dmov_wreq``
+     - 6,657
+     - 8,262
+     - 43.5
+     - 62.7
+     - 542.6
+     - 20.1
+   * - ``fxn_dmov_hseg``
+     - 2,221
+     - 3,749
+     - 99.6
+     - 65.7
+     - 506.7
+     - 17.0
 
+The layouts ran with ``JOBS=2``, up to eight at a time on the shared 8-core
+machine, and took from 2 to 42 minutes each. ``fxn_dmov_hin`` ran on the tree
+with host-in split into its three stages, ``fxn_media`` and ``fxn_dmov_grant`` on
+the tree with their edge changes below, and ``fxn_fetch`` with its registered
+arbitration settings. The other parts of the data mover ran on the tree just
+before those changes, which touch none of their files except ``fxn_dmov_pkg``,
+where the split only added the type of host-in's read tag. ``fxn_rate`` keeps the
+least setup slack, 24.9 ps at the slow corner, and ``fxn_cvs`` the least hold
+slack, 8.7 ps at the fast corner.
 
-The times are wall times on the shared 8-core machine at a load average of 6 to
-60, with ``JOBS=3``. ``fxn_track``, the largest unit laid out, meets setup at the
-slow corner with 22.0 ps to spare, on a path from the input ``copy_go`` into the
-splitter.
+The data mover
+~~~~~~~~~~~~~~
 
-``fxn_cpl`` was laid out with its write counters in RAM, on 12 macros beside
-the 16 of its other RAMs. It routes clean and meets setup at the slow corner
-with 32.8 ps to spare. The MSI-X masks and the coalescing tick period are
-registered where they enter the unit, because each of them fans out to all 129
-vectors and the same input also reached the vector flops by a short path, so
-hold repair placed chains of buffers on it that lengthened its long paths past
-the clock (26.5 ps short before the registers were added). The worst path now
-runs from the registered function mask through 49 cells to the state of the
-MSI-X sender, and 13 of them are hold buffers (about 500 ps) just ahead of the
-flop. A layout of the unit before the counters moved into RAM, with the same
-registers, met setup with 49.5 ps to spare. Hold repair inserted 12,470 buffers
-after the clock tree and 10,434 after global routing.
+``fxn_dmov`` is about 400,000 cells, far past what one layout takes here. A
+layout of the whole unit at 512,644 cells was stopped after 43 minutes in hold
+repair after the clock tree, with setup 842.6 ps short at the slow corner on the
+output ``seg_ready``. It is therefore laid out by its parts, each from a list of
+its own in ``rtl/dmov/``: ``fxn_dmov_grant`` (credit and allocation),
+``fxn_dmov_buf`` (the buffer banks), ``fxn_dmov_mout`` (media-out),
+``fxn_dmov_drain`` (host-out, the Compare engine and the landing events), and the
+four parts of host landing, ``fxn_dmov_hin`` (host-in), ``fxn_dmov_min``
+(media-in), ``fxn_dmov_wreq`` (the walker requests) and ``fxn_dmov_hseg`` (the
+write segment queue). The modules ``fxn_dmov`` and ``fxn_dmov_land``, which only
+connect their parts, are not laid out, so ``make pnr-report`` lists them as not
+run, and the wires between the parts are timed only by the whole-design
+synthesis estimate.
 
-``fxn_track`` first stopped at the clock tree with its output ``piece_gnt_ready``
-199.58 ps short at the slow corner. The ready ran from the splitter's select
-register through its whole step decision, and that register's clock arrives about
-550 ps after the clock at the port, from which the output delay of 650 ps is
-counted. A grant that the splitter refuses is now held in a register at the
-unit's edge, and the ready is low only while that register is full. A skid buffer
-in the same place also met the clock (65.5 ps of setup slack at the slow corner),
-but its cycle on every grant took 128 KiB sequential Reads of 512-byte blocks
-(``make test TEST=perf_seq_512``) from 95.10% to 89.52% of the host port, below
-their target of 90%. With the holding register they are back at 95.10%.
+Hold repair after the clock tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``fxn_fetch`` and ``fxn_walk`` kept 3 and 27 violations at their macros with the
-alignment alone (1,477 and 6,444 before it), and the flow stopped ``fxn_walk``
-before its slack figures. With the macros' own straps and M5 blocked over their
-pins, both route clean, meet both corners and are proved equal to their RTL.
+The input delays are counted from the clock at its port, while a unit's flops see
+the clock 130 to 470 ps later, so every short path from an input needs that much
+added delay for hold. The stock repair inserts at most 20% of the cells as
+buffers. ``fxn_dmov_min`` takes 512-bit media beats straight into registers, and
+with the stock repair it stopped at its limit of 2,302 buffers with hold 255.5 ps
+short at the slow corner. ``syn/post_cts.tcl`` repeats hold repair after the
+clock tree with a limit of 60% and the same margins, and that layout inserted
+7,913 more buffers and met both corners. The hook changes nothing in a layout
+where the stock repair has already met hold, and every layout in the table ran
+with it.
 
-Before the alignment was found, other changes were tried on ``fxn_qctx`` and did
-not help. Two reruns of the router alone on the
-same global routes, one with vias kept inside pins from M4 up
-(``VIA_IN_PIN_MIN_LAYER = M4``) and one with wires allowed off the tracks, left
-1,528 and 1,538 violations. Whole layouts at 25% and 15% core utilization
-instead of 40% left 625 and 845.
+Inputs registered at the unit's edge
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``fxn_regs`` was laid out with the MSI-X table in RAM, on four macros beside
-the eight of the admin command mailbox and the eight of the admin data RAM. It
-routes clean and meets both corners. Hold repair inserted 15,673 buffers after
-the clock tree and 5,266 after global routing.
+Where an input reaches flops both by a short path and through long logic, hold
+repair places its buffers on the input's trunk, and the long paths then miss the
+clock. Four units register such inputs where they enter, so that their long
+paths start at a flop.
 
-The units ``fxn_media``, ``fxn_cvs``, ``fxn_track`` and
+- ``fxn_cpl`` registers the MSI-X masks and the coalescing tick period. Each fans
+  out to all 129 vectors, and the unit was 26.5 ps short before the registers.
+- ``fxn_fetch`` registers the arbitration settings (AB, the three weights and the
+  WRR enable), so a write of ARB reaches the arbiter one cycle later. Without the
+  register the unit missed hold at the fast corner by 18.5 ps on paths from
+  ``arb_cfg`` into the class credits.
+- ``fxn_track`` holds a grant that the splitter refuses in a register at its
+  edge, and its ready is low only while that register is full. With the ready
+  straight from the splitter it was 199.58 ps short at the slow corner after the
+  clock tree. A skid buffer in the same place also met the clock, but its cycle on
+  every grant took 128 KiB sequential Reads of 512-byte blocks (``make test
+  TEST=perf_seq_512``) from 95.10% to 89.52% of the host port, below their target
+  of 90%.
+- ``fxn_dmov_grant`` registers the tenant settings and the Copy engine's room
+  (see the table below).
 
-``fxn_media``, with 44 macros, routes clean with the aligned macros and the M5
-blocks over their pins, and meets both corners. A later layout missed setup at
-the slow corner by 4.3 ps, from the input ``mbeat_ready`` to a data flop of the
-beat skid buffer in ``fxn_media_record``. A skid's ready steers the load of every
-data bit, and the hold buffers on the short paths from the input lay on that long
-fan-out too. The record stage now hands beats and events on through two-entry
-FIFOs (``fxn_lib_fifo``), whose ready steers only the pointers and the count. They
-give the same valid and ready as the skids in every cycle, and the same data
-while valid. The unit then meets setup at the slow corner with 387.3 ps to spare
-and hold at the fast corner with 12.7 ps, with 118,985 cells routed.
+``fxn_media`` missed setup at the slow corner by 4.3 ps from the input
+``mbeat_ready`` to a data flop of the beat skid buffer in ``fxn_media_record``. A
+skid's ready steers the load of every data bit, and the hold buffers on the short
+paths from the input lay on that long fan-out too. The record stage now hands
+beats and events on through two-entry FIFOs (``fxn_lib_fifo``), whose ready
+steers only the pointers and the count. They give the same valid and ready as the
+skids in every cycle, and the same data while valid.
 
-``fxn_dmov_grant``, the credit and allocation part of the data mover, is laid
-out from its own list ``rtl/dmov/fxn_dmov_grant.f``. The clock reaches its flops
-about 450 ps after the port, so every short path from an input needs that much
-added delay for hold. Where hold repair put it on an input's trunk, the long paths
-from the same input missed the clock. Each layout below removed the paths that
-failed the one before, all of which started at inputs.
+Each layout of ``fxn_dmov_grant`` in this table removed the paths that failed the
+one before, all of which started at inputs. These layouts ran without the hold
+repair hook, and the last one passed with it as well (see the table above).
 
 .. list-table:: Layouts of ``fxn_dmov_grant``, slack in ps
    :header-rows: 1
@@ -425,22 +476,30 @@ are counted in the cycle after the take, which delays the return of their credit
 by one cycle. The first sizing stage of the allocator loads in every cycle instead
 of on each piece. The counts of media beats taken and committed, which hold back
 the record of a staged Copy piece, are kept a cycle late and corrected where they
-are read, so the record check is unchanged. The last layout routes clean with
-78,996 cells (41,929 after synthesis) and is proved equal to its RTL.
+are read, so the record check is unchanged.
 
-``fxn_cvs``, with 60 macros, also routes clean. Its first layout, with hold
-repaired to 10 ps, met setup with 25.4 ps to spare but missed hold at the fast
-corner by 0.9 ps (see the hold margin above). With 20 ps it passes, but setup at
-the slow corner keeps only 5.1 ps, on a path from the namespace settings input
-``ns_cfg`` to the ``s3d_edge`` flops of the source walk, and the worst hold slack
-at the fast corner is 5.4 ps, at the write data pins of one of the source walk's
-context RAM macros.
+Router violations at the RAM macros
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The units ``fxn_regs``, ``fxn_track`` and
-``fxn_dmov`` have not been laid out. Each of them holds RAMs of the
-``fxn_lib_ram_1r1w`` wrapper, which maps to ``fakeregfile_128x64``. ``fxn_dmov`` alone is
-some 350,000 cells. The wires between units are not laid out at all, so paths
-that cross units are timed only by the whole-design synthesis estimate.
+``fxn_fetch`` and ``fxn_walk`` kept 3 and 27 violations at their macros with the
+track alignment alone (1,477 and 6,444 before it). With the macros' own straps
+and M5 blocked over their pins, both route clean (see RAM macro placement).
+
+Before the alignment was found, other changes were tried on ``fxn_qctx`` and did
+not help. Two reruns of the router alone on the same global routes, one with vias
+kept inside pins from M4 up (``VIA_IN_PIN_MIN_LAYER = M4``) and one with wires
+allowed off the tracks, left 1,528 and 1,538 violations. Whole layouts at 25% and
+15% core utilization instead of 40% left 625 and 845.
+
+``fxn_cvs``, with 60 macros, missed hold at the fast corner by 0.9 ps with hold
+repaired to 10 ps (see the hold margin above), and passes with 20 ps.
+
+The wires between units are not laid out at all, so paths that cross units are
+timed only by the whole-design synthesis estimate. The constraints give every
+unit port 650 ps of input and 650 ps of output delay, so a path from the output
+logic of one unit to the input logic of another may take up to about 3,000 ps
+while both units meet their own constraints. No timing budget between units is
+set yet.
 
 .. list-table:: Netlists from unknown state through reset (``make gate-reset``)
    :header-rows: 1
@@ -488,9 +547,9 @@ netlist of ``fxn_cpl`` from before the write counters moved gives the same
 result, so ``make gate-reset UNIT=fxn_cpl`` fails on both.
 
 ``smoke`` passes on the whole block's synthesized netlist (``make gate-test
-TEST=smoke``) in 155 s of simulation. It passes in 95 s on the netlist with the
-MSI-X table and the write counters in RAM, and that netlist leaves reset as the
-table gives for ``fxn_top``.
+TEST=smoke``), in 70 s of simulation on the netlist of the current design, and
+that netlist leaves reset as the table gives for ``fxn_top``. The other unit rows
+are from earlier netlists of those units.
 
 Registers by unit
 -----------------
@@ -498,9 +557,12 @@ Registers by unit
 You can synthesize one unit alone at the slow corner with ``make synth
 TOP=name``, which writes the netlist, ``cells.txt`` and ``synth.log`` into
 ``build/synth/``. The last note of the log gives the cells, the registers and the
-slack. The table gives each unit before and after the MSI-X table of
-``fxn_regs`` and the write counters of ``fxn_cpl`` were moved into RAM. The
-other units did not change, so their figures are the same in both runs.
+slack. The table gives each unit before the MSI-X table of ``fxn_regs`` and the
+write counters of ``fxn_cpl`` were moved into RAM, and now. Since then the data
+mover has taken its landing slot tables into RAM beside the landing credit (review
+row R37) and registered inputs of its grant part, and ``fxn_track``, ``fxn_media``
+and ``fxn_fetch`` have the edge changes of Inputs registered at the unit's edge.
+The other units did not change, so their figures are the same in both runs.
 ``fxn_cvs_space`` sits in ``fxn_top`` beside the other units, and its files are
 in the list of ``fxn_cvs``.
 
@@ -510,15 +572,15 @@ in the list of ``fxn_cvs``.
    * - Unit
      - Cells before
      - Registers before
-     - Cells after
-     - Registers after
-     - Slack after
+     - Cells now
+     - Registers now
+     - Slack now
    * - ``fxn_dmov``
      - 512,644
      - 102,136
-     - 512,644
-     - 102,136
-     - 25 ps
+     - 403,298
+     - 83,571
+     - 59 ps
    * - ``fxn_regs``
      - 137,184
      - 32,424
@@ -528,9 +590,9 @@ in the list of ``fxn_cvs``.
    * - ``fxn_track``
      - 107,545
      - 21,663
-     - 107,545
-     - 21,663
-     - 19 ps
+     - 107,529
+     - 21,670
+     - 37 ps
    * - ``fxn_walk``
      - 88,811
      - 20,589
@@ -546,9 +608,9 @@ in the list of ``fxn_cvs``.
    * - ``fxn_media``
      - 75,703
      - 16,074
-     - 75,703
-     - 16,074
-     - 40 ps
+     - 73,640
+     - 16,078
+     - 59 ps
    * - ``fxn_cvs_space``
      - 83,787
      - 16,022
@@ -576,9 +638,9 @@ in the list of ``fxn_cvs``.
    * - ``fxn_fetch``
      - 61,373
      - 8,135
-     - 61,373
-     - 8,135
-     - 62 ps
+     - 61,505
+     - 8,163
+     - 67 ps
    * - ``fxn_qctx``
      - 33,367
      - 7,520

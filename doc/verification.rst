@@ -182,10 +182,10 @@ Tests
      - ``soft_share_bytes``, ``soft_share_commands``, ``victim_read_flood``, ``victim_write_flood``, ``victim_zeroes_flood``, ``zeroes_pract_turns``, ``hard_caw``, ``caw_acwu_writer`` (see below)
    * - Units
      - ``lib_ram``, ``lib_fifo``, ``regs_unit`` (with MCL writes around its ceiling of 131,071), ``qctx_unit``, ``fetch_hif_s1``, ``fetch_hif_s7``, ``decode_unit``, ``rate_unit`` (with a phase in which a Hard namespace deep in debt has its pieces admitted free, checked against no bucket charge and no window bytes), ``track_unit``, ``track_unit_delete`` (SQs deleted in turn under traffic, counting commands cut after a piece, taken out of a queue by the scrub, and grants dropped or admitted free, and checking that every namespace loads its commands in arrival order less those taken out), ``track_unit_reduced``, ``walk_unit``, ``dmov_unit``, ``dmov_unit_seed7``, ``dmov_credit_unit`` (the credit stage alone against the testbench's chunk counters: a tenant of 64 KiB pieces beside one of 4 KiB pieces must get one grant for every 14 to 18 of the other's, three tenants of 4 KiB pieces must never see one granted twice in a row while all wait, a tenant at a cap of 4 chunks and a 64 KiB piece in a 140-chunk buffer must keep being granted beside a tenant that fills it, and each tenant's grants must keep their offer order), ``dmov_buf_unit``, ``dmov_cmp_unit``, ``dmov_hsched_unit`` and ``dmov_hsched_unit_backlog``, ``dmov_hsched_unit_gate`` (the host-out round robin against a model, with 3,000 pieces over seven tenants, or two tenants with first blocks landing up to 1,500 cycles after grant. The testbench plays host-out and both builders: it pauses two in three held turns of pieces that did not fail, reports each turn's end 1 to 30 cycles after it took the turn, takes some of the piece's segments, and hands back a random remainder of the last one it took, so the checks cover the resumed start block, the hold flag and every segment of a resumed turn, the rest first), ``media_unit`` (which also checks every
-media request against its tenant's order and MEDIA_CAP as Media issue counts it,
-with caps of 128 KiB, 8 KiB, 1 KiB and 100 bytes on four tenants, and times 150
-single commands of one tenant beside another tenant's backlog at a 4 KiB cap
-against a bound of 24 cycles from intake to request), ``cpl_unit``, and the lock table tests below
+       media request against its tenant's order and MEDIA_CAP as Media issue counts it,
+       with caps of 128 KiB, 8 KiB, 1 KiB and 100 bytes on four tenants, and times 150
+       single commands of one tenant beside another tenant's backlog at a 4 KiB cap
+       against a bound of 24 cycles from intake to request), ``cpl_unit``, and the lock table tests below
 
 Cycle watchdogs
 ~~~~~~~~~~~~~~~
@@ -573,8 +573,9 @@ proof allows that case. A case left unreached fails the task.
 
 The times are user and system CPU seconds of each task in one whole ``make
 formal`` run of the twelve tasks on a machine shared with other jobs, which used
-368 s of CPU time and 365 s of wall time. The tasks run one at a time, so the
-target takes about six minutes on a machine of two cores. The grant bound of the lock table is still proved to a bounded depth only.
+368 s of CPU time and 365 s of wall time (217 s and 208 s in the last CI run). The
+tasks run one at a time, so the target takes about six minutes on a machine of two
+cores. The grant bound of the lock table is still proved to a bounded depth only.
 PDR did not close on it within 10 minutes, and no inductive invariant of it is
 written. The lock pipeline takes 3 cycles after reset to clear its buckets, so the
 search covers about 23 cycles of traffic. A bound of 14 cycles is broken at this
@@ -1390,44 +1391,41 @@ which runs they come from.
      - Wall time
      - Result
    * - ``lint``
-     - 58 s
-     - 58 s
+     - 50 s
+     - 49 s
      - passed
    * - ``test``
-     - 9,697 s
-     - 1,230 s
-     - 192 passed, 2 known-failing
+     - 5,982 s
+     - 801 s
+     - 212 passed, 2 known-failing
    * - ``elab``
-     - 3 s
-     - 3 s
+     - 2 s
+     - 2 s
      - passed
    * - ``coverage``
-     - 2,349 s
-     - 326 s
-     - 98.8% of lines, 98.1% of branches, every cover point hit
+     - 2,325 s
+     - 374 s
+     - 99.9% of lines, 99.8% of branches, every cover point hit
    * - ``formal``
-     - 108 s
-     - 101 s
-     - 8 tasks passed
+     - 217 s
+     - 208 s
+     - 12 tasks passed
    * - ``mutants``
-     - 762 s
-     - 105 s
-     - 59 caught, 9 proved equivalent, 2 waived
+     - 510 s
+     - 103 s
+     - 58 caught, 9 proved equivalent, 2 waived, 1 gone
 
-The figures are from one ``.ci/run`` of the final RTL in a fresh clone with an
-empty HOME, on the 8-core machine with nothing else running, which passed in
-1,827 s of wall time and 12,981 s of CPU time (216 minutes). The completion and decode
-proofs were added after that run, and ``make formal`` alone then took 368 s of CPU
-time and 365 s of wall time for 12 tasks. No ``.ci/run`` has been made with them. That is above the aim
-of about three hours of CPU time, and most of it is ``make test``, whose tests have
-not been shortened. The longest tests are the Hard limit, isolation and random
-runs, at 100 to 250 CPU seconds each. CPU time also grows with the load of the
+The figures are from one ``.ci/run`` of the current RTL in a fresh clone with an
+empty HOME, on the 8-core machine with no other job but one equivalence proof of a
+layout, which passed in 1,541 s of wall time and 9,090 s of CPU time (152
+minutes). An earlier run on a machine that was not quiet took 12,981 s of CPU
+time, 9,697 of them in ``make test``, so CPU time grows with the load of the
 machine: in runs at load averages of 75 to 100, ``wz_pract`` took 45.5 and 139.1
 CPU seconds and ``verify_big_shortage`` about five times its figure at a load of
-60, so the figures above, taken with eight tests at a time, may be higher than a
-two-core machine would give. A simulation ends at its first error, so a mutant
-that fails an assertion in every cycle ends at once instead of running to its
-limit. Of the mutant rows, m50 with ``hard_caw`` takes the most CPU time, and it
+60. How a two-core machine compares with these figures, taken with eight tests at
+a time, was not measured. A simulation ends at its first error, so a mutant that
+fails an assertion in every cycle ends at once instead of running to its limit.
+Of the mutant rows, m50 with ``hard_caw`` takes the most CPU time, and it
 survives ``rate_unit``, so it keeps ``hard_caw``.
 
 What is not run yet
