@@ -790,10 +790,13 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults drawn at
 random across the units, half of them in control logic, each with the test that
 must catch it. ``make mutants`` applies each one to a copy of the tree and runs its
-test. The table now holds 70 rows, and every unit's rows run in ``make mutants``.
+test. The table now holds 74 rows, and every unit's rows run in ``make mutants``.
 Rows m66 to m75 were drawn by ``dv/mutants/draw.sh`` in the units that the
-per-tenant stages and the controller stop changed, and committed before their
-first run.
+per-tenant stages and the controller stop changed, and m79 to m82 in the fetch
+unit, the data mover and the media port after their edge changes, each committed
+before its first run. m80 and m82 are caught by ``dmov_unit``, and m79 and m81
+survived it and are proved equivalent (see their READMEs in
+``formal/mutants/``).
 In the last full run, on 61 rows, 52 were caught, 7 were proved equivalent to the design (the
 proofs are in ``formal/mutants/``), 2 are waived with the reason given in the
 table, and none survived. Row m49, which stops the write bytes bucket from being

@@ -463,10 +463,16 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 17. The lock table's testbench does not see when a two-bucket piece's second
     request reaches its bucket, so it does not check FIFO order for that request
     except in `track_second_bucket_order`.
-18. `make mutants` runs all 70 rows of `dv/mutants/mutants.tsv`, m66 to m74 drawn
+18. `make mutants` runs all 74 rows of `dv/mutants/mutants.tsv`, m66 to m74 drawn
     by `dv/mutants/draw.sh` in the units that the per-tenant stages and the
-    controller stop changed. In the `.ci/run` of the final RTL, 59 rows were
-    caught, 9 proved equivalent and 2 waived, and none survived. Row m45 weakens one of the output room checks of the Copy
+    controller stop changed, and m79 to m82 in the fetch unit, the data mover and
+    the media port after their edge changes. In the last `.ci/run`, on the 70 rows
+    before m79, 58 rows were caught, 9 proved equivalent and 2 waived, one line was
+    gone, and none survived. Of the four new rows, m80 and m82 are caught by
+    `dmov_unit`, and m79 and m81 survived it and are proved equivalent
+    (`formal/mutants/prove.sh m79`, a miter under the tracker's reset value of the
+    piece input, and `m81`, whose extra end queue connects only past the end of
+    its arrays). No `.ci/run` has been made with the four new rows. Row m45 weakens one of the output room checks of the Copy
     engine's event stage (`&&` to `||`). `copy_read_backlog` caught it by stopping
     the media command queue until the walk's output queue overflowed, but the media
     port now takes every command into its tenant lists at once, so that queue
