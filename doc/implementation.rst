@@ -357,7 +357,7 @@ pnr``.
      - 17.0
 
 The layouts ran with ``JOBS=2``, up to eight at a time on the shared 8-core
-machine, and took from 2 to 42 minutes each. ``fxn_dmov_hin`` ran on the tree
+machine, and took from 2 to 42 minutes each up to the equivalence check. ``fxn_dmov_hin`` ran on the tree
 with host-in split into its three stages, ``fxn_media`` and ``fxn_dmov_grant`` on
 the tree with their edge changes below, and ``fxn_fetch`` with its registered
 arbitration settings. The other parts of the data mover ran on the tree just

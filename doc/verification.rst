@@ -573,7 +573,7 @@ proof allows that case. A case left unreached fails the task.
 
 The times are user and system CPU seconds of each task in one whole ``make
 formal`` run of the twelve tasks on a machine shared with other jobs, which used
-368 s of CPU time and 365 s of wall time (217 s and 208 s in the last CI run). The
+368 s of CPU time and 365 s of wall time (250 s and 244 s in the last CI run). The
 tasks run one at a time, so the target takes about six minutes on a machine of two
 cores. The grant bound of the lock table is still proved to a bounded depth only.
 PDR did not close on it within 10 minutes, and no inductive invariant of it is
@@ -1394,36 +1394,38 @@ which runs they come from.
      - Wall time
      - Result
    * - ``lint``
-     - 50 s
-     - 49 s
+     - 41 s
+     - 40 s
      - passed
    * - ``test``
-     - 5,982 s
-     - 801 s
+     - 7,048 s
+     - 976 s
      - 212 passed, 2 known-failing
    * - ``elab``
-     - 2 s
-     - 2 s
+     - 3 s
+     - 3 s
      - passed
    * - ``coverage``
-     - 2,325 s
-     - 374 s
+     - 2,293 s
+     - 356 s
      - 99.9% of lines, 99.8% of branches, every cover point hit
    * - ``formal``
-     - 217 s
-     - 208 s
+     - 250 s
+     - 244 s
      - 12 tasks passed
    * - ``mutants``
-     - 510 s
-     - 103 s
-     - 58 caught, 9 proved equivalent, 2 waived, 1 gone
+     - 716 s
+     - 143 s
+     - 60 caught, 11 proved equivalent, 2 waived, 1 gone
 
-The figures are from one ``.ci/run`` of the current RTL in a fresh clone with an
+The figures are from the ``.ci/run`` of the current tree in a fresh clone with an
 empty HOME, on the 8-core machine with no other job but one equivalence proof of a
-layout, which passed in 1,541 s of wall time and 9,090 s of CPU time (152
-minutes). An earlier run on a machine that was not quiet took 12,981 s of CPU
-time, 9,697 of them in ``make test``, so CPU time grows with the load of the
-machine: in runs at load averages of 75 to 100, ``wz_pract`` took 45.5 and 139.1
+layout on two cores, which passed in 1,765 s of wall time and 10,354 s of CPU time
+(173 minutes), just inside the aim of about three hours. A run of the tree before
+the last four mutant rows, beside the same kind of job, passed in 1,541 s and
+9,090 s, with ``make test`` at 801 s and 5,982 CPU seconds. An earlier run on a
+machine that was not quiet took 12,981 s of CPU time, 9,697 of them in ``make
+test``, so CPU time grows with the load of the machine: in runs at load averages of 75 to 100, ``wz_pract`` took 45.5 and 139.1
 CPU seconds and ``verify_big_shortage`` about five times its figure at a load of
 60. How a two-core machine compares with these figures, taken with eight tests at
 a time, was not measured. A simulation ends at its first error, so a mutant that

@@ -472,7 +472,8 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     `dmov_unit`, and m79 and m81 survived it and are proved equivalent
     (`formal/mutants/prove.sh m79`, a miter under the tracker's reset value of the
     piece input, and `m81`, whose extra end queue connects only past the end of
-    its arrays). No `.ci/run` has been made with the four new rows. Row m45 weakens one of the output room checks of the Copy
+    its arrays). The last `.ci/run`, with all 74 rows, gave 60 caught, 11 proved
+    equivalent, 2 waived and 1 gone. Row m45 weakens one of the output room checks of the Copy
     engine's event stage (`&&` to `||`). `copy_read_backlog` caught it by stopping
     the media command queue until the walk's output queue overflowed, but the media
     port now takes every command into its tenant lists at once, so that queue
@@ -702,17 +703,19 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     that model `quad_reset_one` stopped at its watchdog, because a `wait` on a
     function call was never woken there. The wait is now a polling loop, which
     passes in the simulator, and the Verilator run has not been repeated.
-44. CI's figures depend on the load of the machine. The `.ci/run` of the current
-    RTL in a fresh clone on the 8-core machine, with no other job but one
-    equivalence proof of a layout, passed in 1,541 s of wall time and 9,090 s of
-    CPU time (152 minutes), within the aims of half an hour and about three hours.
-    `make test` took 801 s and 5,982 CPU seconds, `make coverage` 374 s and 2,325,
-    `make mutants` 103 s and 510, `make formal` 208 s and 217, and `make lint`
-    49 s. An earlier run on a machine that was not quiet took 12,981 s of CPU time,
-    9,697 of them in `make test`, and how a two-core machine compares was not
-    measured. The four-instance tests end the traffic beside their resets once the
-    reset instances have recovered, and `victim_copy_flood` drains its Copies at
-    short latencies (268,033 cycles down to 166,777).
+44. CI's figures depend on the load of the machine, and its CPU time is close to
+    its aim. The `.ci/run` of the current tree in a fresh clone on the 8-core
+    machine, beside one equivalence proof of a layout on two cores, passed in
+    1,765 s of wall time and 10,354 s of CPU time (173 minutes), against aims of
+    half an hour and about three hours. `make test` took 976 s and 7,048 CPU
+    seconds, `make coverage` 356 s and 2,293, `make mutants` 143 s and 716,
+    `make formal` 244 s and 250, and `make lint` 40 s. The run just before the
+    last four mutant rows took 1,541 s and 9,090 s, with `make test` at 5,982 CPU
+    seconds, and an earlier run on a machine that was not quiet took 12,981 s of
+    CPU time. How a two-core machine compares was not measured. The four-instance
+    tests end the traffic beside their resets once the reset instances have
+    recovered, and `victim_copy_flood` drains its Copies at short latencies
+    (268,033 cycles down to 166,777).
 45. `track_unit` fails on its Verilator model (`make test-verilator
     TEST=track_unit`), though it passes in the simulator, because the testbench
     draws other random commands and namespace settings there. In the first phase
