@@ -466,8 +466,8 @@ Each line gives the issue and its reason. Tests that fail are also listed in
 18. `make mutants` runs all 74 rows of `dv/mutants/mutants.tsv`, m66 to m74 drawn
     by `dv/mutants/draw.sh` in the units that the per-tenant stages and the
     controller stop changed, and m79 to m82 in the fetch unit, the data mover and
-    the media port after their edge changes. In the last `.ci/run`, on the 70 rows
-    before m79, 58 rows were caught, 9 proved equivalent and 2 waived, one line was
+    the media port after their edge changes. In a `.ci/run` on the 70 rows before
+    m79, 58 rows were caught, 9 proved equivalent and 2 waived, one line was
     gone, and none survived. Of the four new rows, m80 and m82 are caught by
     `dmov_unit`, and m79 and m81 survived it and are proved equivalent
     (`formal/mutants/prove.sh m79`, a miter under the tracker's reset value of the
