@@ -203,7 +203,10 @@ no slack is negative. Every routed netlist but that of ``fxn_dmov_drain`` is pro
 equal to its RTL, so those layouts pass. The equivalence check of
 ``fxn_dmov_drain``, at 233,596 cells routed the largest layout, reached the end of
 its budget of 1,800 s of wall time without a verdict, so that part fails ``make
-pnr``.
+pnr``. Two more runs of the check on the same routed netlist decided nothing
+either: one with a budget of 7,200 s ended after about 34 minutes without a
+relation for 1,287 of its registers, and one with the reset named and held for two
+cycles ran out of a budget of 3,600 s.
 
 .. list-table:: Unit layouts (``make pnr UNIT=name JOBS=2``), slack in ps
    :header-rows: 1

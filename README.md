@@ -377,7 +377,10 @@ Each line gives the issue and its reason. Tests that fail are also listed in
     violation and no negative setup or hold slack at either corner, and all but
     the part `fxn_dmov_drain` are proved equal to their RTL. The equivalence check
     of `fxn_dmov_drain`, 233,596 cells routed, ended undecided at its budget of
-    1,800 s of wall time, so that part fails `make pnr`. The modules `fxn_dmov` and `fxn_dmov_land`, which only
+    1,800 s of wall time, so that part fails `make pnr`. Run again on the same
+    routed netlist, it ended undecided after about 34 minutes with a budget of
+    7,200 s, finding no relation between the registers of 1,287 of them, and with
+    the reset named and held for two cycles it ran out of a budget of 3,600 s. The modules `fxn_dmov` and `fxn_dmov_land`, which only
     connect the parts, are not laid out, so `make pnr-report` lists them as not run
     and exits 1. A layout of the whole data mover, at 512,644 cells before its
     landing tables moved into RAM, was stopped in hold repair after the clock tree
