@@ -23,6 +23,8 @@ SYNTH_FLAT := $(BUILD)/lists/fxn_synth.f
 # Tests
 TEST_LIST := dv/tests.list
 TEST_TIMES := dv/test_times.list
+# A listed test counts as a known failure only while the first error line of its log matches
+# the pattern of its line, and fails in any other case
 KNOWN_FAILING := dv/known_failing.list
 TEST ?=
 
@@ -143,9 +145,10 @@ $(foreach bench,$(VERILATOR_BENCHES),$(eval $(call verilator_model_rule,$(VERILA
 $(foreach bench,$(COVERAGE_BENCHES),$(eval $(call verilator_model_rule,$(COVERAGE_DIR)/models,$(bench),$(COVERAGE_FLAGS))))
 
 # Known failures of the Verilator runs: those of every simulator, then those of Verilator alone
+# Join them with awk, which ends every file's last line, so that no two entries run together
 $(VERILATOR_KNOWN_FAILING): $(KNOWN_FAILING) dv/verilator/known_failing.list
 	@mkdir -p $(@D)
-	@cat $^ > $@
+	@awk 1 $^ > $@
 
 # Keep building past a model that fails, so that the tests of the others still run
 verilator-models:

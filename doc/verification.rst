@@ -140,7 +140,19 @@ decides whether the Write is whole.
 
 You run one test with ``make test TEST=smoke``. Each test prints its progress and
 ends with ``TEST PASSED`` or ``TEST FAILED``. Target runs print a line
-``FIGURE name value unit target``.
+``FIGURE name value unit target``. A missed target fails the test with the error
+``figure missed: name is value unit, target target``, which is written after the
+drain and the final checks, so that any other error of the run comes first.
+
+A test that fails on the design as it stands is listed in ``dv/known_failing.list``
+with a pattern and its reason. The pattern is an extended regular expression that
+the first error line of the test's log must match, such as the ``figure missed``
+line of its target. ``make test`` reports such a run as KNOWN-FAIL and does not
+count it as failed. A listed test that fails in any other way, runs out of time or
+ends without ``TEST PASSED`` fails, and its report line gives both the pattern and
+what the run showed. A listed test that passes is reported as passed, with a note
+to take it off the list. A malformed line of the list stops the run before any
+test starts.
 
 Tests
 -----
@@ -858,7 +870,8 @@ longest first, by the times of the last run in the build folder, or of
 
 The known failures of these runs are those of ``dv/known_failing.list`` and those
 of ``dv/verilator/known_failing.list``, which holds the tests that fail on their
-Verilator models alone, each with its reason.
+Verilator models alone, in the same form. A ``%Error`` line of a model, such as a
+failed assertion, counts as an error line there.
 
 Keeping the testbench portable
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

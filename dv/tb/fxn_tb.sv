@@ -122,6 +122,7 @@ module fxn_tb;
   logic fw_irq;
 
   string test_name;
+  string missed_figures[$];
   longint unsigned budget;
   bit finished;
   bit test_done;
@@ -411,6 +412,11 @@ module fxn_tb;
   task automatic finish_test();
     if (finished) return;
     finished = 1;
+
+    // Fail missed figures last. The simulator stops at its first error, so an earlier miss
+    // would skip the drain and final checks, and a later fault would pass as the known miss.
+    foreach (missed_figures[i]) env.fail({"figure missed: ", missed_figures[i]});
+
     env.cover_report(test_name);
     $display("%0d cycles run of a budget of %0d", env.cycle, budget);
     if (env.errors == 0) $display("TEST PASSED");

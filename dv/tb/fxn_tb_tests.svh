@@ -1464,11 +1464,12 @@
     wait_idle(300000);
   endtask
 
-  // Report a measured figure
+  // Report a measured figure, and keep a miss for the end of the run
   task automatic figure(string name, real value, string unit, string target, bit met);
     /*verilator no_inline_task*/
     $display("FIGURE %s %0.2f %s %s", name, value, unit, target);
-    if (!met) env.fail($sformatf("%s is %0.2f %s, target %s", name, value, unit, target));
+    if (!met)
+      missed_figures.push_back($sformatf("%s is %0.2f %s, target %s", name, value, unit, target));
   endtask
 
   task automatic test_perf_random_read();

@@ -267,7 +267,8 @@ They take from about 1 to 5 minutes each in the simulator.
 ## Known issues
 
 Each line gives the issue and its reason. Tests that fail are also listed in
-`dv/known_failing.list`, so `make test` reports them apart.
+`dv/known_failing.list` with the first error line that they show, so `make test`
+reports them apart while they fail that way, and fails them otherwise.
 
 1. Dataset Management keeps up to 16 deallocate requests of a command at the
    media, and a list of 256 ranges of 3 blocks, every fifth of them empty,
