@@ -31,12 +31,38 @@ done
 sim_command=${TEST_COMMAND:-poppy sim --threads 1 --build-threads 1}
 elab_command=${ELAB_COMMAND:-poppy elab}
 
-# Read the known-failing names
+# Read the known failures, each a name, a quoted pattern of its first error line and a reason
 declare -A known_reason=()
-if [ -n "$known" ] && [ -f "$known" ]; then
-  while read -r name reason; do
-    case "$name" in ''|'#'*) continue ;; esac
-    known_reason[$name]=${reason:-listed}
+declare -A known_pattern=()
+if [ -n "$known" ]; then
+  if [ ! -f "$known" ]; then
+    echo "error: known-failing list $known does not exist" >&2
+    exit 2
+  fi
+  quote="'"
+  known_line="^([^[:space:]]+)[[:space:]]+${quote}([^${quote}]+)${quote}[[:space:]]+([^[:space:]].*)\$"
+  line_number=0
+  while IFS= read -r line || [ -n "$line" ]; do
+    line_number=$((line_number + 1))
+    [[ $line =~ ^[[:space:]]*(#|$) ]] && continue
+    if [[ ! $line =~ $known_line ]]; then
+      echo "error: $known:$line_number: a known failure needs NAME 'PATTERN' REASON: $line" >&2
+      exit 2
+    fi
+    name=${BASH_REMATCH[1]}
+    if [ -n "${known_pattern[$name]+set}" ]; then
+      echo "error: $known:$line_number: test $name is listed twice" >&2
+      exit 2
+    fi
+    # Reject a pattern that grep cannot read, which would otherwise never match
+    rc=0
+    grep -q -E -e "${BASH_REMATCH[2]}" <<< "" || rc=$?
+    if [ $rc -gt 1 ]; then
+      echo "error: $known:$line_number: the pattern of $name is not an extended regular expression" >&2
+      exit 2
+    fi
+    known_pattern[$name]=${BASH_REMATCH[2]}
+    known_reason[$name]=${BASH_REMATCH[3]}
   done < "$known"
 fi
 
@@ -173,10 +199,12 @@ run_one() {
     verdict=FAIL
     detail="no TEST PASSED line"
   fi
-  if [ "$verdict" = FAIL ]; then
-    local first
-    first=$(grep -m1 -E '^(ERROR|FATAL):|error:' "$log" || true)
-    [ -n "$first" ] && detail="$detail: ${first:0:160}"
+  # Keep the first error line whole, for the known-failing patterns
+  local first
+  first=$(grep -m1 -E '^(ERROR|FATAL):|ProcAssertFail|%Error|error:' "$log" || true)
+  printf '%s\n' "$first" > "$dir/first_error"
+  if [ "$verdict" = FAIL ] && [ -n "$first" ]; then
+    detail="$detail: ${first:0:160}"
   fi
   printf '%s %s %s %s\n' "$verdict" "$(awk -v a="$start" -v b="$end" 'BEGIN { printf "%.2f", b - a }')" "$cpu" "$detail" \
     > "$dir/result"
@@ -212,9 +240,14 @@ report() {
     else
       printf 'PASS        %-36s %7ss %7ss cpu\n' "$name" "$seconds" "$cpu"
     fi
-  elif [ -n "${known_reason[$name]+set}" ]; then
+  elif [ -n "${known_reason[$name]+set}" ] && [ "$verdict" = FAIL ] &&
+    grep -q -E -e "${known_pattern[$name]}" "$out/$name/first_error"; then
     known_failed=$((known_failed + 1))
     printf 'KNOWN-FAIL  %-36s %7ss %7ss cpu  %s (%s)\n' "$name" "$seconds" "$cpu" "$verdict" "${known_reason[$name]}"
+  elif [ -n "${known_reason[$name]+set}" ]; then
+    failed=$((failed + 1))
+    printf 'FAIL        %-36s %7ss %7ss cpu  %s %s, where its known failure is %s\n' "$name" "$seconds" "$cpu" \
+      "$verdict" "${detail:-with no error line}" "'${known_pattern[$name]}'"
   else
     failed=$((failed + 1))
     printf 'FAIL        %-36s %7ss %7ss cpu  %s %s\n' "$name" "$seconds" "$cpu" "$verdict" "$detail"
