@@ -315,11 +315,11 @@ the drain, because each running Copy reads its ranges one after another.
    * - ``hard_caw``
      - One-block fused pairs on a Hard namespace at RATE_IOPS 4,551 with WRIOPSR 2, then beside 4 KiB Writes at RATE_BW 18,204 with WRBWR 1.5. A pair's media read and write are charged 1 and WRIOPSR commands, or its bytes once and WRBWR times, which adds up to the pair's charge in the specification. The figure is the error of the charge against the ceiling over 200,000 cycles, within 3%, and every pair must complete with success.
    * - ``victim_read_flood_64k``, ``victim_write_flood_64k``
-     - The victim runs above, with the flood tenant sending 64 KiB Reads or Writes on a namespace whose lock granule is 16 blocks of 4 KiB, so every flood command is one 64 KiB piece. Each flood command reuses one of 160 host buffers of 16 pages behind a PRP list, so at most 160 flood commands are outstanding. Same figures and target.
+     - The victim runs above, with the flood tenant sending 64 KiB Reads or Writes on a namespace whose lock granule is 16 blocks of 4 KiB, so every flood command is one 64 KiB piece. Each flood command reuses one of 160 host buffers of 16 pages behind a PRP list, so at most 160 flood commands are outstanding. Same figures and target, 50 samples alone and beside the flood.
    * - ``victim_write_flood_64k_small_caps``
-     - ``victim_write_flood_64k`` with the flood tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB (plusargs ``+flood_caps +flood_credit_cap=64 +flood_read_cap=8192``), so every flood piece is over its tenant's cap and is granted only when the piece before it has ended. It shows whether the waiting flood pieces keep the victim out at admission. Same figures and target.
+     - ``victim_write_flood_64k`` with the flood tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB (plusargs ``+flood_caps +flood_credit_cap=64 +flood_read_cap=8192``), so every flood piece is over its tenant's cap and is granted only when the piece before it has ended. It shows whether the waiting flood pieces keep the victim out at admission. Same figures and target, 50 samples alone and beside the flood.
    * - ``victim_64k_beside_4k_flood``
-     - The victim and flood queues of ``victim_read_flood``, with tenant 0 sending 64 KiB Reads at queue depth 1 on a namespace whose lock granule is 16 blocks of 4 KiB, so each is one piece held over 16 turns. Every other victim Read starts 32 bytes into its first page, so its paused turns share host lines. Same figures and target, and the victim's mean time before its media request.
+     - The victim and flood queues of ``victim_read_flood``, with tenant 0 sending 64 KiB Reads at queue depth 1 on a namespace whose lock granule is 16 blocks of 4 KiB, so each is one piece held over 16 turns. Every other victim Read starts 32 bytes into its first page, so its paused turns share host lines. Same figures and target, and the victim's mean time before its media request, with 50 samples alone and beside the flood.
    * - ``victim_write_flood_caps``
      - The victim and flood queues of ``victim_read_flood``, with the victim sending 4 KiB Writes and tenant 1 flooding 4 KiB Writes at CREDIT_CAP 64 chunks and READ_CAP 8 KiB (review row R23). The victim runs 20 times alone and 60 times beside the flood. Same figures and target, and the victim's mean time before its media write.
    * - ``victim_caw_flood``
@@ -327,9 +327,9 @@ the drain, because each running Copy reads its ranges one after another.
    * - ``victim_copy_flood``
      - The victim's 4 KiB Reads beside tenant 1's Copies of 128 one-block ranges in format 0h or 1h, one Copy at a time in each of four namespaces with lock granules of 16 blocks, so each destination piece stages 64 KiB through 16 source reads. Every Copy must succeed. Same figures and target, 20 samples alone and beside the flood.
    * - ``victim_512_beside_64k_writes``
-     - The flood of ``victim_write_flood_64k``, with the victim on a namespace of 512-byte blocks sending one-block Reads. Same figures and target.
+     - The flood of ``victim_write_flood_64k``, with the victim on a namespace of 512-byte blocks sending one-block Reads. Same figures and target, 20 samples alone and 60 beside the flood.
    * - ``victim_write_flood_64k_caps``
-     - The victim's 4 KiB Reads beside tenant 1's 64 KiB Writes, 20 outstanding over the 64 SQs, with tenant 1 at CREDIT_CAP 64 chunks and READ_CAP 8 KiB, so that every flood piece is over the cap and tenant 1 holds one piece of credit at a time (review row R27). Same figures and target, 12 samples beside the flood.
+     - The victim's 4 KiB Reads beside tenant 1's 64 KiB Writes, 20 outstanding over the 64 SQs, with tenant 1 at CREDIT_CAP 64 chunks and READ_CAP 8 KiB, so that every flood piece is over the cap and tenant 1 holds one piece of credit at a time (review row R27). Same figures and target, 20 samples alone and 12 beside the flood.
    * - ``victim_write_beside_2k_writes``
      - The victim's 4 KiB Writes beside tenant 1's Writes of four 512-byte blocks (one 2 KiB host read each), four waiting in each of the 64 SQs, with the global READ_CAP lowered to 12 KiB, so that six flood reads fill it (review row R36). Same figures and target, 30 samples beside the flood.
    * - ``victim_write_beside_512_capped``
@@ -341,7 +341,7 @@ the drain, because each running Copy reads its ranges one after another.
    * - ``victim_write_beside_packing``
      - The victim's 4 KiB Writes beside tenant 1's one-block 512-byte Writes at the reset caps, four waiting in each of the 64 SQs. Each flood Write's data is one Data Block in SGL1 that starts 4 bytes into a 64-byte host line, so every flood read is a packed read that takes three of the 15 packing entries. Same figures and target, 30 samples beside the flood.
    * - ``victim_64k_beside_4k_oldest``
-     - ``victim_64k_beside_4k_flood`` with the media model serving ready reads oldest first (``+media_order=oldest``), the order that the media issue bound assumes.
+     - ``victim_64k_beside_4k_flood`` with the media model serving ready reads oldest first (``+media_order=oldest``), the order that the media issue bound assumes, with 100 samples alone and beside the flood.
    * - ``verify_big_shortage``, ``copy_big_shortage``
      - Tenant 0 sends 40 queue-depth-1 4 KiB Reads alone and then beside tenant 1's Verify of 65,536 blocks of 4 KiB (256 MiB), or beside its Copies of 256 KiB (64 MiB in all, fed eight at a time), on a namespace with lock granules of 64 KiB. The media is in shortage mode at 8,192 bytes per 1,000 cycles with the excess of a large request carried into the next window, ADMIT_WINDOW is 64 KiB, and tenant 1 is Hard at RATE_BW 6,144. Every victim Read must see at most A + 2 pieces of tenant 1 reach the media while it waits, with A = 155 from Sharing in the interface specification, and end within A + 2 times the shortage time of a 64 KiB piece plus 1,400 cycles. Tenant 1's charge over the window must stay within the Hard bound R x T + D + P. The large command is then ended early: the shortage ends, and an uncorrectable block in the Verify's next piece ends it with Unrecovered Read Error, or SQ 2 is deleted so that the Copies not yet admitted end with Command Aborted due to SQ Deletion and the running one finishes.
    * - ``copy_hard``

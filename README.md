@@ -181,12 +181,12 @@ the lists as they are.
 | Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 2,800 against 2,505 cycles, 1.12 times, with the flood at 61.6 bytes a cycle | `make test TEST=victim_read_flood` |
 | The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 2,800 against 2,505 cycles, 1.12 times | `make test TEST=victim_read_flood_caps` |
 | Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,591 against 2,505 cycles, 1.03 times, with the flood at 59.7 bytes a cycle (2,612 cycles, 1.04 times, at 59.8 bytes a cycle before the landing cap) | `make test TEST=victim_write_flood` |
-| Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 3,252 against 2,505 cycles, 1.30 times, with the flood at 55.7 bytes a cycle | `make test TEST=victim_read_flood_64k` |
-| The same beside a flood of 64 KiB Writes | under 2 times | 2,891 against 2,505 cycles, 1.15 times, with the flood at 56.4 bytes a cycle | `make test TEST=victim_write_flood_64k` |
-| The same with the Write flood's tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB, each piece over its cap | under 2 times | 2,505 against 2,505 cycles, 1.00 times, with the flood at 11.5 bytes a cycle | `make test TEST=victim_write_flood_64k_small_caps` |
-| The same with 20 such 64 KiB Writes outstanding, 4 KiB Read victim | under 2 times | 2,505 against 2,505 cycles, 1.00 times, with the flood at 10.5 bytes a cycle | `make test TEST=victim_write_flood_64k_caps` |
+| Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo, 50 samples alone and beside the flood | under 2 times | 3,252 against 2,505 cycles, 1.30 times, with the flood at 55.7 bytes a cycle | `make test TEST=victim_read_flood_64k` |
+| The same beside a flood of 64 KiB Writes, 50 samples | under 2 times | 2,891 against 2,505 cycles, 1.15 times, with the flood at 56.4 bytes a cycle | `make test TEST=victim_write_flood_64k` |
+| The same with the Write flood's tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB, each piece over its cap, 50 samples | under 2 times | 2,505 against 2,505 cycles, 1.00 times, with the flood at 11.5 bytes a cycle | `make test TEST=victim_write_flood_64k_small_caps` |
+| The same with 20 such 64 KiB Writes outstanding, 4 KiB Read victim, 20 samples alone and 12 beside the flood | under 2 times | 2,505 against 2,505 cycles, 1.00 times, with the flood at 10.5 bytes a cycle | `make test TEST=victim_write_flood_64k_caps` |
 | Queue-depth-1 4 KiB Write victim beside a flood of 4 KiB Writes over 64 queues, flood tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB (review row R23) | under 2 times | 2,241 against 2,081 cycles, 1.08 times, with the flood at 15.0 bytes a cycle (2,215 against 2,080 cycles, 1.06 times, at 15.5 bytes a cycle before the landing cap) | `make test TEST=victim_write_flood_caps` |
-| Queue-depth-1 512-byte Read victim beside a flood of 64 KiB Writes | under 2 times | 2,473 against 2,391 cycles, 1.03 times, with the flood at 58.9 bytes a cycle | `make test TEST=victim_512_beside_64k_writes` |
+| Queue-depth-1 512-byte Read victim beside a flood of 64 KiB Writes, 20 samples alone and 60 beside the flood | under 2 times | 2,473 against 2,391 cycles, 1.03 times, with the flood at 58.9 bytes a cycle | `make test TEST=victim_512_beside_64k_writes` |
 | Queue-depth-1 4 KiB Read victim beside a flood of one-block fused Compare-and-Write pairs over 64 queues | under 2 times | 2,727 against 2,505 cycles, 1.09 times, 1,228 pairs in 161,727 cycles | `make test TEST=victim_caw_flood` |
 | Queue-depth-1 4 KiB Read victim beside Copies of 128 one-block ranges, one outstanding in each of four namespaces | under 2 times | 2,622 against 2,505 cycles, 1.05 times (each Copy takes about 115,000 cycles, so none of the four started or completed within the 52,172 cycles of the window, known issue 52) | `make test TEST=victim_copy_flood` |
 | Queue-depth-1 4 KiB Write victim beside 400 waiting one-chunk Writes of a tenant at READ_CAP 4 KiB, 15 samples (review row R37) | under 2 times | 2,196 against 2,081 cycles, 1.06 times, with the flood at 8.8 bytes a cycle, 512 landing slots and the landing cap of 384 (2,137 cycles, 1.03 times, with 256 slots and the cap of 192, and 3,545 cycles, 1.70 times, before the cap) | `make test TEST=victim_write_beside_512_capped` |
@@ -195,8 +195,8 @@ the lists as they are.
 | Queue-depth-1 4 KiB Write victim beside aligned one-block 512-byte Writes of three tenants, each at 160 slots and READ_CAP 4 KiB | under 2 times | 2,299 against 2,081 cycles, 1.10 times, with the floods at 26.3 bytes a cycle together (3,108 against 2,080 cycles, 1.49 times, before the landing cap) | `make test TEST=victim_write_beside_three_floods` |
 | Queue-depth-1 4 KiB Write victim beside one-block Writes at the reset caps, each with one Data Block 4 bytes into a host line | under 2 times | 2,339 against 2,081 cycles, 1.12 times, with the flood at 26.1 bytes a cycle | `make test TEST=victim_write_beside_packing` |
 | Queue-depth-1 4 KiB Write victim beside Writes of 2 KiB under a global READ_CAP of 12 KiB (review row R36) | under 2 times | 3,009 against 2,081 cycles, 1.45 times, with the flood at 22.6 bytes a cycle (7,557 against 2,080 cycles, 3.63 times, in an earlier run on a data mover without the registered inputs of its grant part, and perhaps without the landing credit) | `make test TEST=victim_write_beside_2k_writes` |
-| Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo, media model serving ready reads in random order | under 2 times | 12,873 against 4,474 cycles, 2.88 times, missed (known issue 5) | `make test TEST=victim_64k_beside_4k_flood` |
-| The same with the media model serving ready reads oldest first, as the wait bound of Media issue assumes | under 2 times | 7,484 against 4,474 cycles, 1.67 times | `make test TEST=victim_64k_beside_4k_oldest` |
+| Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo, media model serving ready reads in random order, 50 samples alone and beside the flood | under 2 times | 12,873 against 4,474 cycles, 2.88 times, missed (known issue 5) | `make test TEST=victim_64k_beside_4k_flood` |
+| The same with the media model serving ready reads oldest first, as the wait bound of Media issue assumes, 100 samples alone and beside the flood | under 2 times | 7,130 against 4,473 cycles, 1.59 times | `make test TEST=victim_64k_beside_4k_oldest` |
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 2,704 against 2,081 cycles, 1.30 times, with the flood at 58.4 bytes a cycle | `make test TEST=victim_zeroes_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.00%, -0.12% | `make test TEST=hard_caw` |
@@ -261,7 +261,8 @@ memory. The flood tenant has 192 command slots and the reset caps (the whole
 buffer and 40 KiB of host reads), or, in `victim_read_flood_caps`, 256 chunks
 (128 KiB) of buffer and 20 KiB of host reads. The 64 KiB runs give the flood
 namespace lock granules of 16 blocks, so every flood command of 16 blocks is one
-64 KiB piece, and take 50 samples. `doc/verification.rst` describes each run.
+64 KiB piece, and take the samples that their rows give. `doc/verification.rst`
+describes each run.
 They take from about 1 to 5 minutes each in the simulator.
 
 ## Known issues
@@ -310,12 +311,13 @@ reports them apart while they fail that way, and fails them otherwise.
    with several tenants. Busy slots are stepped over at one a cycle, which the unit
    test `dmov_unit` (phase 7b) covers (review rows R23 and R30).
 5. A victim of 64 KiB Reads beside a flood of 4 KiB Reads misses the target of
-   2 times (`victim_64k_beside_4k_flood`, 12,873 against 4,474 cycles, 2.88 times,
-   with the credit lists, host-in and media issue by tenant), and most of the
-   extra wait comes after its media request. That run's media model serves ready
-   reads in random packet order, which the wait bound of Media issue does not
-   cover (issue 42). The same run with the model serving ready reads oldest first,
-   as the bound assumes, gives 1.67 times (`victim_64k_beside_4k_oldest`).
+   2 times (`victim_64k_beside_4k_flood`, 50 samples, 12,873 against 4,474
+   cycles, 2.88 times, with the credit lists, host-in and media issue by tenant),
+   and most of the extra wait comes after its media request. That run's media
+   model serves ready reads in random packet order, which the wait bound of Media
+   issue does not cover (issue 42). The same run with the model serving ready
+   reads oldest first, as the bound assumes, gives 1.59 times with 100 samples
+   (`victim_64k_beside_4k_oldest`).
 6. The tracker requests two pieces of a namespace ahead of their admission, and
    those pieces still run when their command fails. A piece that the rate limiter
    admitted just before a delete or a stop reached it stays charged (at most two
