@@ -88,6 +88,9 @@ Configuration sizes
    * - Fetches in flight
      - 16
      - 2
+   * - Admin commands held
+     - 16
+     - 6
    * - Buffer
      - 256 KiB data plus 32 KiB metadata
      - 16 KiB
@@ -341,9 +344,9 @@ instance, so that one instance's drain never waits on another's traffic.
 
 ``med_drain_req`` and ``med_drain_ack`` form a four-phase handshake:
 
-1. In the first cycle after the release of reset, the instance raises the read
-   stream's and the response port's ready and holds them high. Every beat and
-   response taken from then until the end of the drain is discarded.
+1. From the second cycle after the release of reset, the instance holds the read
+   stream's and the response port's ready high. Every beat and response taken
+   from then until the end of the drain is discarded.
 2. Once ``med_drain_ack`` is low, the instance raises ``med_drain_req``.
 3. The backend raises ``med_drain_ack`` when nothing of the instance's earlier
    requests is left in it. Every earlier request has then either taken effect on the
@@ -626,7 +629,7 @@ the block can't detect.
 Firmware window registers
 -------------------------
 
-Offsets are from 0x1_0000.
+Offsets are from 0x1_0000. Bits that a row does not name read 0 and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -828,10 +831,12 @@ can still use it.
 SQ deletion
 ^^^^^^^^^^^
 
-Deleting an SQ stops its fetch at once, then waits until every command fetched
-from it has completed and its CQE write response has returned. The delete then
-ends with SQ_DELETED (argument qid) followed by QCMD_DONE. Entries not yet fetched
-are never fetched and never complete.
+Deleting an SQ stops its fetch. Entry reads of the SQ that the block queued for the
+host port before the QCMD_OP write took effect are still issued, at most 16, their
+entries are handled as the table below gives, and no other read is issued. The
+delete waits until every command fetched from the SQ has completed and its CQE
+write response has returned, then ends with SQ_DELETED (argument qid) followed by
+QCMD_DONE. Entries not yet fetched are never fetched and never complete.
 
 Every command of the SQ is stopped as at a controller reset (see Controller
 enable). A command that has issued no piece completes with Command Aborted due to
@@ -1049,7 +1054,8 @@ queue is full a new event is dropped and EVT_STATUS bit 8 is set.
 Admin mailbox
 ~~~~~~~~~~~~~
 
-Admin SQEs are fetched like I/O ones and wait in a 16-entry mailbox. Firmware reads
+Admin SQEs are fetched like I/O ones and wait in the mailbox, which holds as many
+as Admin commands held under Configuration sizes gives. Firmware reads
 the oldest through ADM_STATUS and ADM_SQE and removes it with ADM_POP. It posts the
 completion at any later time by writing ADM_CPL_DW0 and then ADM_CPL_POST with the
 slot that ADM_STATUS gave. The block writes the CQE to the admin CQ as for any
@@ -1287,7 +1293,8 @@ Flush, Read and Write
 ~~~~~~~~~~~~~~~~~~~~~
 
 Flush sends one media flush request for its namespace, or, with NSID FFFFFFFFh, one
-for every valid namespace of the SQ's tenant, and completes after all responses.
+for every namespace of the SQ's tenant with VALID set, whether or not its format is
+usable, and completes after all responses.
 
 A Read or Write transfers (NLB + 1) blocks. With EXTENDED set, each block's data and
 metadata are adjacent in the host buffer (block 0 data, block 0 metadata, block 1
@@ -2252,16 +2259,16 @@ then touches nothing else.
      - Status
    * - C1
      - DESFMT is not 0h or 1h, or PI_TYPE is 1 to 3 and DESFMT is not 0h with the 16b Guard or 1h with the 32b Guard
-     - Invalid Field in Command (02h)
+     - Invalid Field in Command (02h), DNR set
    * - C2
      - NR is greater than MSRC
-     - Command Size Limit Exceeded (command specific, SCT 1h, 83h)
+     - Command Size Limit Exceeded (command specific, SCT 1h, 83h), DNR set
    * - C3
      - PI_TYPE is 1 to 3, and PRINFOR or PRINFOW sets the Reference Tag check with Type 3, or PRINFOW sets it with Type 1 and an initial reference tag that differs from SDLBA (as for a Write in check 7)
-     - Invalid Protection Information (command specific, SCT 1h, 81h)
+     - Invalid Protection Information (command specific, SCT 1h, 81h), DNR set
    * - C4
      - PRP1 bits 1:0 are not zero
-     - PRP Offset Invalid (13h)
+     - PRP Offset Invalid (13h), DNR set
 
 A Copy that passes decode fetches its list. A list fetch that fails completes the
 Copy with the status of Errors during data transfer and DW0 = 0, and nothing is
@@ -2459,8 +2466,9 @@ set, after the write response of the last CQE that it covers. The block register
 ``msix_enable`` and ``msix_function_mask`` on entry, so a change of either takes
 effect one cycle after it is seen at the port. A write to a vector's mask bit or to
 COAL_TICK likewise takes effect one cycle after the register changes. While a message can't be
-sent, the vector's PBA bit is set, and it is sent when the masks clear. Messages
-due on one vector while one is pending merge into it.
+sent, the vector's PBA bit is set, and it is sent when the masks clear. A message
+that falls due while its vector already owes one that has not started merges into
+it. The block sends one message at a time.
 
 Admission and isolation
 -----------------------
@@ -2468,6 +2476,8 @@ Admission and isolation
 Every I/O command that passes decode waits in its namespace's queue, and the
 commands of one namespace start in arrival order. A command runs as pieces, each
 inside one lock granule and at most 64 KiB, and every piece is admitted on its own.
+A granule of more than 64 KiB of data is cut every 64 KiB, counted from the
+command's first block in the granule.
 A piece is admitted when its namespace's token buckets allow it, its bytes fit
 the admission window, and its tenant has fewer than two pieces waiting for buffer
 credit (see Buffer credit order). The window is the data bytes of pieces admitted and not yet
@@ -2755,7 +2765,7 @@ The media requests of one tenant are sent in the order in which the tracker make
 them. Among the tenants that have a request waiting, the request port takes one
 request from each in round robin. Turns are counted in requests, not in bytes. A
 tenant takes part while the data bytes of its outstanding requests, plus those of
-its next request, are at most MEDIA_CAP, and also whenever it has no request
+its next request, are at most MEDIA_CAP, and also whenever it has no data bytes
 outstanding, so that a cap below one piece can't stop it. A request is outstanding
 from the cycle it is chosen, at least four cycles before ``med_req_valid``, until
 its response is taken, so a check that counts from the request handshake never
@@ -2814,7 +2824,7 @@ its bound per tenant.
        writes ahead of it.
    * - Data outstanding at the backend
      - from the choice of the request to its response
-     - MEDIA_CAP, or one request when the tenant has none outstanding.
+     - MEDIA_CAP, or one request when the tenant has no data bytes outstanding.
 
 A fused Compare and Write holds nothing shared between the end of its compare and
 its write request beyond its tag, so one tenant's fused pairs never delay the lock

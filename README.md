@@ -113,8 +113,8 @@ through `sw/fxn_regs.h`.
   PI. A write piece with a failing block is not committed to the media.
 - Media requests sent by tenant in round robin, one request a turn, each tenant
   limited to MEDIA_CAP bytes of data outstanding at the backend (one request
-  always allowed when it has none), with every waiting media command kept by tag
-  in its tenant's list at the backend port. A fused pair between its compare and
+  always allowed when it has no data bytes outstanding), with every waiting media
+  command kept by tag in its tenant's list at the backend port. A fused pair between its compare and
   its write holds nothing that another tenant's lock grants wait for.
 - Completion after every data write response, CQ-full parking per CQ, phase
   flips, per-vector coalescing, MSI-X after the CQE write response, masking.
