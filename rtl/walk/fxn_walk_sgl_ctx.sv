@@ -103,7 +103,7 @@ module fxn_walk_sgl_ctx
   assign line_pick = line_offset[FILL_W-1:0];
   assign line_next = line_pick + 1'b1;
   assign straddle = !cur.in_sqe && (cur.next_addr[5:3] == 3'b111);
-  assign both_held = line_ok && (line_offset + 1'b1 < LINE_HI_W'(line_count));
+  assign both_held = line_ok && ({1'b0, line_offset} + 1'b1 < (LINE_HI_W + 1)'(line_count));
   assign carry_held = line_ok && carry_ok && (line_offset == '1) &&
       (carry_addr == cur.next_addr[ADDR_W-1:6]);
   assign last_held = line_ok && (line_offset + 1'b1 == LINE_HI_W'(line_count));
@@ -443,6 +443,23 @@ module fxn_walk_sgl_ctx
   else $error("fxn_walk_sgl_ctx: segment longer than a page");
   assert property (@(posedge clk) disable iff (!rst_n) line_valid |-> state == ST_WAIT)
   else $error("fxn_walk_sgl_ctx: descriptor line without a read");
+
+  // Lines of the descriptor taken at the cursor
+  logic [LINE_HI_W-1:0] desc_low_line;
+  logic [LINE_HI_W-1:0] desc_high_line;
+  logic desc_in_lines;
+  logic desc_in_carry;
+
+  assign desc_low_line = cur.next_addr[ADDR_W-1:6];
+  assign desc_high_line = LINE_HI_W'((cur.next_addr + addr_t'(15)) >> 6);
+  assign desc_in_lines = line_ok && (desc_low_line - line_addr < LINE_HI_W'(line_count)) &&
+      (desc_high_line - line_addr < LINE_HI_W'(line_count));
+  assign desc_in_carry = line_ok && carry_ok && (carry_addr == desc_low_line) &&
+      (desc_high_line == line_addr);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_RUN && !cur.in_sqe && desc_here |-> desc_in_lines || desc_in_carry)
+  else $error("fxn_walk_sgl_ctx: descriptor taken from lines not read for it");
 `endif
 
 endmodule

@@ -436,7 +436,7 @@ module tb_walk_sgl;
       if (got.length == 0) fail("empty segment");
       if (got.bucket != run.bucket) fail($sformatf("slot %0d: bucket %0d, expected %0d", item.req.slot,
                                                   got.bucket, run.bucket));
-      if (!run.bucket && got.addr != run.addr + 64'(run_used)) begin
+      if (!run.bucket && got.addr !== run.addr + 64'(run_used)) begin
         fail($sformatf("slot %0d: address %h, expected %h", item.req.slot, got.addr,
                        run.addr + 64'(run_used)));
       end
@@ -601,6 +601,51 @@ module tb_walk_sgl;
       queue_request(300 + i, 1'b0, 2048, 100);
     end
     drain("restart");
+
+    // Segments that start at byte 38h of the line before a pointer at byte 78h, so that both
+    // straddle a line boundary and the segment lies outside the lines read for the pointer
+    $display("[%0t] segment in the line before the pointer's lines", $time);
+    for (int i = 0; i < 12; i++) begin
+      command_t cmd;
+      logic [63:0] page;
+      int unsigned count;
+      int unsigned meta_bytes;
+      int slot_index;
+      slot_index = 420 + i;
+      page = (new_area(8192) + 64'hFFF) & ~64'hFFF;
+      cmd.is_read = 1'b1;
+      if (i % 3 == 1) begin
+        // Data list: SGL1 is a Segment of one Last Segment descriptor at 78h
+        host_desc[page+64'h38] = make_desc(SGL_TYPE_DATA, new_area(600) + 64'(i * 8), 512);
+        host_desc[page+64'h78] = make_desc(SGL_TYPE_LAST, page + 64'h38, 16);
+        cmd.psdt = PSDT_SGL;
+        cmd.data.sgl1 = make_desc(SGL_TYPE_SEGMENT, page + 64'h78, 16);
+        cmd.data.mptr = '0;
+        cmd.meta = cmd.data;
+        broadcast(slot_index, cmd);
+        queue_pieces(slot_index, 512, 0, 1);
+      end else begin
+        // Metadata list: MPTR holds a Last Segment descriptor at 78h
+        count = (i % 3 == 2) ? 2 : 1;
+        meta_bytes = 0;
+        for (int d = 0; d < count; d++) begin
+          int unsigned length;
+          length = (count == 1) ? 8 : 56;
+          host_desc[page+64'h38+64'(16*d)] = make_desc(
+              SGL_TYPE_DATA, new_area(length + 64) + 64'($urandom_range(0, 63)), length);
+          meta_bytes += length;
+        end
+        host_desc[page+64'h78] = make_desc(SGL_TYPE_LAST, page + 64'h38, 16 * count);
+        cmd.psdt = PSDT_SGL_META;
+        cmd.data.sgl1 = make_desc(SGL_TYPE_DATA, new_area(8192), 64 * meta_bytes);
+        cmd.data.mptr = '0;
+        cmd.meta.sgl1 = host_desc[page+64'h78];
+        cmd.meta.mptr = page + 64'h78;
+        broadcast(slot_index, cmd);
+        queue_pieces(slot_index, 64 * meta_bytes, meta_bytes, count);
+      end
+    end
+    drain("line before");
 
     $display("[%0t] descriptor errors in check order", $time);
     for (int i = 0; i < 40; i++) begin
