@@ -351,7 +351,8 @@ module fxn_rate
   // Near a full window, admit only once the last two admissions are in the room figure
   always_comb begin
     for (int n = 0; n < NUM_NS; n++) begin
-      fits[n] = !tight || ((recent == '0) && (sum_zero || ((SUM_W + 2)'(head[n].bytes) <= room)));
+      fits[n] = !tight ||
+          ((recent == '0) && (sum_zero || ($signed((SUM_W + 2)'(head[n].bytes)) <= $signed(room))));
     end
   end
 

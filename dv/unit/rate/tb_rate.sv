@@ -833,6 +833,33 @@ module tb_rate;
     check_share("soft commands", weight, 1'b1);
     drain("soft commands");
 
+    // Pieces up to four times the window: one of them alone may pass it, and no other piece
+    // may join it until it has finished
+    $display("[%0d] small window: pieces of 512 bytes to 32 KiB behind an 8 KiB window", cycle);
+    active_ns = {12, 13, 14};
+    foreach (active_ns[i]) set_limits(active_ns[i], 1'b0, 1'b0, 0, 0, 16, 16);
+    io_cfg.admit_window = 32'h0000_2000;
+    piece_min = 512;
+    piece_max = 32768;
+    write_pct = 50;
+    command_pieces = 2;
+    latency_min = 20;
+    latency_max = 200;
+    ready_pct = 100;
+    reset_measure();
+    measure = 1'b1;
+    drive_enable = 1'b1;
+    wait_cycles(30000);
+    measure = 1'b0;
+    drain("small window");
+    begin
+      longint admitted;
+      admitted = 0;
+      foreach (active_ns[i]) admitted += measured_count[active_ns[i]];
+      $display("[%0d] small window: %0d pieces admitted", cycle, admitted);
+      if (admitted < 100) fail($sformatf("small window: only %0d pieces admitted", admitted));
+    end
+
     // Soft namespaces on spare capacity while Hard buckets turn positive one at a time
     $display("[%0d] soft race: 4 Soft namespaces without tokens, 8 slow Hard namespaces", cycle);
     active_ns = {4, 5, 10, 11, 17, 18, 19, 22, 23, 24, 25, 26};
