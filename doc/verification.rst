@@ -151,7 +151,7 @@ Tests
    * - Group
      - Tests
    * - Data path
-     - ``smoke``, ``prp2``, ``prp_list``, ``first_offset``, ``formats``, ``nlb_zero``, ``lba_range`` (a range ending at NSZE - 1 and one block past it), ``media_reorder``, ``overlap``, ``write_burst`` (16 Writes of 4 blocks behind one doorbell on three formats), ``small_limits`` (an admission window, buffer credit and read caps far below one command, then a 64 KiB piece at RATE_BW 1 and a fused pair at RATE_IOPS 1 with WRIOPSR 255 on a Soft namespace, whose costs saturate the cost register)
+     - ``smoke``, ``prp2``, ``prp_list``, ``first_offset``, ``formats``, ``nlb_zero``, ``lba_range`` (a range ending at NSZE - 1 and one block past it), ``media_reorder``, ``overlap``, ``write_burst`` (16 Writes of 4 blocks behind one doorbell on three formats), ``small_limits`` (an admission window, buffer credit and read caps far below one command, then a 64 KiB piece at RATE_BW 1 and a fused pair at RATE_IOPS 1 with WRIOPSR 255 on a Soft namespace, whose costs saturate the cost register), ``admit_window_reads``, ``admit_window_writes``, ``admit_window_three`` (an ADMIT_WINDOW of 8 KiB, below one piece of 16 KiB in granules of four 4 KiB blocks, with two Reads, two Writes or three Reads of one piece each behind one doorbell, each in a granule of its own. No media request of a piece may be sent while the request of another piece has no response, because that piece is not yet finished)
    * - Command checks
      - ``validation`` (every row of the validation table), ``fused``
    * - Queues

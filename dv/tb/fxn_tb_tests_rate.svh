@@ -65,6 +65,15 @@
       "victim_64k_beside_4k_flood": fork
         test_victim_64k_beside_4k();
       join
+      "admit_window_reads": fork
+        test_admit_window(OpRead, 2);
+      join
+      "admit_window_writes": fork
+        test_admit_window(OpWrite, 2);
+      join
+      "admit_window_three": fork
+        test_admit_window(OpRead, 3);
+      join
       default: run_test_isolation(name, found);
     endcase
   endtask
@@ -557,5 +566,6 @@
   endtask
 
 `include "fxn_tb_large.svh"
+`include "fxn_tb_window.svh"
 `include "fxn_tb_victim_turns.svh"
 `include "fxn_tb_isolation.svh"
