@@ -1,6 +1,7 @@
 // SGL, admin data and reset tests
 
   `include "fxn_tb_sgl.svh"
+  `include "fxn_tb_sgl_walk.svh"
 
   // Cycle budget of a test of this file
   function automatic bit budget_host(input string name, output longint unsigned budget);
@@ -30,6 +31,9 @@
       "sgl_small_blocks": test_sgl_small_blocks();
       "sgl_pi": test_sgl_pi();
       "sgl_model": test_sgl_model();
+      "sgl_behind_meta": test_sgl_behind_meta();
+      "sgl_behind_data": test_sgl_behind_data();
+      "sgl_behind_pieces": test_sgl_behind_pieces();
       "ctrl_reset_stages": test_ctrl_reset_stages();
       "shutdown_stages": test_shutdown_stages();
       "reset_instance": test_reset_instance();

@@ -1,0 +1,94 @@
+// SGL lists that step back a line, and long lists in one piece
+
+  // Namespace 2: 512-byte blocks, 8 bytes of separate metadata, Type 1, granules of 16 blocks
+  task automatic walk_setup();
+    /*verilator no_inline_task*/
+    basic_setup();
+    set_namespace(1, 0, 8, 0, 0, 4096);
+    set_protection(1, 1);
+    set_atomicity(1, 4, 0);
+    env.preload_pi_blocks(1, 0, 256);
+    env.check_host_access = 1;
+  endtask
+
+  // Read on namespace 2 whose list starts at line + 1 byte 38h of a page and goes on at byte 38h
+  // of the line before, so that the walker holds lines line + 1 and line + 2 when it needs the
+  // next descriptor. With data_list set the list is the data SGL, reached from a Segment in
+  // SGL1, and the metadata sits at MPTR. Otherwise it is the metadata SGL at MPTR and SGL1 is one
+  // Data Block. The segment holds Data Blocks of the lengths in parts.
+  function automatic fxn_tb_cmd read_behind(longint unsigned slba, int unsigned nlb, int unsigned line,
+                                            int unsigned parts[$], bit data_list);
+    /*verilator no_inline_task*/
+    fxn_tb_cmd cmd = new();
+    fxn_tb_namespace space = env.namespaces[1];
+    fxn_tb_sgl_pkg::sgl_desc_t descs[$];
+    fxn_tb_sgl_pkg::sgl_desc_t data[$];
+    addr_t page = env.alloc_pages(1);
+    addr_t segment = page + 64 * line + 'h38;
+    addr_t head = segment + 64;
+    longint unsigned data_length = longint'(nlb + 1) * space.block_bytes();
+    longint unsigned meta_length = longint'(nlb + 1) * space.md_bytes;
+    cmd.sqid = 1;
+    cmd.opcode = OpRead;
+    cmd.nsid = 2;
+    cmd.slba = slba;
+    cmd.nlb = nlb;
+    cmd.block_bytes = space.block_bytes();
+    cmd.md_bytes = space.md_bytes;
+    cmd.extended = 0;
+    cmd.psdt = data_list ? 2'b01 : 2'b10;
+
+    // Fill the page, so that no line of it reads as zero
+    for (int unsigned offset = 0; offset < PageBytes; offset += 4) env.host_write_dword(page + offset, $urandom);
+
+    // Segment behind the line of its Last Segment descriptor
+    sgl_cut(data_list ? data_length : meta_length, parts, 0, 8, descs);
+    foreach (descs[i]) sgl_write_desc(segment + fxn_tb_sgl_pkg::SglDescBytes * i, descs[i]);
+    sgl_write_desc(head, fxn_tb_sgl_pkg::sgl_pack(fxn_tb_sgl_pkg::SglLastSegment, segment,
+                                                  32'(fxn_tb_sgl_pkg::SglDescBytes * descs.size())));
+    if (data_list) begin
+      sgl_set_first(cmd, fxn_tb_sgl_pkg::sgl_pack(fxn_tb_sgl_pkg::SglSegment, head, fxn_tb_sgl_pkg::SglDescBytes));
+      cmd.mptr = sgl_place(meta_length, 8);
+      for (longint unsigned i = 0; i < meta_length; i++) env.host_write_byte(cmd.mptr + i, byte_t'($urandom));
+    end else begin
+      sgl_cut(data_length, '{32'(data_length)}, 0, 8, data);
+      sgl_set_first(cmd, data[0]);
+      cmd.mptr = head;
+    end
+    env.note($sformatf("%s list at %0h, its segment of %0d Data Blocks at %0h", data_list ? "data" : "metadata",
+                       head, descs.size(), segment));
+    return cmd;
+  endfunction
+
+  // One shape at line 0 of its page, as found, then at other lines
+  task automatic walk_behind_rounds(longint unsigned slba, int unsigned nlb, int unsigned parts[$],
+                                    bit data_list);
+    /*verilator no_inline_task*/
+    for (int round = 0; round < 4; round++) begin
+      int unsigned line = (round == 0) ? 0 : $urandom_range(1, 62);
+      fxn_tb_cmd cmd = read_behind(slba + 32 * round, nlb, line, parts, data_list);
+      submit_expect(cmd, StSuccess);
+      wait_idle(10000);
+    end
+  endtask
+
+  task automatic test_sgl_behind_meta();
+    /*verilator no_inline_task*/
+    walk_setup();
+    env.note("one-block Reads, MPTR a Last Segment one line after its Data Block of 8 bytes");
+    walk_behind_rounds(0, 0, '{8}, 0);
+  endtask
+
+  task automatic test_sgl_behind_data();
+    /*verilator no_inline_task*/
+    walk_setup();
+    env.note("one-block Reads, SGL1 a Segment whose Last Segment points to the line before");
+    walk_behind_rounds(0, 0, '{512}, 1);
+  endtask
+
+  task automatic test_sgl_behind_pieces();
+    /*verilator no_inline_task*/
+    walk_setup();
+    env.note("14-block Reads of two pieces, MPTR a Last Segment one line after its two Data Blocks");
+    walk_behind_rounds(5, 13, '{88, 24}, 0);
+  endtask
