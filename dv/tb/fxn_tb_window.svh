@@ -14,9 +14,14 @@
 
   // Check each media read or write of the watched namespace against the pieces still open
   // A piece is finished no earlier than its media response, so a request sent while an open
-  // request and the new one do not fit the window belongs to a piece admitted too early.
-  always @(posedge clk) begin
-    if (rst_n && window_watch_bytes != 0) begin
+  // request and the new one do not fit the window belongs to a piece admitted too early. The
+  // watch is forked by its test rather than kept in an always block, because a new static
+  // process would draw the seeds of the processes declared after it and change every test.
+  task automatic window_watch();
+    /*verilator no_inline_task*/
+    forever begin
+      @(posedge clk);
+      if (!rst_n || window_watch_bytes == 0) continue;
       if (med_rsp_valid && med_rsp_ready && window_open_bytes.exists(med_rsp_tag)) begin
         window_open_bytes.delete(med_rsp_tag);
         window_open_lba.delete(med_rsp_tag);
@@ -24,19 +29,19 @@
       end
       if (med_req_valid && med_req_ready && med_req_ns == 5'(window_watch_ns) &&
           med_req_op inside {4'(MediaRead), 4'(MediaWrite)}) begin
-        automatic longint unsigned bytes = longint'(env.namespaces[window_watch_ns].block_bytes()) *
+        longint unsigned bytes = longint'(env.namespaces[window_watch_ns].block_bytes()) *
             (longint'(med_req_nlb) + 1);
-        automatic longint unsigned open = 0;
+        longint unsigned open = 0;
+        string kind = (med_req_op == 4'(MediaRead)) ? "read" : "write";
         foreach (window_open_bytes[tag]) open += window_open_bytes[tag];
         window_requests++;
-        env.note($sformatf("media %s of LBA %0d, %0d bytes, with %0d bytes of earlier pieces open",
-                           med_req_op == 4'(MediaRead) ? "read" : "write", med_req_slba, bytes, open));
+        env.note($sformatf("media %s of LBA %0d, %0d bytes, with %0d bytes of earlier pieces open", kind,
+                           med_req_slba, bytes, open));
         if (open != 0 && open + bytes > window_watch_bytes)
           foreach (window_open_bytes[tag]) begin
             env.fail($sformatf("media %s of LBA %0d (%0d bytes) sent while the %s of LBA %0d (%0d bytes) has no response, past ADMIT_WINDOW %0d",
-                               med_req_op == 4'(MediaRead) ? "read" : "write", med_req_slba, bytes,
-                               window_open_op[tag] == MediaRead ? "read" : "write", window_open_lba[tag],
-                               window_open_bytes[tag], window_watch_bytes));
+                               kind, med_req_slba, bytes, window_open_op[tag] == MediaRead ? "read" : "write",
+                               window_open_lba[tag], window_open_bytes[tag], window_watch_bytes));
             break;
           end
         window_open_bytes[med_req_tag] = bytes;
@@ -44,7 +49,7 @@
         window_open_op[med_req_tag] = med_req_op;
       end
     end
-  end
+  endtask
 
   // One-piece 16 KiB commands in one doorbell on a window of 8 KiB
   task automatic test_admit_window(bit [7:0] opcode, int count);
@@ -62,6 +67,9 @@
                        count, opcode == OpRead ? "Read" : "Write", WindowSmallBytes));
     window_watch_ns = 1;
     window_watch_bytes = WindowSmallBytes;
+    fork
+      window_watch();
+    join_none
     for (int i = 0; i < count; i++) begin
       fxn_tb_cmd cmd = make_io(1, opcode, 2, 8 * i, 3);
       submit_expect(cmd, StSuccess, 0);
