@@ -128,6 +128,23 @@ may meet each other, up to 16 at a time. It can't tell which command a deallocat
 belongs to, so two Dataset Management commands of one namespace at the media
 together would pass this check.
 
+The barrier tests also watch the media port for the order that Namespace barrier
+in the interface specification gives, and ``+media_order_check`` turns the same
+watch on in any test. Each read or write request is tied to the commands that it
+can belong to, and it fails when every one of them was submitted after a barrier
+command of its namespace in the same SQ that has not finished, or when it is sent
+between a barrier command's first request and its last response. A barrier command
+has finished once every request that it sends has had its response. For a Dataset
+Management command that is one request per 65,536 blocks of each range, or none
+when the model predicts that a range fails the NSZE check, so such a command is
+not taken as a barrier. The first request of a barrier command fails while a read
+or write of its namespace has no response, or while an earlier barrier command of
+the namespace that has not finished was submitted ahead of it in its SQ. The
+arrival order of commands of different SQs at their namespace is not known to the
+testbench, so only the second rule applies between them. These tests also predict
+each command from the media as the commands ahead of it in its SQ leave it, and
+once all have completed they compare every media block with that order.
+
 A Write Zeroes with PRACT set on a PI namespace is predicted by the same model. It
 accepts a write request (op 2) that is exactly one of the command's pieces, or the
 whole command when it is within AWUN on a namespace without boundaries, with the
@@ -167,7 +184,7 @@ Tests
    * - Compare and protection
      - ``compare``, ``caw`` (matching, miscomparing, past ACWU, and beside overlapping Writes), ``random_compare``, ``pi_type1``, ``pi_pract``, ``pi_pract_type3`` (Type 3 PI inserted with PRACT on four formats, each media block checked against the PI that the specification gives, with the reference tag held for every block, then read back with and without PRACT, with a wrong application tag, with the refused reference tag check, and with the disable values inserted), ``pi_types``, ``pi_pieces``, ``pi_edges``, ``random_pi``
    * - Copy, Verify and space management
-     - ``copy_fail_pi``, ``copy_fail_read``, ``copy_fail_nsze``, ``copy_fail_write`` (a Copy of 8 ranges failing at range 3, with the ranges in one destination granule and then spread over four), ``copy_128``, ``copy_128_f1`` (128 ranges in formats 0h and 1h with every read check, read back with every check), ``copy_pi``, ``copy_limits`` (MSRC, MSSRL and MCL each exceeded by one, the destination at NSZE, a bad format and list pointer), ``copy_isolation`` (a Hard-limited 128-range Copy of one tenant beside another tenant's one-range Copy, which must finish within 10,000 cycles, while the Hard-limited one takes the time that its destination bytes are charged), ``copy_sources`` (deallocated, uncorrectable and overlapping sources, range 0 past NSZE, a host error on the list, a list over three pages, and a block failing both its read and its write check), ``copy_small_cap`` (a 128-range Copy of a tenant whose CREDIT_CAP is 12, then 4, then 1 chunk, below its list and one piece together), ``copy_cap_two_ns`` (two 128-range Copies of one tenant at CREDIT_CAP 4 in two namespaces, each keeping its list while the other needs credit, then a Copy beside a 256-range deallocate of the same tenant, all beside Reads of another tenant, and every command must complete), ``copy_atomic_overlap`` (a Copy whose source overlaps a granule-spanning atomic Write, with the destination checked for tearing), ``verify`` (watches the host data ports), ``write_zeroes``, ``write_uncorr``, ``dsm_dealloc``, ``space_errors`` (Dataset Management ranges at and past NSZE, list pointer and list read errors, a write fault on the second of three ranges, after which the third must be deallocated exactly when its request was sent, aborted and internal media responses, and Verify on Type 2 with the 32b Guard), ``space_charges`` (under a Hard byte limit the barrier commands pass freely and a Verify is charged its bytes, and under a command limit each Write Zeroes is charged WRIOPSR), ``dsm_large`` (200,000 blocks in requests of at most 65,536), ``dsm_ring`` (a deallocate of 32 ranges on a namespace whose media answers after 40,000 cycles, beside another tenant's 128 Reads of 4 KiB, which pass the whole buffer twice and must end within 40,000 cycles, before the deallocate), ``barrier_order`` (Write Uncorrectable, Write Zeroes and deallocate of overlapping blocks behind one doorbell, beside Reads of another namespace), ``barrier_write_dealloc`` (a Write of LBA 4 to 11 and a deallocate of LBA 0 to 15 on granules of 8 blocks, started up to 96 cycles apart either way, and one cycle at a time within 16 cycles of each other), ``copy_many`` (150 Reads, Writes and Copies of 8 to 126 ranges on four tenants with four formats, among them Type 1 with format 0h and Type 2 with the 32b Guard and format 1h, up to 30 Copies alive at once, host backpressure and the media ready at 0 to 5% for stretches of 1,500 to 6,000 cycles, with uncorrectable and spoiled source blocks so that some Copies fail at a range), ``copy_read_backlog`` (16 one-range Copies submitted while the media takes no requests for 8,000 cycles, so the Copy engine's event stage stops taking events with Copies still arriving, then every destination read back), ``copy_read_shortage`` (16 Copies of 12 four-block ranges on granules of 64 blocks, each Copy with its own lock buckets and a read latency of 1,200 cycles, then a media shortage of one block of requests per 1,000 cycles for 6,000 cycles once every Copy is walking, so the source reads fill the engine's media command queue, then every destination read back), ``wz_pract`` (Write Zeroes with PRACT on six formats covering Types 1 to 3, both Guards, metadata equal to and larger than the PI, extended and separate, with DEAC, FUA and LR, read back and verified with every check, and a write fault on the second piece. A tenant's zero pieces must reach the media write stream one at a time, each request after the last beat of the one before), ``caw_write_pract`` (24 fused pairs whose Write has PRACT set on 8 B Type 1 metadata, separate and extended, matching and miscomparing, with the Compare's PRCHK at random)
+     - ``copy_fail_pi``, ``copy_fail_read``, ``copy_fail_nsze``, ``copy_fail_write`` (a Copy of 8 ranges failing at range 3, with the ranges in one destination granule and then spread over four), ``copy_128``, ``copy_128_f1`` (128 ranges in formats 0h and 1h with every read check, read back with every check), ``copy_pi``, ``copy_limits`` (MSRC, MSSRL and MCL each exceeded by one, the destination at NSZE, a bad format and list pointer), ``copy_isolation`` (a Hard-limited 128-range Copy of one tenant beside another tenant's one-range Copy, which must finish within 10,000 cycles, while the Hard-limited one takes the time that its destination bytes are charged), ``copy_sources`` (deallocated, uncorrectable and overlapping sources, range 0 past NSZE, a host error on the list, a list over three pages, and a block failing both its read and its write check), ``copy_small_cap`` (a 128-range Copy of a tenant whose CREDIT_CAP is 12, then 4, then 1 chunk, below its list and one piece together), ``copy_cap_two_ns`` (two 128-range Copies of one tenant at CREDIT_CAP 4 in two namespaces, each keeping its list while the other needs credit, then a Copy beside a 256-range deallocate of the same tenant, all beside Reads of another tenant, and every command must complete), ``copy_atomic_overlap`` (a Copy whose source overlaps a granule-spanning atomic Write, with the destination checked for tearing), ``verify`` (watches the host data ports), ``write_zeroes``, ``write_uncorr``, ``dsm_dealloc``, ``space_errors`` (Dataset Management ranges at and past NSZE, list pointer and list read errors, a write fault on the second of three ranges, after which the third must be deallocated exactly when its request was sent, aborted and internal media responses, and Verify on Type 2 with the 32b Guard), ``space_charges`` (under a Hard byte limit the barrier commands pass freely and a Verify is charged its bytes, and under a command limit each Write Zeroes is charged WRIOPSR), ``dsm_large`` (200,000 blocks in requests of at most 65,536), ``dsm_ring`` (a deallocate of 32 ranges on a namespace whose media answers after 40,000 cycles, beside another tenant's 128 Reads of 4 KiB, which pass the whole buffer twice and must end within 40,000 cycles, before the deallocate), ``barrier_order`` (Write Uncorrectable, Write Zeroes and deallocate of overlapping blocks behind one doorbell, beside Reads of another namespace), ``barrier_write_dealloc`` (a Write of LBA 4 to 11 and a deallocate of LBA 0 to 15 on granules of 8 blocks, started up to 96 cycles apart either way, and one cycle at a time within 16 cycles of each other), ``barrier_dsm_write`` (a deallocate of 256 ranges whose last covers LBA 1500 to 1507, and a one-block Write of LBA 1500 behind it in one doorbell, which must leave the Write's data in block 1500, then a deallocate with a range past NSZE and a Read of its first range behind it, of which only the statuses and the media are checked), ``barrier_reads_writes`` (three Reads, a Write Zeroes, Write Uncorrectable or deallocate of LBA 540 to 547, then two Reads and three Writes of 4 blocks from LBA 1000, all in one doorbell, and the same with a deallocate that has a range past NSZE and a Read of LBA 540 to 547 behind it), ``barrier_matrix`` (each of Write Zeroes, Write Uncorrectable and a deallocate of 64 ranges, with a Read, a Write, a Verify or a Write Zeroes with PRACT behind it in one doorbell, on blocks that overlap the barrier command's and on blocks apart, on a Type 1 namespace with DULBE set), ``copy_many`` (150 Reads, Writes and Copies of 8 to 126 ranges on four tenants with four formats, among them Type 1 with format 0h and Type 2 with the 32b Guard and format 1h, up to 30 Copies alive at once, host backpressure and the media ready at 0 to 5% for stretches of 1,500 to 6,000 cycles, with uncorrectable and spoiled source blocks so that some Copies fail at a range), ``copy_read_backlog`` (16 one-range Copies submitted while the media takes no requests for 8,000 cycles, so the Copy engine's event stage stops taking events with Copies still arriving, then every destination read back), ``copy_read_shortage`` (16 Copies of 12 four-block ranges on granules of 64 blocks, each Copy with its own lock buckets and a read latency of 1,200 cycles, then a media shortage of one block of requests per 1,000 cycles for 6,000 cycles once every Copy is walking, so the source reads fill the engine's media command queue, then every destination read back), ``wz_pract`` (Write Zeroes with PRACT on six formats covering Types 1 to 3, both Guards, metadata equal to and larger than the PI, extended and separate, with DEAC, FUA and LR, read back and verified with every check, and a write fault on the second piece. A tenant's zero pieces must reach the media write stream one at a time, each request after the last beat of the one before), ``caw_write_pract`` (24 fused pairs whose Write has PRACT set on 8 B Type 1 metadata, separate and extended, matching and miscomparing, with the Compare's PRCHK at random)
    * - Random
      - ``random_1`` to ``random_3`` (600 commands each of mixed traffic, errors, backpressure and shortage mode), ``random_init`` (200 commands started from random two-state values), ``random_pi`` (2,000 commands over six PI formats), ``random_atomic`` (1,200 overlapping commands on four namespaces), ``random_compare`` (about 1,100 commands of Compare, Compare-and-Write, Read and Write)
    * - SGL

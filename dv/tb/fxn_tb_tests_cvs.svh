@@ -65,6 +65,9 @@
       "copy_read_shortage": test_copy_read_shortage();
       "wz_pract": test_wz_pract();
       "caw_write_pract": test_caw_write_pract();
+      "barrier_dsm_write": test_barrier_dsm_write();
+      "barrier_reads_writes": test_barrier_reads_writes();
+      "barrier_matrix": test_barrier_matrix();
       default: found = 0;
     endcase
   endtask
@@ -1446,3 +1449,4 @@
 `include "fxn_tb_space_bringup.svh"
 `include "fxn_tb_copy_many.svh"
 `include "fxn_tb_pract.svh"
+`include "fxn_tb_barrier.svh"
