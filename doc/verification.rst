@@ -188,7 +188,7 @@ Tests
    * - Random
      - ``random_1`` to ``random_3`` (600 commands each of mixed traffic, errors, backpressure and shortage mode), ``random_init`` (200 commands started from random two-state values), ``random_pi`` (2,000 commands over six PI formats), ``random_atomic`` (1,200 overlapping commands on four namespaces), ``random_compare`` (about 1,100 commands of Compare, Compare-and-Write, Read and Write)
    * - SGL
-     - ``sgl_segments`` (SGL1 alone, one last segment, chains of segments, data blocks inside 64-byte beats, zero-length blocks, 4 KiB blocks), ``sgl_bit_bucket``, ``sgl_metadata`` (PSDT 01b and 10b, metadata lists over several segments, extended blocks split across descriptors), ``sgl_errors`` (each descriptor check and its status, segment read errors, faults past the end of the transfer, a last segment and a metadata SGL 8 bytes off a 16-byte boundary), ``sgl_small_blocks`` (64 KiB in 8-byte data blocks both ways), ``sgl_pi``, ``sgl_behind_meta``, ``sgl_behind_data``, ``sgl_behind_pieces`` (a list that goes on in the line before the one that holds its Last Segment descriptor, with that descriptor at byte 78h of a line and its segment at byte 38h of the line before, so that the segment's first descriptor crosses into the line of the Last Segment descriptor: at MPTR of a one-block Read on Type 1 metadata, reached from a Segment in SGL1 for the data, and at MPTR of a 14-block Read whose first piece of 11 blocks takes the first of two Data Blocks. Each shape runs at line 0 of its page and at three other lines, and every Read must succeed with no host byte written outside its Data Blocks)
+     - ``sgl_segments`` (SGL1 alone, one last segment, chains of segments, data blocks inside 64-byte beats, zero-length blocks, 4 KiB blocks), ``sgl_bit_bucket``, ``sgl_metadata`` (PSDT 01b and 10b, metadata lists over several segments, extended blocks split across descriptors), ``sgl_errors`` (each descriptor check and its status, segment read errors, faults past the end of the transfer, a last segment and a metadata SGL 8 bytes off a 16-byte boundary), ``sgl_small_blocks`` (64 KiB in 8-byte data blocks both ways), ``sgl_pi``, ``sgl_behind_meta``, ``sgl_behind_data``, ``sgl_behind_pieces`` (a list that goes on in the line before the one that holds its Last Segment descriptor, with that descriptor at byte 78h of a line and its segment at byte 38h of the line before, so that the segment's first descriptor crosses into the line of the Last Segment descriptor: at MPTR of a one-block Read on Type 1 metadata, reached from a Segment in SGL1 for the data, and at MPTR of a 14-block Read whose first piece of 11 blocks takes the first of two Data Blocks. Each shape runs at line 0 of its page and at three other lines, and every Read must succeed with no host byte written outside its Data Blocks), ``sgl_long_read``, ``sgl_long_read_16``, ``sgl_long_meta`` (a one-piece Read whose data SGL has 1,024 Data Blocks of 8 bytes, or 2,048 of 16 bytes, or whose metadata SGL has 1,024 Data Blocks of one byte, each Data Block at a random offset of a 64-byte line of its own and the list in segments of 255 Data Blocks and a link, after a Read of 512 such Data Blocks of 8 bytes alone. Tenant 1 submits a one-block PRP Read 3,000 cycles after the long Read, and both must complete with their data, tenant 1's Read within 20,000 cycles)
    * - Admin data, resets and deletion
      - ``admin_data`` (Identify and a PRP-list log page to the host, an image download, move checks, a held ADM_DATA read, host errors, CQE order), ``ctrl_reset_stages`` and ``shutdown_stages`` (CC.EN cleared or CC.SHN set with commands in every stage), ``reset_instance`` (an instance reset with a read beat and a response on offer, a held drain acknowledge with a Read waiting, and a reset during a drain), ``sq_delete_stages`` (including a doorbell to the SQ being deleted), ``sq_fetch_error_recreate``, ``cvs_ctrl_reset`` (CC.EN cleared while a Verify, a Copy of 64 ranges, Write Zeroes, a deallocate of 16 ranges and Writes run on namespaces of their own, and while a Hard command limit holds a Verify, a Write Zeroes and a Write with no piece issued. Each command must have changed all of its blocks or none, or for a Write or a Copy cut by the stop a run of blocks from its first, the held ones none, and the controller is enabled again with the access that follows the CSTS read that shows RDY clear). In the stage tests a command of a deleted SQ, or any command in flight at a shutdown, may end with Command Aborted due to SQ Deletion, and its written blocks must run from its first block. ``stop_hard`` (an SQ deleted while its Write, Verify and Read wait behind another SQ's commands in a namespace held to one 4 KiB piece in about a million cycles, then CC.EN cleared with a Verify of 2,048 blocks on a second such namespace. The deleted commands must end with Command Aborted due to SQ Deletion, the other SQ's commands must still wait, and the delete and the stop must end within the stop bound of 2^21 cycles), ``stop_dsm`` (the SQ of a deallocate of 256 ranges of 65,536 blocks deleted once 16 media requests are out and the next waits for a spare tag. The command must end with Command Aborted due to SQ Deletion with fewer than 256 requests sent, and exactly the ranges of the requests sent must be deallocated), ``stop_reset_hard`` and ``stop_shutdown_hard`` (CC.EN cleared, or CC.SHN set, while a Verify of 65,536 blocks and a Write Zeroes with PRACT of 4,096 blocks have each issued a piece on namespaces Hard-limited to 256 bytes per 1024 cycles, with CSTS.RDY or CSTS.SHST polled until it changes or 2^20 cycles have passed), ``stop_delete_hard`` (SQ 2 deleted while its Verify has issued a piece at that Hard rate and its Write waits behind a Read of SQ 1 in the namespace's queue. The delete must end within 2^20 cycles, and the Read must reach the media within 16,384 + 1,056 + 2,000 cycles of the Verify's first piece, which it can only if the Verify's requested pieces were not charged), ``copy_mcl_limit`` (MCL written past 131,071 and a Copy of 131,072 blocks), ``quad_reset_one``, ``quad_reset_two`` and ``quad_first_access`` (the four-instance bench: one instance reset in mid-traffic, two reset in the same cycle, and one reset twice with a read beat or response on offer, each beside the others' traffic)
    * - Rarely taken paths

@@ -92,3 +92,90 @@
     env.note("14-block Reads of two pieces, MPTR a Last Segment one line after its two Data Blocks");
     walk_behind_rounds(5, 13, '{88, 24}, 0);
   endtask
+
+  // Data Blocks of length bytes, each at a random byte offset of a 64-byte line of its own,
+  // chained in segments of 255 Data Blocks and a link
+  function automatic fxn_tb_sgl_pkg::sgl_desc_t long_sgl(int unsigned count, int unsigned length);
+    /*verilator no_inline_task*/
+    fxn_tb_sgl_pkg::sgl_desc_t descs[$];
+    addr_t lines = env.alloc_pages((64 * count + PageBytes - 1) / PageBytes);
+    for (int unsigned i = 0; i < count; i++) begin
+      addr_t address = lines + 64 * i + $urandom_range(0, 64 - length);
+      for (int unsigned b = 0; b < length; b++) env.host_write_byte(address + b, byte_t'($urandom));
+      descs.push_back(fxn_tb_sgl_pkg::sgl_pack(fxn_tb_sgl_pkg::SglDataBlock, address, length));
+    end
+    return sgl_chain(descs, 256);
+  endfunction
+
+  // Read of one piece whose data list, or with meta set whose metadata list, is such a chain
+  function automatic fxn_tb_cmd long_sgl_read(int unsigned sqid, int unsigned nsid, longint unsigned slba,
+                                              int unsigned count, int unsigned length, bit meta = 0);
+    /*verilator no_inline_task*/
+    fxn_tb_cmd cmd = new();
+    fxn_tb_namespace space = env.namespaces[nsid-1];
+    cmd.sqid = sqid;
+    cmd.opcode = OpRead;
+    cmd.nsid = nsid;
+    cmd.slba = slba;
+    cmd.nlb = count * length / (meta ? space.md_bytes : space.block_bytes()) - 1;
+    cmd.block_bytes = space.block_bytes();
+    cmd.md_bytes = space.md_bytes;
+    cmd.extended = 0;
+    cmd.psdt = meta ? 2'b10 : 2'b01;
+    if (meta) begin
+      fxn_tb_sgl_pkg::sgl_desc_t data[$];
+      sgl_cut(longint'(cmd.nlb + 1) * cmd.block_bytes, '{(cmd.nlb + 1) * cmd.block_bytes}, 0, 8, data);
+      sgl_set_first(cmd, data[0]);
+      cmd.mptr = sgl_place(fxn_tb_sgl_pkg::SglDescBytes, 16);
+      sgl_write_desc(cmd.mptr, long_sgl(count, length));
+    end else sgl_set_first(cmd, long_sgl(count, length));
+    env.note($sformatf("%s SGL of %0d Data Blocks of %0d bytes in %0d segments for %s", meta ? "metadata" : "data",
+                       count, length, sgl_segments.size(), cmd.describe()));
+    return cmd;
+  endfunction
+
+  // Wait for a command, and fail it when it does not complete in time
+  task automatic wait_done(fxn_tb_cmd cmd, longint unsigned since, int limit, string what);
+    /*verilator no_inline_task*/
+    while (!cmd.done && env.cycle < since + limit) @(posedge clk);
+    if (cmd.done) env.note($sformatf("%s completed %0d cycles after its doorbell", what, cmd.done_cycle - since));
+    else env.fail($sformatf("%s did not complete within %0d cycles of its doorbell", what, limit));
+  endtask
+
+  // A one-piece SGL Read of count Data Blocks, and a one-block PRP Read of tenant 1 3,000 cycles
+  // later. Namespace 1 has granules of 16 blocks and namespace 3 of 128, both of tenant 0, and
+  // namespace 2 is tenant 1's, all of 512-byte blocks. With meta set the long list is the
+  // metadata SGL of 8 bytes a block on namespace 3.
+  task automatic test_sgl_long_read(int unsigned count, int unsigned length, bit meta = 0);
+    /*verilator no_inline_task*/
+    fxn_tb_cmd cmd;
+    fxn_tb_cmd other;
+    longint unsigned rung;
+    int unsigned nsid = (meta || count * length > 8192) ? 3 : 1;
+    basic_setup();
+    set_atomicity(0, 4, 0);
+    set_namespace(2, 0, meta ? 8 : 0, 0, 0, 4096);
+    set_atomicity(2, 7, 0);
+    set_tenant(1, 16);
+    set_namespace(1, 0, 0, 0, 1, 4096);
+    create_cq(2, 64, 1, 1);
+    create_sq(2, 64, 2, 1);
+    for (int n = 0; n < 3; n++) env.preload_blocks(n, 0, 256);
+
+    env.note("a one-piece Read of 512 Data Blocks of 8 bytes alone");
+    cmd = long_sgl_read(1, 1, 128, 512, 8);
+    submit_expect(cmd, StSuccess);
+    wait_done(cmd, env.cycle, 30000, "the Read of 512 Data Blocks");
+    wait_idle(1000);
+
+    env.note($sformatf("a one-piece Read of %0d Data Blocks of %0d bytes, then tenant 1's one-block Read 3,000 cycles later",
+                       count, length));
+    cmd = long_sgl_read(1, nsid, 0, count, length, meta);
+    submit_expect(cmd, StSuccess);
+    rung = env.cycle;
+    repeat (3000) @(posedge clk);
+    other = make_io(2, OpRead, 2, $urandom_range(0, 255), 0);
+    submit_expect(other, StSuccess);
+    wait_done(other, env.cycle, 20000, "tenant 1's one-block Read");
+    wait_done(cmd, rung, 40000, $sformatf("the Read of %0d Data Blocks", count));
+  endtask

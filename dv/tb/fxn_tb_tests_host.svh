@@ -34,6 +34,9 @@
       "sgl_behind_meta": test_sgl_behind_meta();
       "sgl_behind_data": test_sgl_behind_data();
       "sgl_behind_pieces": test_sgl_behind_pieces();
+      "sgl_long_read": test_sgl_long_read(1024, 8);
+      "sgl_long_read_16": test_sgl_long_read(2048, 16);
+      "sgl_long_meta": test_sgl_long_read(1024, 1, 1);
       "ctrl_reset_stages": test_ctrl_reset_stages();
       "shutdown_stages": test_shutdown_stages();
       "reset_instance": test_reset_instance();
