@@ -24,7 +24,6 @@
     if ($value$plusargs("media_drain_delay=%d", value)) env.media_drain_delay = value;
     if ($value$plusargs("media_drain_keep_reads=%d", value)) env.media_drain_keep_reads = value;
     if ($test$plusargs("random_init")) $display("random initial state requested");
-    if ($test$plusargs("media_order_check")) media_order_start();
   endtask
 
   // Firmware window words that exist

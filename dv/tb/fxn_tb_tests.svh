@@ -21,6 +21,7 @@
 
   task automatic run_test(string name);
     /*verilator no_inline_task*/
+    if ($test$plusargs("media_order_check")) media_order_start();
     case (name)
       "smoke": fork
         test_smoke();
