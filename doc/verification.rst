@@ -93,6 +93,15 @@ random, its unfinished reads, and checks that the block takes every old beat and
 response and sends nothing new until the drain ends. The ports are connected when
 the testbench is built with ``FXN_MEDIA_DRAIN`` defined.
 
+Every bench asserts a reset that it applies during a run just after a rising edge
+of ``clk``, as a reset launched from a ``clk`` flop would fall, and releases it at
+any time. The top-level benches lower ``rst_n`` 0.3 ns after the edge, and the unit
+benches with the nonblocking updates of the edge. The reset at the start of a
+simulation run is asserted before the clock's first rising edge, so that no edge
+clocks the design from its unknown start state. The gate reset bench, which first
+counts the outputs that are unknown before any reset, lowers ``rst_n`` 1 ns after
+the clock's first rising edge.
+
 A second top-level testbench (``fxn_tb_quad.f``, top ``fxn_tb_quad``) places four
 instances on one media backend. Each instance has its own host memory, MSI-X sink,
 AXI-Lite driver and reference model, and the backend (``fxn_tb_media_shared.sv``)

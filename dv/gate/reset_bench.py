@@ -97,7 +97,9 @@ def main():
         if direction == "output":
             lines.append(f"    unknown_control += int'($isunknown({name}));")
     lines.append("    $display(\"gate_reset: %0d outputs unknown before reset\", unknown_control);")
-    lines.append("    rst_n = 1'b0;")
+    # Assert the reset just after a rising edge, as a reset launched from a clk flop is
+    lines.append("    @(posedge clk);")
+    lines.append("    #1 rst_n = 1'b0;")
     lines.append(f"    $display(\"gate_reset: {args.top}, reset for {args.reset_cycles} cycles\");")
     lines.append(f"    repeat ({args.reset_cycles}) @(posedge clk);")
     lines.append("    #1 rst_n = 1'b1;")

@@ -433,8 +433,10 @@ module fxn_tb_quad_port
   endtask
 
   // Reset the instance alone, the backend running on
+  // The reset falls just after a rising edge, as one launched from a clk flop does
   task automatic quad_reset();
     /*verilator no_inline_task*/
+    @(posedge clk);
     #0.3 rst_n = 0;
     resets++;
     forget_outstanding();

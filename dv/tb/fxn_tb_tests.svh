@@ -1337,8 +1337,9 @@
       if (med_rd_tvalid && !med_rd_tlast && saw_write_burst) saw_packet = 1;
     end
     if (!saw_packet) env.note("no open packet seen before the reset");
-    while (lite_busy) @(posedge clk);
+    do @(posedge clk); while (lite_busy);
 
+    // Assert the reset just after a rising edge, as a reset launched from a clk flop is
     env.note("reset in mid-traffic");
     #0.3 rst_n = 0;
     forget_outstanding();

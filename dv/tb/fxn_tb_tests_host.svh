@@ -760,9 +760,10 @@
   endtask
 
   // Reset the instance alone, the backend running on
-  task automatic instance_reset(int cycles = 4);
+  // The reset falls just after a rising edge, as one launched from a clk flop does, so the caller
+  // must stand at an edge, and instance_reset waits for one.
+  task automatic reset_after_edge(int cycles);
     /*verilator no_inline_task*/
-    while (lite_busy) @(posedge clk);
     #0.3 rst_n = 0;
     forget_outstanding();
     foreach (env.sqs[q]) env.sqs[q].exists = 0;
@@ -772,15 +773,22 @@
     repeat (cycles) @(posedge clk);
   endtask
 
-  // Wait for a read beat and a response offered together, then reset in that cycle
+  task automatic instance_reset(int cycles = 4);
+    /*verilator no_inline_task*/
+    do @(posedge clk); while (lite_busy);
+    reset_after_edge(cycles);
+  endtask
+
+  // Wait for a read beat and a response offered together at an edge, then reset after it
   task automatic reset_on_offer();
     /*verilator no_inline_task*/
     longint unsigned limit = env.cycle + 30000;
-    while (env.cycle < limit && !(med_rd_tvalid && med_rsp_valid)) @(posedge clk);
+    do @(posedge clk); while (env.cycle < limit && !(med_rd_tvalid && med_rsp_valid && !lite_busy));
     if (!(med_rd_tvalid && med_rsp_valid)) env.note("no cycle with a read beat and a response offered together");
     else env.note($sformatf("reset with read beat of tag %0d and response of tag %0d offered", med_rd_tid,
                             med_rsp_tag));
-    instance_reset();
+    while (lite_busy) @(posedge clk);
+    reset_after_edge(4);
   endtask
 
   // Bring the namespaces of the traffic back after an instance reset

@@ -789,8 +789,11 @@ module tb_media;
     bit beat_held;
     bit rsp_held;
     int cycles_in_reset;
+
+    // Assert the reset with the flops of a rising edge, then take stock at the falling edge
+    @(posedge clk);
+    rst_n <= 1'b0;
     @(negedge clk);
-    rst_n = 1'b0;
     generation++;
     forget_instance();
     beat_held = med_rd_tvalid;

@@ -567,8 +567,11 @@ module tb_pi;
   task automatic apply_reset_with_block(input int cycles);
     /*verilator no_inline_task*/
     pi_ctl_t ctl;
+
+    // Assert the reset with the flops of a rising edge, then tidy up at the falling edge
+    @(posedge clk);
+    rst_n <= 1'b0;
     @(negedge clk);
-    rst_n = 1'b0;
     in_reset = 1'b1;
     drive_queue.delete();
     expect_queue.delete();

@@ -531,8 +531,8 @@ module fxn_regs_tb;
     // Vector 5 still holds its entry in the table RAM, which has no reset. After a reset
     // the entry must read zero, even once only its mask word has been written.
     $display("regs test: MSI-X table after reset");
-    @(negedge clk);
-    rst_n = 0;
+    @(posedge clk);
+    rst_n <= 0;
     repeat (3) @(negedge clk);
     rst_n = 1;
     @(negedge clk);

@@ -490,7 +490,11 @@ module tb_track_lock;
   task automatic reset_unit();
     /*verilator no_inline_task*/
     int waited;
+
+    // Assert the reset with the flops of a rising edge, then clear the plans at the falling edge
+    @(posedge clk);
     rst_n <= 1'b0;
+    step();
     acq_plan.delete();
     rel_plan.delete();
     raise_plan.delete();
