@@ -842,6 +842,13 @@ slot while it waits for the next entry of its SQ. Each tenant has one slot in
 reserve for that entry, outside its quota, so first fused commands that fill a
 quota can't keep their second halves out.
 
+A raised namespace barrier holds the lock requests of its namespace, so the pieces
+it holds keep everything that comes before locks in this order. A barrier command
+therefore takes all such resources before its barrier goes up. Once it is up, the
+command waits only for the lock table's clear, the buffer read port, the list port,
+the media request port and backend responses, none of which a held piece can keep
+(see Barrier raise).
+
 Host lists
 ----------
 
@@ -853,7 +860,9 @@ Both kinds go through the same step, and a command's other pieces are requested
 only once its list piece has been stepped. A Dataset Management list is stepped
 only after the barrier command before it in its namespace has left the space
 engine, because both would use the engine's one context of that namespace. The
-list piece's ``nblk`` field holds the list length in bytes. The data mover sizes it as a host region of a Write without metadata, and
+deallocate piece of the command is requested from the rate limiter only once its
+list piece has ended, so the list is in the buffer before the command is admitted
+and raises its barrier. The list piece's ``nblk`` field holds the list length in bytes. The data mover sizes it as a host region of a Write without metadata, and
 host landing fills it through the walker's normal segment request, so PRP and SGL
 lists land alike. The tracker records the landing event (``PEV_WR_LANDED``) of a
 list piece and starts nothing. The data mover's list reader (``fxn_dmov_list``)
@@ -1043,16 +1052,17 @@ every block and reports the lowest failing one. A Verify piece is done at its me
 response and takes no buffer credit.
 
 Write Zeroes, Write Uncorrectable and Dataset Management are one piece each, of
-zero bytes, and also go to the engine. The engine keeps one context per namespace
-and walks it through four steps: raise the barrier, wait for the clear, send the
-media requests, and lower the barrier. Every step is chosen by a round robin over
-the namespaces, so a barrier that waits for long reads in one namespace never holds
-up another namespace. The engine marks the media tag of each such piece, takes the
-responses to marked tags off the media event stream, and sends the tracker one
-``PEV_MEDIA_DONE`` with the merged status once the barrier is lowered. The splitter
-requests no second barrier command of a namespace until the engine reports the
-first one finished, which is why one context per namespace is enough and why the
-issue stage never waits for the engine.
+zero bytes, and also go to the engine. The tracker's issue stage raises the
+barrier of the piece's namespace in the cycle it hands the piece over (see Barrier
+raise below). The engine keeps one context per namespace and walks it through
+three steps: wait for the clear, send the media requests, and lower the barrier.
+Every step is chosen by a round robin over the namespaces, so a barrier that waits
+for long reads in one namespace never holds up another namespace. The engine marks
+the media tag of each such piece, takes the responses to marked tags off the media
+event stream, and sends the tracker one ``PEV_MEDIA_DONE`` with the merged status
+once the barrier is lowered. The splitter requests no second barrier command of a
+namespace until the engine reports the first one finished, which is why one context
+per namespace is enough.
 
 A Write Zeroes with PRACT set on a namespace with PI is not a barrier command.
 Decode keeps its PRINFO, and the tracker gives it a kind of its own that is split,
@@ -1089,15 +1099,16 @@ piece. The engine sits in front of the Copy engine on the data mover's list port
 It takes the landing notices of Dataset Management slots and passes the others on,
 and it shares the line reads with a record of which engine asked for each line.
 A list that lands is detached at once, so it never holds the allocator's ring, and
-its list piece ends there. A list that failed to land is freed at once, and the
-command's own piece, if it still comes, finishes without a barrier, because the
-tracker already holds the landing status. The engine pairs a list with its piece
-by command slot, because either can arrive first.
+its list piece ends there. A list that failed to land is freed at once, which ends
+its list piece with the landing status, and the splitter then ends the command
+without requesting its deallocate piece. The deallocate piece therefore always
+finds its list kept when it arrives, and the engine pairs the two by command slot.
 
 The range reader fetches one 16-byte range at a time, from one line or two when
-the range crosses a line, for any namespace in turn. The engine reads every range
-once to check it against NSZE, raises the barrier, then reads each range again and
-deallocates it in requests of at most 65,536 blocks. It fetches the next range
+the range crosses a line, for any namespace in turn. With the barrier already up,
+the engine reads every range once to check it against NSZE, waits for the clear if
+it has not come during the check, then reads each range again and deallocates it
+in requests of at most 65,536 blocks. It fetches the next range
 while earlier requests are out, and keeps up to 16 requests of a command at the
 media. The first goes on the piece's own tag and the others on spare tags that the
 tracker lends from its tag pool, in cycles when the splitter takes no tag, and that
@@ -1107,6 +1118,11 @@ little. No command waits for a spare, because its own tag always lets it go on, 
 spares add no wait to the resource order. The first failing response stops the
 sending, the engine waits for the requests still out, and then it gives the kept
 list back and reports the command with that status.
+
+A range past NSZE ends the check. The engine sends no media request, gives the
+list back, waits for the clear, lowers the barrier and reports LBA Out of Range, so
+the later commands of the namespace wait for it as for a deallocate. A command with
+AD clear has no list and raises no barrier, and the engine reports it at once.
 
 A list of 256 ranges of 3 blocks, every fifth of them empty
 (``space_bringup_dsm``), completes 9,175 cycles after its doorbell, against 100,218
@@ -1120,6 +1136,78 @@ range through the size of its next request into its next first block. Each
 namespace sizes its own next request, so the request choice only enables that
 update. Most of the registers are the 32 namespace contexts and the per-tag and
 per-slot marks.
+
+Barrier raise
+~~~~~~~~~~~~~
+
+The barrier goes up at the tracker's issue stage (``fxn_track_issue``). A Write
+Zeroes or Write Uncorrectable piece, or the deallocate piece of a Dataset
+Management command with AD set, waits at the head of the stage until the space
+engine's input register is empty. The stage then offers the raise to the lock
+table (``barrier_raise``) and passes the piece to the engine in the cycle the raise
+is accepted. Every piece behind it waits meanwhile. The lock table refuses a raise
+only while the namespace's barrier is up. The engine lowers a barrier in the same
+cycle as it releases the command to the splitter, and the next barrier command of
+the namespace is requested, admitted and stepped after that release, so it reaches
+the stage after the barrier has dropped and its raise is taken at once. Nothing is
+stored for the raise beyond the lock table's own state. The engine keeps, per
+namespace, whether its command raised a barrier and whether the clear has come.
+
+The order holds because of where the raise is made. Pieces leave the issue stage
+in the order the splitter steps them, and the splitter steps the pieces of a
+namespace in command order. A piece asks for its lock only after it is issued: a
+Read at its credit grant, a Write, Compare or fused pair once its data has landed,
+a Verify piece from the space engine, a Copy destination after it is staged and a
+Copy source read under its destination piece's tag. Every piece of a later command
+of the namespace therefore meets the raised barrier at the gate, however its
+tokens, credit or data are timed, and waits there until the barrier is lowered.
+Pieces of earlier commands that hold no lock at the raise are held too.
+
+A piece held at the gate keeps its command slot, its admission bytes, its media
+tag and its buffer chunks with their ring positions. Pieces of its tenant can then
+wait for credit behind it, and two of them hold the tenant at admission. The
+barrier command needs none of these after the raise:
+
+* Its slot, admission bytes (zero) and media tag were its own before the raise.
+* Its list, for a Dataset Management command, has landed and been detached before
+  the deallocate piece is requested, so the list's credit under CREDIT_CAP, its
+  landing slots, its host reads and its walker answer are all behind it. Credit
+  alone would not be enough, because the walker answers in request order, and an
+  answer can wait behind earlier ones whose host segments leave host-out only as
+  Read data reaches the host, after media accesses that the barrier may hold.
+* The range reads take one turn in three on the buffer read port beside host-out
+  and the Compare engine, and the give-back of the list uses the list port and the
+  allocator's loose free port, which wait for no lock.
+* The clear waits only for pieces that hold a lock. Such a piece needs only its
+  media access, which waits for nothing later in the resource order.
+* Its media requests cost nothing against MEDIA_CAP, the port takes every request
+  once its drain has ended, and no request waits for a spare tag, because the
+  command's own tag always lets it go on.
+
+Before the raise the barrier command waits as any piece does, for its list's
+credit and landing and for its own admission, and no barrier of its namespace is up
+then. A barrier of another namespace holds pieces only until its own command ends,
+which needs nothing that waits, so the waits before a raise end too.
+
+With no other piece of the namespace in flight, the clear comes two cycles after
+the raise, a Write Zeroes sends its request at once, and a deallocate finds the
+clear already there when its check ends. With every media tag, every command slot,
+the whole admission window and all of its tenant's credit held by pieces of the
+namespace at the gate, the barrier command still runs to its end, because it uses
+none of them. A barrier is up from the raise to the lower, which takes the range
+check (one or two line reads for each of up to 256 ranges, each waiting only for
+its turn at the read port), the wait for the pieces that already hold a lock, and
+the media requests. The deallocate piece's admission follows the landing of its
+list, so the later commands of the namespace start one list landing later than
+they would beside it, and no other command is slowed.
+
+An instance reset clears the barrier states, the held requests and the engine's
+contexts together. An SQ deletion or a controller stop cuts a deallocate between
+its requests, and its barrier is lowered once the requests already sent, at most
+16, have been answered. A command still checking its ranges ends its check first,
+and one whose list piece has not ended waits for it, as a list never waits for a
+barrier of its own namespace. The held pieces are issued pieces, so they run to
+their end after the lower, as for any cut command, and the stop bound holds.
 
 Reset and controller stop
 -------------------------

@@ -588,8 +588,9 @@ The bound follows from the work that can be left when the stop starts. At most
 512 pieces are issued. Even when all of them take one lock bucket in turn, each
 holds it for at most one media request and one host transfer of at most 1,024
 beats, which is 512 x 2,048 = 2^20 cycles. A Copy piece adds at most 128 source
-reads, one after another, and a Dataset Management piece at most 16 deallocate
-requests already sent, together less than 2^18 cycles. The free admission of the
+reads, one after another, and a Dataset Management piece the check of at most 256
+ranges and at most 16 deallocate requests already sent, together less than 2^18
+cycles. The free admission of the
 requested pieces, the queue scrub of at most 512 commands and the completions
 take less than 2^13 cycles.
 
@@ -1591,7 +1592,8 @@ context attributes of the ranges are hints, and the block ignores them, so with 
 clear the command completes with success at once. The list is read from PRP1 and,
 when it crosses into the next page, PRP2 (a page pointer, never a list). As for a
 Copy, the list is read by a list piece that is issued before the command's own
-piece is admitted by the rate limiter. The list piece is the command's first issued
+piece is requested from the rate limiter, and the own piece is requested only once
+the list has landed in the buffer. The list piece is the command's first issued
 piece (see SQ deletion), and the list stays in the buffer under the tenant's
 CREDIT_CAP until the command completes. A command whose list fails to land or
 fails its range checks gives the list back when it completes, without a media
@@ -1610,11 +1612,15 @@ Each range is 16 bytes, fields least significant byte first:
    * - 15:8
      - SLBA
 
-Every range is checked before the barrier is raised. If any range has SLBA + LLB
-greater than NSZE (computed without overflow), the command completes with LBA Out
-of Range (80h, DNR set), sends no media request and raises no barrier. A host
-error while the list is read completes it with Data Transfer Error, and a bad PRP2
-offset with PRP Offset Invalid, also without a media request. Otherwise range r
+Every range is checked after the barrier is raised (see Namespace barrier) and
+before the first media request. If any range has SLBA + LLB greater than NSZE
+(computed without overflow), the command completes with LBA Out of Range (80h, DNR
+set) and sends no media request. Its barrier is lowered as any barrier is, once no
+other piece of the namespace holds a lock, so the later commands of the namespace
+wait for it as they would for a deallocate. A host error while the list is read
+completes the command with Data Transfer Error, and a bad PRP2 offset with PRP
+Offset Invalid, without a media request and without a barrier, because its own
+piece is then never requested. Otherwise range r
 sends deallocate requests that start at its SLBA and each cover the next 65,536
 blocks (``nlb`` = 65535) or what is left of the range, so a range of L blocks takes
 ceil(L / 65536) requests, and an empty range takes none.
@@ -1731,12 +1737,17 @@ Namespace barrier
 ^^^^^^^^^^^^^^^^^
 
 A barrier command goes through its namespace's queue and admission like any other
-command and is one piece. Once admitted, it raises the barrier of its namespace.
-From then, no piece of the namespace takes a lock until the barrier is lowered,
-pieces that already hold a lock run to the end of their media access, and the
-command's media requests are sent once no piece of the namespace holds a lock.
-The barrier is lowered after the last response, and the pieces that were held
-then take their locks in the order in which they asked.
+command and is one piece. Once admitted, it raises the barrier of its namespace,
+before any piece of a later command of the namespace starts. From then, no piece
+of the namespace takes a lock until the barrier is lowered, pieces that already
+hold a lock run to the end of their media access, and the command's media requests
+are sent once no piece of the namespace holds a lock. The barrier is lowered after
+the last response, and the pieces that were held then take their locks in the
+order in which they asked.
+
+A Dataset Management command with AD set is admitted only once its range list has
+landed, and it checks its ranges with the barrier up. With AD clear it raises no
+barrier.
 
 A piece asks for its lock when its media access is about to start: a Read once it
 has buffer credit, a Verify piece shortly after it is issued, and a Write, Compare or fused

@@ -24,7 +24,7 @@ A bucket holds a writer flag, a reader count and a FIFO of waiting pieces. The r
 2. When a release leaves the bucket without a holder, the head waiter is granted. If it is a reader, the readers queued directly behind it are granted too, up to the next writer.
 3. A piece whose range touches two granules takes the bucket with the lower index first and its second bucket only after the first is granted. If both granules hash to one bucket, it takes one lock.
 4. A fused Compare-and-Write takes one exclusive lock when both commands are present and keeps it from the start of the Compare until the Write ends or is aborted. A Compare that fails releases the lock without a write.
-5. A Write Zeroes, Write Uncorrectable or Dataset Management deallocate command raises the barrier of its namespace. A Write Zeroes with PRACT set on a namespace with PI is the exception: its pieces take exclusive locks like a Write's. New lock requests of that namespace are then held, in arrival order, in front of the lock table. When no piece of the namespace holds a lock, the command runs and lowers the barrier, and the held requests are replayed in order.
+5. A Write Zeroes, Write Uncorrectable or Dataset Management deallocate command raises the barrier of its namespace as its piece is issued, before any piece of a later command of the namespace is issued. A Write Zeroes with PRACT set on a namespace with PI is the exception: its pieces take exclusive locks like a Write's. New lock requests of that namespace are then held, in arrival order, in front of the lock table. When no piece of the namespace holds a lock, the command runs and lowers the barrier, and the held requests are replayed in order.
 6. The second request of a piece that already holds its first lock is never held by a barrier. It goes straight to its bucket.
 
 Rule 6 is needed to avoid a deadlock, which is shown by the protocol model. Take a namespace without atomic boundaries and a granule of 8 blocks. A Write of LBA 4 to 11 is one piece that touches granules 0 and 1 and is granted bucket 3. A deallocate then raises the barrier before the Write asks for bucket 7. Without rule 6 the barrier waits for the Write's lock on bucket 3, and the Write's request for bucket 7 waits behind the barrier, so neither can proceed. With rule 6 the second request passes, the Write completes and releases both locks, and then the deallocate runs.
@@ -144,6 +144,13 @@ Fused pair          exclusive  at ``PEV_WR_LANDED`` without error  after the Wri
 =================== ========== ================================== ======================================
 
 A piece sends its media command when its grant arrives, so its media access always lies inside the time it holds the lock. A piece whose data fails to land takes no lock and sends nothing to the media. A lock is released before the piece's tag is returned to the pool, in one queue, so a reused tag never meets the old holder's lock.
+
+Barrier raise
+~~~~~~~~~~~~~
+
+The issue stage (``fxn_track_issue``) makes every raise. A Write Zeroes or Write Uncorrectable piece, or the deallocate piece of a Dataset Management command with AD set, waits at the head of the stage until the space engine's input register is empty, and then offers ``barrier_raise`` for its namespace. The piece goes to the engine in the cycle the raise is accepted, and the pieces behind it wait until then. The splitter steps the pieces of a namespace in command order, the stage issues them in that order, and a piece asks for its lock only after it is issued, so every piece of a later command of the namespace reaches the gate after the raise and is held.
+
+The deallocate piece of a Dataset Management command is requested from the rate limiter only after its list piece has ended (``PEV_LIST_DONE``). A list that failed ends its command without a deallocate piece and without a barrier. After the raise the command checks its ranges, waits for the clear, sends its requests and gives its list back, and none of these waits for a resource that a held piece keeps. The design guide gives the argument in full under Verify and space management.
 
 Compare and Compare-and-Write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -265,6 +272,7 @@ These choices were made while writing the models, and the RTL follows them:
 - A piece holding its first lock passes a barrier with its second request (rule 6).
 - A barrier replays held requests in order before any new request of its namespace, and a request that arrives while held ones remain is held too.
 - The gate and the raise are decided in one place in the same cycle, and a piece is counted from the cycle its acquire passes the gate.
+- The barrier is raised at the issue stage, in piece order, so no piece issued after a barrier command asks for its lock before the raise.
 - Readers behind a granted reader are granted by continuations, one per pass, not in one cycle.
 - The lock table forwards from stage C and from the write register, and never stalls for a hazard.
 - Releases of one piece's two buckets are separate operations, and may be taken in either order.
