@@ -93,6 +93,15 @@ random, its unfinished reads, and checks that the block takes every old beat and
 response and sends nothing new until the drain ends. The ports are connected when
 the testbench is built with ``FXN_MEDIA_DRAIN`` defined.
 
+Every bench asserts a reset that it applies during a run just after a rising edge
+of ``clk``, as a reset launched from a ``clk`` flop would fall, and releases it at
+any time. The top-level benches lower ``rst_n`` 0.3 ns after the edge, and the unit
+benches with the nonblocking updates of the edge. The reset at the start of a
+simulation run is asserted before the clock's first rising edge, so that no edge
+clocks the design from its unknown start state. The gate reset bench, which first
+counts the outputs that are unknown before any reset, lowers ``rst_n`` 1 ns after
+the clock's first rising edge.
+
 A second top-level testbench (``fxn_tb_quad.f``, top ``fxn_tb_quad``) places four
 instances on one media backend. Each instance has its own host memory, MSI-X sink,
 AXI-Lite driver and reference model, and the backend (``fxn_tb_media_shared.sv``)
@@ -128,6 +137,23 @@ may meet each other, up to 16 at a time. It can't tell which command a deallocat
 belongs to, so two Dataset Management commands of one namespace at the media
 together would pass this check.
 
+The barrier tests also watch the media port for the order that Namespace barrier
+in the interface specification gives, and ``+media_order_check`` turns the same
+watch on in any test. Each read or write request is tied to the commands that it
+can belong to, and it fails when every one of them was submitted after a barrier
+command of its namespace in the same SQ that has not finished, or when it is sent
+between a barrier command's first request and its last response. A barrier command
+has finished once every request that it sends has had its response. For a Dataset
+Management command that is one request per 65,536 blocks of each range, or none
+when the model predicts that a range fails the NSZE check, so such a command is
+not taken as a barrier. The first request of a barrier command fails while a read
+or write of its namespace has no response, or while an earlier barrier command of
+the namespace that has not finished was submitted ahead of it in its SQ. The
+arrival order of commands of different SQs at their namespace is not known to the
+testbench, so only the second rule applies between them. These tests also predict
+each command from the media as the commands ahead of it in its SQ leave it, and
+once all have completed they compare every media block with that order.
+
 A Write Zeroes with PRACT set on a PI namespace is predicted by the same model. It
 accepts a write request (op 2) that is exactly one of the command's pieces, or the
 whole command when it is within AWUN on a namespace without boundaries, with the
@@ -151,7 +177,7 @@ Tests
    * - Group
      - Tests
    * - Data path
-     - ``smoke``, ``prp2``, ``prp_list``, ``first_offset``, ``formats``, ``nlb_zero``, ``lba_range`` (a range ending at NSZE - 1 and one block past it), ``media_reorder``, ``overlap``, ``write_burst`` (16 Writes of 4 blocks behind one doorbell on three formats), ``small_limits`` (an admission window, buffer credit and read caps far below one command, then a 64 KiB piece at RATE_BW 1 and a fused pair at RATE_IOPS 1 with WRIOPSR 255 on a Soft namespace, whose costs saturate the cost register)
+     - ``smoke``, ``prp2``, ``prp_list``, ``first_offset``, ``formats``, ``nlb_zero``, ``lba_range`` (a range ending at NSZE - 1 and one block past it), ``media_reorder``, ``overlap``, ``write_burst`` (16 Writes of 4 blocks behind one doorbell on three formats), ``small_limits`` (an admission window, buffer credit and read caps far below one command, then a 64 KiB piece at RATE_BW 1 and a fused pair at RATE_IOPS 1 with WRIOPSR 255 on a Soft namespace, whose costs saturate the cost register), ``admit_window_reads``, ``admit_window_writes``, ``admit_window_three`` (an ADMIT_WINDOW of 8 KiB, below one piece of 16 KiB in granules of four 4 KiB blocks, with two Reads, two Writes or three Reads of one piece each behind one doorbell, each in a granule of its own. No media request of a piece may be sent while the request of another piece has no response, because that piece is not yet finished)
    * - Command checks
      - ``validation`` (every row of the validation table), ``fused``
    * - Queues
@@ -167,11 +193,11 @@ Tests
    * - Compare and protection
      - ``compare``, ``caw`` (matching, miscomparing, past ACWU, and beside overlapping Writes), ``random_compare``, ``pi_type1``, ``pi_pract``, ``pi_pract_type3`` (Type 3 PI inserted with PRACT on four formats, each media block checked against the PI that the specification gives, with the reference tag held for every block, then read back with and without PRACT, with a wrong application tag, with the refused reference tag check, and with the disable values inserted), ``pi_types``, ``pi_pieces``, ``pi_edges``, ``random_pi``
    * - Copy, Verify and space management
-     - ``copy_fail_pi``, ``copy_fail_read``, ``copy_fail_nsze``, ``copy_fail_write`` (a Copy of 8 ranges failing at range 3, with the ranges in one destination granule and then spread over four), ``copy_128``, ``copy_128_f1`` (128 ranges in formats 0h and 1h with every read check, read back with every check), ``copy_pi``, ``copy_limits`` (MSRC, MSSRL and MCL each exceeded by one, the destination at NSZE, a bad format and list pointer), ``copy_isolation`` (a Hard-limited 128-range Copy of one tenant beside another tenant's one-range Copy, which must finish within 10,000 cycles, while the Hard-limited one takes the time that its destination bytes are charged), ``copy_sources`` (deallocated, uncorrectable and overlapping sources, range 0 past NSZE, a host error on the list, a list over three pages, and a block failing both its read and its write check), ``copy_small_cap`` (a 128-range Copy of a tenant whose CREDIT_CAP is 12, then 4, then 1 chunk, below its list and one piece together), ``copy_cap_two_ns`` (two 128-range Copies of one tenant at CREDIT_CAP 4 in two namespaces, each keeping its list while the other needs credit, then a Copy beside a 256-range deallocate of the same tenant, all beside Reads of another tenant, and every command must complete), ``copy_atomic_overlap`` (a Copy whose source overlaps a granule-spanning atomic Write, with the destination checked for tearing), ``verify`` (watches the host data ports), ``write_zeroes``, ``write_uncorr``, ``dsm_dealloc``, ``space_errors`` (Dataset Management ranges at and past NSZE, list pointer and list read errors, a write fault on the second of three ranges, after which the third must be deallocated exactly when its request was sent, aborted and internal media responses, and Verify on Type 2 with the 32b Guard), ``space_charges`` (under a Hard byte limit the barrier commands pass freely and a Verify is charged its bytes, and under a command limit each Write Zeroes is charged WRIOPSR), ``dsm_large`` (200,000 blocks in requests of at most 65,536), ``dsm_ring`` (a deallocate of 32 ranges on a namespace whose media answers after 40,000 cycles, beside another tenant's 128 Reads of 4 KiB, which pass the whole buffer twice and must end within 40,000 cycles, before the deallocate), ``barrier_order`` (Write Uncorrectable, Write Zeroes and deallocate of overlapping blocks behind one doorbell, beside Reads of another namespace), ``barrier_write_dealloc`` (a Write of LBA 4 to 11 and a deallocate of LBA 0 to 15 on granules of 8 blocks, started up to 96 cycles apart either way, and one cycle at a time within 16 cycles of each other), ``copy_many`` (150 Reads, Writes and Copies of 8 to 126 ranges on four tenants with four formats, among them Type 1 with format 0h and Type 2 with the 32b Guard and format 1h, up to 30 Copies alive at once, host backpressure and the media ready at 0 to 5% for stretches of 1,500 to 6,000 cycles, with uncorrectable and spoiled source blocks so that some Copies fail at a range), ``copy_read_backlog`` (16 one-range Copies submitted while the media takes no requests for 8,000 cycles, so the Copy engine's event stage stops taking events with Copies still arriving, then every destination read back), ``copy_read_shortage`` (16 Copies of 12 four-block ranges on granules of 64 blocks, each Copy with its own lock buckets and a read latency of 1,200 cycles, then a media shortage of one block of requests per 1,000 cycles for 6,000 cycles once every Copy is walking, so the source reads fill the engine's media command queue, then every destination read back), ``wz_pract`` (Write Zeroes with PRACT on six formats covering Types 1 to 3, both Guards, metadata equal to and larger than the PI, extended and separate, with DEAC, FUA and LR, read back and verified with every check, and a write fault on the second piece. A tenant's zero pieces must reach the media write stream one at a time, each request after the last beat of the one before), ``caw_write_pract`` (24 fused pairs whose Write has PRACT set on 8 B Type 1 metadata, separate and extended, matching and miscomparing, with the Compare's PRCHK at random)
+     - ``copy_fail_pi``, ``copy_fail_read``, ``copy_fail_nsze``, ``copy_fail_write`` (a Copy of 8 ranges failing at range 3, with the ranges in one destination granule and then spread over four), ``copy_128``, ``copy_128_f1`` (128 ranges in formats 0h and 1h with every read check, read back with every check), ``copy_pi``, ``copy_limits`` (MSRC, MSSRL and MCL each exceeded by one, the destination at NSZE, a bad format and list pointer), ``copy_isolation`` (a Hard-limited 128-range Copy of one tenant beside another tenant's one-range Copy, which must finish within 10,000 cycles, while the Hard-limited one takes the time that its destination bytes are charged), ``copy_sources`` (deallocated, uncorrectable and overlapping sources, range 0 past NSZE, a host error on the list, a list over three pages, and a block failing both its read and its write check), ``copy_small_cap`` (a 128-range Copy of a tenant whose CREDIT_CAP is 12, then 4, then 1 chunk, below its list and one piece together), ``copy_cap_two_ns`` (two 128-range Copies of one tenant at CREDIT_CAP 4 in two namespaces, each keeping its list while the other needs credit, then a Copy beside a 256-range deallocate of the same tenant, all beside Reads of another tenant, and every command must complete), ``copy_atomic_overlap`` (a Copy whose source overlaps a granule-spanning atomic Write, with the destination checked for tearing), ``verify`` (watches the host data ports), ``write_zeroes``, ``write_uncorr``, ``dsm_dealloc``, ``space_errors`` (Dataset Management ranges at and past NSZE, list pointer and list read errors, a write fault on the second of three ranges, after which the third must be deallocated exactly when its request was sent, aborted and internal media responses, and Verify on Type 2 with the 32b Guard), ``space_charges`` (under a Hard byte limit the barrier commands pass freely and a Verify is charged its bytes, and under a command limit each Write Zeroes is charged WRIOPSR), ``dsm_large`` (200,000 blocks in requests of at most 65,536), ``dsm_ring`` (a deallocate of 32 ranges on a namespace whose media answers after 40,000 cycles, beside another tenant's 128 Reads of 4 KiB, which pass the whole buffer twice and must end within 40,000 cycles, before the deallocate), ``barrier_order`` (Write Uncorrectable, Write Zeroes and deallocate of overlapping blocks behind one doorbell, beside Reads of another namespace), ``barrier_write_dealloc`` (a Write of LBA 4 to 11 and a deallocate of LBA 0 to 15 on granules of 8 blocks, started up to 96 cycles apart either way, and one cycle at a time within 16 cycles of each other), ``barrier_dsm_write`` (a deallocate of 256 ranges whose last covers LBA 1500 to 1507, and a one-block Write of LBA 1500 behind it in one doorbell, which must leave the Write's data in block 1500, then a deallocate with a range past NSZE and a Read of its first range behind it, of which only the statuses and the media are checked), ``barrier_reads_writes`` (three Reads, a Write Zeroes, Write Uncorrectable or deallocate of LBA 540 to 547, then two Reads and three Writes of 4 blocks from LBA 1000, all in one doorbell, and the same with a deallocate that has a range past NSZE and a Read of LBA 540 to 547 behind it), ``barrier_matrix`` (each of Write Zeroes, Write Uncorrectable and a deallocate of 64 ranges, with a Read, a Write, a Verify or a Write Zeroes with PRACT behind it in one doorbell, on blocks that overlap the barrier command's and on blocks apart, on a Type 1 namespace with DULBE set), ``copy_many`` (150 Reads, Writes and Copies of 8 to 126 ranges on four tenants with four formats, among them Type 1 with format 0h and Type 2 with the 32b Guard and format 1h, up to 30 Copies alive at once, host backpressure and the media ready at 0 to 5% for stretches of 1,500 to 6,000 cycles, with uncorrectable and spoiled source blocks so that some Copies fail at a range), ``copy_read_backlog`` (16 one-range Copies submitted while the media takes no requests for 8,000 cycles, so the Copy engine's event stage stops taking events with Copies still arriving, then every destination read back), ``copy_read_shortage`` (16 Copies of 12 four-block ranges on granules of 64 blocks, each Copy with its own lock buckets and a read latency of 1,200 cycles, then a media shortage of one block of requests per 1,000 cycles for 6,000 cycles once every Copy is walking, so the source reads fill the engine's media command queue, then every destination read back), ``wz_pract`` (Write Zeroes with PRACT on six formats covering Types 1 to 3, both Guards, metadata equal to and larger than the PI, extended and separate, with DEAC, FUA and LR, read back and verified with every check, and a write fault on the second piece. A tenant's zero pieces must reach the media write stream one at a time, each request after the last beat of the one before), ``caw_write_pract`` (24 fused pairs whose Write has PRACT set on 8 B Type 1 metadata, separate and extended, matching and miscomparing, with the Compare's PRCHK at random)
    * - Random
      - ``random_1`` to ``random_3`` (600 commands each of mixed traffic, errors, backpressure and shortage mode), ``random_init`` (200 commands started from random two-state values), ``random_pi`` (2,000 commands over six PI formats), ``random_atomic`` (1,200 overlapping commands on four namespaces), ``random_compare`` (about 1,100 commands of Compare, Compare-and-Write, Read and Write)
    * - SGL
-     - ``sgl_segments`` (SGL1 alone, one last segment, chains of segments, data blocks inside 64-byte beats, zero-length blocks, 4 KiB blocks), ``sgl_bit_bucket``, ``sgl_metadata`` (PSDT 01b and 10b, metadata lists over several segments, extended blocks split across descriptors), ``sgl_errors`` (each descriptor check and its status, segment read errors, faults past the end of the transfer, a last segment and a metadata SGL 8 bytes off a 16-byte boundary), ``sgl_small_blocks`` (64 KiB in 8-byte data blocks both ways), ``sgl_pi``
+     - ``sgl_segments`` (SGL1 alone, one last segment, chains of segments, data blocks inside 64-byte beats, zero-length blocks, 4 KiB blocks), ``sgl_bit_bucket``, ``sgl_metadata`` (PSDT 01b and 10b, metadata lists over several segments, extended blocks split across descriptors), ``sgl_errors`` (each descriptor check and its status, segment read errors, faults past the end of the transfer, a last segment and a metadata SGL 8 bytes off a 16-byte boundary), ``sgl_small_blocks`` (64 KiB in 8-byte data blocks both ways), ``sgl_pi``, ``sgl_behind_meta``, ``sgl_behind_data``, ``sgl_behind_pieces`` (a list that goes on in the line before the one that holds its Last Segment descriptor, with that descriptor at byte 78h of a line and its segment at byte 38h of the line before, so that the segment's first descriptor crosses into the line of the Last Segment descriptor: at MPTR of a one-block Read on Type 1 metadata, reached from a Segment in SGL1 for the data, and at MPTR of a 14-block Read whose first piece of 11 blocks takes the first of two Data Blocks. Each shape runs at line 0 of its page and at three other lines, and every Read must succeed with no host byte written outside its Data Blocks), ``sgl_long_read``, ``sgl_long_read_16``, ``sgl_long_meta`` (a one-piece Read whose data SGL has 1,024 Data Blocks of 8 bytes, or 2,048 of 16 bytes, or whose metadata SGL has 1,024 Data Blocks of one byte, each Data Block at a random offset of a 64-byte line of its own and the list in segments of 255 Data Blocks and a link, after a Read of 512 such Data Blocks of 8 bytes alone. Tenant 1 submits a one-block PRP Read 3,000 cycles after the long Read, and both must complete with their data, tenant 1's Read within 20,000 cycles)
    * - Admin data, resets and deletion
      - ``admin_data`` (Identify and a PRP-list log page to the host, an image download, move checks, a held ADM_DATA read, host errors, CQE order), ``ctrl_reset_stages`` and ``shutdown_stages`` (CC.EN cleared or CC.SHN set with commands in every stage), ``reset_instance`` (an instance reset with a read beat and a response on offer, a held drain acknowledge with a Read waiting, and a reset during a drain), ``sq_delete_stages`` (including a doorbell to the SQ being deleted), ``sq_fetch_error_recreate``, ``cvs_ctrl_reset`` (CC.EN cleared while a Verify, a Copy of 64 ranges, Write Zeroes, a deallocate of 16 ranges and Writes run on namespaces of their own, and while a Hard command limit holds a Verify, a Write Zeroes and a Write with no piece issued. Each command must have changed all of its blocks or none, or for a Write or a Copy cut by the stop a run of blocks from its first, the held ones none, and the controller is enabled again with the access that follows the CSTS read that shows RDY clear). In the stage tests a command of a deleted SQ, or any command in flight at a shutdown, may end with Command Aborted due to SQ Deletion, and its written blocks must run from its first block. ``stop_hard`` (an SQ deleted while its Write, Verify and Read wait behind another SQ's commands in a namespace held to one 4 KiB piece in about a million cycles, then CC.EN cleared with a Verify of 2,048 blocks on a second such namespace. The deleted commands must end with Command Aborted due to SQ Deletion, the other SQ's commands must still wait, and the delete and the stop must end within the stop bound of 2^21 cycles), ``stop_dsm`` (the SQ of a deallocate of 256 ranges of 65,536 blocks deleted once 16 media requests are out and the next waits for a spare tag. The command must end with Command Aborted due to SQ Deletion with fewer than 256 requests sent, and exactly the ranges of the requests sent must be deallocated), ``stop_reset_hard`` and ``stop_shutdown_hard`` (CC.EN cleared, or CC.SHN set, while a Verify of 65,536 blocks and a Write Zeroes with PRACT of 4,096 blocks have each issued a piece on namespaces Hard-limited to 256 bytes per 1024 cycles, with CSTS.RDY or CSTS.SHST polled until it changes or 2^20 cycles have passed), ``stop_delete_hard`` (SQ 2 deleted while its Verify has issued a piece at that Hard rate and its Write waits behind a Read of SQ 1 in the namespace's queue. The delete must end within 2^20 cycles, and the Read must reach the media within 16,384 + 1,056 + 2,000 cycles of the Verify's first piece, which it can only if the Verify's requested pieces were not charged), ``copy_mcl_limit`` (MCL written past 131,071 and a Copy of 131,072 blocks), ``quad_reset_one``, ``quad_reset_two`` and ``quad_first_access`` (the four-instance bench: one instance reset in mid-traffic, two reset in the same cycle, and one reset twice with a read beat or response on offer, each beside the others' traffic)
    * - Rarely taken paths
