@@ -35,10 +35,7 @@ module fxn_cvs_space
     input  logic      copy_pi_valid,
     output logic      copy_pi_ready,
     output logic      verify_slot_request,
-    // Namespace barrier
-    output logic      barrier_raise_valid,
-    input  logic      barrier_raise_ready,
-    output ns_t       barrier_raise_ns,
+    // Namespace barrier, raised by the tracker as it hands over a barrier piece
     input  logic      barrier_clear_valid,
     input  ns_t       barrier_clear_ns,
     output logic      barrier_lower_valid,
@@ -54,9 +51,13 @@ module fxn_cvs_space
     output logic      evt_valid,
     input  logic      evt_ready,
     output PEVT_T     evt,
-    // Barrier commands finished
+    // Barrier commands finished, and Dataset Management lists checked
     output logic      release_valid,
     output ns_t       release_ns,
+    output logic      go_valid,
+    output ns_t       go_ns,
+    output slot_t     go_slot,
+    output logic      go_ok,
     // Spare media tags lent by the tracker
     output logic      spare_want,
     input  logic      spare_valid,
@@ -211,6 +212,10 @@ module fxn_cvs_space
       .landed_valid(space_landed_valid),
       .landed_ready(space_landed_ready),
       .landed(list_landed),
+      .go_valid(go_valid),
+      .go_ns(go_ns),
+      .go_slot(go_slot),
+      .go_ok(go_ok),
       .fetch_valid(fetch_valid),
       .fetch_ready(fetch_ready),
       .fetch_ns(fetch_ns),
@@ -223,9 +228,6 @@ module fxn_cvs_space
       .range_ns(range_ns),
       .range_slba(range_slba),
       .range_length(range_length),
-      .barrier_raise_valid(barrier_raise_valid),
-      .barrier_raise_ready(barrier_raise_ready),
-      .barrier_raise_ns(barrier_raise_ns),
       .barrier_clear_valid(barrier_clear_valid),
       .barrier_clear_ns(barrier_clear_ns),
       .barrier_lower_valid(barrier_lower_valid),

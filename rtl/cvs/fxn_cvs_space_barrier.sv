@@ -25,6 +25,11 @@ module fxn_cvs_space_barrier
     input  logic                 landed_valid,
     output logic                 landed_ready,
     input  list_landed_t         landed,
+    // Range checks of kept lists, ahead of the piece
+    output logic                 go_valid,
+    output ns_t                  go_ns,
+    output slot_t                go_slot,
+    output logic                 go_ok,
     // Range reads and list ends
     output logic                 fetch_valid,
     input  logic                 fetch_ready,
@@ -38,10 +43,7 @@ module fxn_cvs_space_barrier
     input  ns_t                  range_ns,
     input  lba_t                 range_slba,
     input  logic     [     31:0] range_length,
-    // Namespace barrier
-    output logic                 barrier_raise_valid,
-    input  logic                 barrier_raise_ready,
-    output ns_t                  barrier_raise_ns,
+    // Namespace barrier, raised by the tracker as it hands over the piece
     input  logic                 barrier_clear_valid,
     input  ns_t                  barrier_clear_ns,
     output logic                 barrier_lower_valid,
@@ -89,10 +91,9 @@ module fxn_cvs_space_barrier
 
   typedef enum logic [3:0] {
     STEP_IDLE,
-    STEP_WAIT_LIST,
     STEP_CHECK,
     STEP_CHECK_WAIT,
-    STEP_RAISE,
+    STEP_CHECKED,
     STEP_WAIT_CLEAR,
     STEP_FETCH,
     STEP_FETCH_WAIT,
@@ -121,7 +122,6 @@ module fxn_cvs_space_barrier
   // One command per namespace
   step_e step[NUM_NS];
   tag_t ctx_tag[NUM_NS];
-  slot_t ctx_slot[NUM_NS];
   piece_op_e ctx_op[NUM_NS];
   lba_t ctx_slba[NUM_NS];
   logic [LEFT_W-1:0] ctx_left[NUM_NS];
@@ -129,6 +129,7 @@ module fxn_cvs_space_barrier
   slot_fields_t ctx_fields[NUM_NS];
   status_t ctx_status[NUM_NS];
   logic [NUM_NS-1:0] ctx_raised;
+  logic [NUM_NS-1:0] ctx_cleared;
   logic [7:0] ctx_range[NUM_NS];
   logic [NUM_NS-1:0] ctx_own_busy;
   logic [NUM_NS-1:0] ctx_stop;
@@ -136,16 +137,17 @@ module fxn_cvs_space_barrier
   logic [NUM_NS-1:0] cut_now;
   logic [INFLIGHT_W-1:0] ctx_inflight[NUM_NS];
 
-  // Range list of each namespace's command, which lands ahead of its piece
+  // Range list of each namespace's command, kept before its piece is requested
   logic [NUM_NS-1:0] list_kept;
-  logic [NUM_NS-1:0] list_failed;
   logic [NUM_NS-1:0] keep_due;
   slot_t list_slot[NUM_NS];
   logic [5:0] list_offset[NUM_NS];
-  logic [NUM_NS-1:0] list_match;
   logic [NUM_NS-1:0] give_back;
-  logic [NUM_NS-1:0] consume;
   logic [NUM_NS-1:0] given_back;
+  logic start_valid;
+  ns_t start_ns;
+  logic [7:0] start_ranges_less;
+  ns_index_t start_index;
 
   slot_fields_t slot_in;
   slot_fields_t slot_out;
@@ -153,25 +155,21 @@ module fxn_cvs_space_barrier
   PIECE_T load_piece;
   ns_index_t load_index;
   logic load_list;
+  logic load_checked;
 
-  logic [NUM_NS-1:0] want_raise;
   logic [NUM_NS-1:0] want_fetch;
   logic [NUM_NS-1:0] want_send;
   logic [NUM_NS-1:0] want_finish;
   logic [NUM_NS-1:0] want_spare;
-  logic [NUM_NS-1:0] raise_grant;
   logic [NUM_NS-1:0] fetch_grant;
   logic [NUM_NS-1:0] send_grant;
   logic [NUM_NS-1:0] finish_grant;
-  ns_index_t raise_pick;
   ns_index_t fetch_pick;
   ns_index_t send_pick;
   ns_index_t finish_pick;
-  logic raise_any;
   logic fetch_any;
   logic send_any;
   logic finish_any;
-  logic raise_load;
   logic fetch_load;
   logic send_load;
   logic finish_take;
@@ -246,11 +244,12 @@ module fxn_cvs_space_barrier
       .landed_valid(landed_valid),
       .landed_ready(landed_ready),
       .landed(landed),
+      .start_valid(start_valid),
+      .start_ns(start_ns),
+      .start_ranges_less(start_ranges_less),
       .give_back(give_back),
-      .consume(consume),
       .given_back(given_back),
       .list_kept(list_kept),
-      .list_failed(list_failed),
       .keep_due(keep_due),
       .list_slot(list_slot),
       .list_offset(list_offset),
@@ -261,37 +260,25 @@ module fxn_cvs_space_barrier
 
   assign load_index = ns_index_t'(load_piece.ns);
   assign load_list = (load_piece.op == POP_DEALLOCATE) && slot_out.ad;
+  assign load_checked = load_list && (ctx_status[load_index] == STATUS_SUCCESS);
+  assign start_index = ns_index_t'(start_ns);
 
   // Ask for each step in round robin over the namespaces
   always_comb begin
     for (int n = 0; n < NUM_NS; n++) begin
-      list_match[n] = (list_slot[n] == ctx_slot[n]);
       ctx_blocks[n] = (ctx_left[n] > REQUEST_BLOCKS) ? REQUEST_BLOCKS : ctx_left[n];
-      want_raise[n] = (step[n] == STEP_RAISE);
       want_fetch[n] = ((step[n] == STEP_CHECK) || ((step[n] == STEP_FETCH) && !ctx_stop[n]))
           && !keep_due[n];
       want_send[n] = (step[n] == STEP_SEND) && !ctx_stop[n] && (!ctx_own_busy[n] || spare_valid);
       give_back[n] = (step[n] == STEP_END_LIST);
-      consume[n] = (step[n] == STEP_WAIT_LIST) && list_match[n] && !list_kept[n] && list_failed[n];
-      want_finish[n] = (step[n] == STEP_FINISH);
+      // A raised barrier is lowered only after its clear
+      want_finish[n] = (step[n] == STEP_FINISH) && (!ctx_raised[n] || ctx_cleared[n]);
       want_spare[n] = (ctx_op[n] == POP_DEALLOCATE) && !ctx_stop[n] &&
           ((step[n] == STEP_FETCH) || (step[n] == STEP_FETCH_WAIT) || (step[n] == STEP_SEND));
     end
   end
 
   assign spare_need = (want_spare != '0);
-
-  fxn_lib_rr_arb #(
-      .N(NUM_NS)
-  ) u_raise_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(want_raise),
-      .advance(raise_load),
-      .grant(raise_grant),
-      .grant_index(raise_pick),
-      .grant_valid(raise_any)
-  );
 
   fxn_lib_rr_arb #(
       .N(NUM_NS)
@@ -329,22 +316,10 @@ module fxn_cvs_space_barrier
       .grant_valid(finish_any)
   );
 
-  assign raise_load  = raise_any && (!barrier_raise_valid || barrier_raise_ready);
   assign fetch_load  = fetch_any && (!fetch_valid || fetch_ready);
   assign send_load   = send_any && (!cmd_valid || cmd_ready);
   assign finish_take = finish_any && done_in_ready;
   assign clear_index = ns_index_t'(barrier_clear_ns);
-
-  // Raise the barrier, holding the namespace until it is taken
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      barrier_raise_valid <= 1'b0;
-      barrier_raise_ns <= '0;
-    end else if (!barrier_raise_valid || barrier_raise_ready) begin
-      barrier_raise_valid <= raise_any;
-      barrier_raise_ns <= ns_t'(raise_pick);
-    end
-  end
 
   // Read the next range of a kept list
   always_ff @(posedge clk or negedge rst_n) begin
@@ -401,6 +376,24 @@ module fxn_cvs_space_barrier
   assign range_past = (range_end > END_W'(ns_cfg[range_index].nsze));
   assign range_last = (ctx_range[range_index] == ctx_fields[range_index].ranges_less);
 
+  // Tell the splitter how each check ended, so it requests the piece with or without a barrier
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      go_valid <= 1'b0;
+    end else begin
+      go_valid <= range_valid && (step[range_index] == STEP_CHECK_WAIT)
+          && (range_past || range_last);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (range_valid) begin
+      go_ns   <= range_ns;
+      go_slot <= list_slot[range_index];
+      go_ok   <= !range_past;
+    end
+  end
+
   // Find the namespace of a response by the tag it was sent on
   fxn_lib_ram_1r1w #(
       .DEPTH(CFG.num_tag),
@@ -453,12 +446,12 @@ module fxn_cvs_space_barrier
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_raised <= '0;
+      ctx_cleared <= '0;
       ctx_own_busy <= '0;
       ctx_stop <= '0;
       for (int n = 0; n < NUM_NS; n++) begin
         step[n] <= STEP_IDLE;
         ctx_tag[n] <= '0;
-        ctx_slot[n] <= '0;
         ctx_op[n] <= POP_WRITE_ZEROES;
         ctx_slba[n] <= '0;
         ctx_left[n] <= '0;
@@ -474,31 +467,33 @@ module fxn_cvs_space_barrier
         send_n = send_load && send_grant[n];
         rsp_n  = rsp_stage_valid && (rsp_index == ns_index_t'(n));
 
+        // Check a kept list as soon as it lands, with no barrier up
+        if (start_valid && (start_index == ns_index_t'(n))) begin
+          ctx_fields[n].ranges_less <= start_ranges_less;
+          ctx_status[n] <= STATUS_SUCCESS;
+          ctx_range[n] <= '0;
+          step[n] <= STEP_CHECK;
+        end
+
+        // A piece whose list passed its check comes with its barrier raised, one that failed
+        // without
         if (load_valid && (load_index == ns_index_t'(n))) begin
           ctx_tag[n] <= load_piece.tag;
-          ctx_slot[n] <= load_piece.slot;
           ctx_op[n] <= load_piece.op;
           ctx_slba[n] <= load_piece.slba;
           ctx_left[n] <= LEFT_W'(load_piece.nblk);
           ctx_fields[n] <= slot_out;
-          ctx_status[n] <= STATUS_SUCCESS;
-          ctx_raised[n] <= 1'b0;
+          ctx_raised[n] <= (load_piece.op != POP_DEALLOCATE) || load_checked;
           ctx_range[n] <= '0;
           ctx_stop[n] <= 1'b0;
-          if (load_piece.op != POP_DEALLOCATE) begin
-            step[n] <= STEP_RAISE;
-          end else if (load_list) begin
-            step[n] <= STEP_WAIT_LIST;
-          end else begin
-            step[n] <= STEP_FINISH;
+          if (!load_list) begin
+            ctx_status[n] <= STATUS_SUCCESS;
           end
-        end
-
-        // A list that failed to land was freed already and the tracker holds its status
-        if ((step[n] == STEP_WAIT_LIST) && list_match[n]) begin
-          if (list_kept[n]) begin
-            step[n] <= STEP_CHECK;
-          end else if (list_failed[n]) begin
+          if ((load_piece.op != POP_DEALLOCATE) || load_checked) begin
+            step[n] <= STEP_WAIT_CLEAR;
+          end else if (load_list) begin
+            step[n] <= STEP_END_LIST;
+          end else begin
             step[n] <= STEP_FINISH;
           end
         end
@@ -511,10 +506,9 @@ module fxn_cvs_space_barrier
           if (step[n] == STEP_CHECK_WAIT) begin
             if (range_past) begin
               ctx_status[n] <= STATUS_LBA_RANGE;
-              step[n] <= STEP_END_LIST;
+              step[n] <= STEP_CHECKED;
             end else if (range_last) begin
-              ctx_range[n] <= '0;
-              step[n] <= STEP_RAISE;
+              step[n] <= STEP_CHECKED;
             end else begin
               ctx_range[n] <= ctx_range[n] + 1'b1;
               step[n] <= STEP_CHECK;
@@ -533,11 +527,11 @@ module fxn_cvs_space_barrier
           end
         end
 
-        if (raise_load && raise_grant[n]) begin
-          step[n] <= STEP_WAIT_CLEAR;
-          ctx_raised[n] <= 1'b1;
-        end
+        // Keep the clear, which can come in the cycle the piece loads
         if (barrier_clear_valid && (clear_index == ns_index_t'(n))) begin
+          ctx_cleared[n] <= 1'b1;
+        end
+        if ((step[n] == STEP_WAIT_CLEAR) && ctx_cleared[n]) begin
           step[n] <= (ctx_op[n] == POP_DEALLOCATE) ? STEP_FETCH : STEP_SEND;
         end
 
@@ -585,6 +579,7 @@ module fxn_cvs_space_barrier
         end
         if (finish_take && finish_grant[n]) begin
           step[n] <= STEP_IDLE;
+          ctx_cleared[n] <= 1'b0;
         end
       end
     end
@@ -633,8 +628,12 @@ module fxn_cvs_space_barrier
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
-      load_valid |-> step[load_index] == STEP_IDLE)
+      load_valid |-> step[load_index] == (load_list ? STEP_CHECKED : STEP_IDLE))
   else $error("fxn_cvs_space_barrier: second barrier command in namespace %0d", load_piece.ns);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid |-> step[start_index] == STEP_IDLE)
+  else $error("fxn_cvs_space_barrier: list landed in namespace %0d while its context is busy",
+              start_ns);
   assert property (@(posedge clk) disable iff (!rst_n)
       load_valid |-> load_piece.op inside {POP_WRITE_ZEROES, POP_WRITE_UNCORR, POP_DEALLOCATE})
   else $error("fxn_cvs_space_barrier: piece that raises no barrier");
@@ -645,7 +644,19 @@ module fxn_cvs_space_barrier
       range_valid |-> step[range_index] inside {STEP_CHECK_WAIT, STEP_FETCH_WAIT})
   else $error("fxn_cvs_space_barrier: range for namespace %0d that asked for none", range_ns);
   assert property (@(posedge clk) disable iff (!rst_n)
-      barrier_clear_valid |-> step[clear_index] == STEP_WAIT_CLEAR)
+      load_valid && (load_piece.op == POP_DEALLOCATE)
+      |-> load_checked == (load_piece.nblk != BLKCNT_W'(1)))
+  else $error("fxn_cvs_space_barrier: deallocate whose check differs from the tracker's raise");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_valid && load_list |-> list_kept[load_index]
+      && (list_slot[load_index] == load_piece.slot))
+  else
+    $error("fxn_cvs_space_barrier: deallocate of namespace %0d without its kept list",
+           load_piece.ns);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      barrier_clear_valid |-> !ctx_cleared[clear_index]
+      && ((load_valid && (load_index == clear_index))
+      || (ctx_raised[clear_index] && (step[clear_index] != STEP_IDLE))))
   else $error("fxn_cvs_space_barrier: clear of namespace %0d that waits for none", barrier_clear_ns);
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_stage_valid |-> ctx_inflight[rsp_index] != '0)
@@ -658,13 +669,8 @@ module fxn_cvs_space_barrier
       finish_take |-> !list_kept[finish_pick] && (ctx_inflight[finish_pick] == '0))
   else $error("fxn_cvs_space_barrier: command finished with its list or a request still out");
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid |-> ctx_raised[ns_index_t'(cmd.ns)])
-  else $error("fxn_cvs_space_barrier: media request without a raised barrier");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      barrier_raise_valid && !barrier_raise_ready |=> barrier_raise_valid && $stable(
-      barrier_raise_ns
-  ))
-  else $error("fxn_cvs_space_barrier: raise changed while waiting");
+      cmd_valid |-> ctx_raised[ns_index_t'(cmd.ns)] && ctx_cleared[ns_index_t'(cmd.ns)])
+  else $error("fxn_cvs_space_barrier: media request without a raised and cleared barrier");
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_valid && !fetch_ready |=> fetch_valid && $stable(
       fetch_pos

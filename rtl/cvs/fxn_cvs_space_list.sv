@@ -11,17 +11,18 @@ module fxn_cvs_space_list
     // Context broadcast
     input  logic                   ctx_valid,
     input  CTX_T                   ctx,
-    // Landed range lists
+    // Landed range lists, and the start of the check of each kept one
     input  logic                   landed_valid,
     output logic                   landed_ready,
     input  list_landed_t           landed,
-    // Each namespace's command, done with its list or taking a failed one
+    output logic                   start_valid,
+    output ns_t                    start_ns,
+    output logic      [7:0]        start_ranges_less,
+    // Each namespace's command, done with its list
     input  logic      [CFG.num_ns-1:0] give_back,
-    input  logic      [CFG.num_ns-1:0] consume,
     output logic      [CFG.num_ns-1:0] given_back,
     // List of each namespace
     output logic      [CFG.num_ns-1:0] list_kept,
-    output logic      [CFG.num_ns-1:0] list_failed,
     output logic      [CFG.num_ns-1:0] keep_due,
     output slot_t                  list_slot   [CFG.num_ns],
     output logic      [5:0]        list_offset [CFG.num_ns],
@@ -37,11 +38,19 @@ module fxn_cvs_space_list
 
   typedef logic [NS_IDX_W-1:0] ns_index_t;
 
+  // Namespace and range count of each command, by slot
+  typedef struct packed {
+    logic [7:0] ranges_less;
+    ns_t ns;
+  } slot_list_t;
+
   logic [NUM_NS-1:0] free_due;
   tag_t list_tag[NUM_NS];
 
   logic landed_stage_valid;
   list_landed_t landed_stage;
+  slot_list_t slot_in;
+  slot_list_t slot_out;
   ns_t landed_ns;
   ns_index_t landed_index;
   logic landed_ok;
@@ -53,19 +62,24 @@ module fxn_cvs_space_list
   logic end_load;
   list_req_t end_next;
 
-  // Find the namespace of a landed list by its slot
+  // Find the namespace and range count of a landed list by its slot
+  assign slot_in.ranges_less = ctx.cdw10[7:0];
+  assign slot_in.ns = ctx.ns;
+
   fxn_lib_ram_1r1w #(
       .DEPTH(CFG.num_slot),
-      .WIDTH($bits(ns_t))
+      .WIDTH($bits(slot_list_t))
   ) u_slot_ns (
       .clk(clk),
       .write_en(ctx_valid),
       .write_addr(ctx.slot[SLOT_AW-1:0]),
-      .write_data(ctx.ns),
+      .write_data(slot_in),
       .read_en(landed_valid),
       .read_addr(landed.slot[SLOT_AW-1:0]),
-      .read_data(landed_ns)
+      .read_data(slot_out)
   );
+
+  assign landed_ns = slot_out.ns;
 
   // Accept every list, because the splitter steps one per namespace at a time
   assign landed_ready = 1'b1;
@@ -86,6 +100,11 @@ module fxn_cvs_space_list
 
   assign landed_index = ns_index_t'(landed_ns);
   assign landed_ok = (landed_stage.status == STATUS_SUCCESS);
+
+  // Check a kept list at once, before its command's piece is requested
+  assign start_valid = landed_stage_valid && landed_ok;
+  assign start_ns = landed_ns;
+  assign start_ranges_less = slot_out.ranges_less;
 
   // End lists in round robin over the namespaces
   assign want_end = keep_due | free_due | give_back;
@@ -137,7 +156,6 @@ module fxn_cvs_space_list
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_kept <= '0;
-      list_failed <= '0;
       keep_due <= '0;
       free_due <= '0;
       for (int n = 0; n < NUM_NS; n++) begin
@@ -147,18 +165,12 @@ module fxn_cvs_space_list
       end
     end else begin
       for (int n = 0; n < NUM_NS; n++) begin
-        // Forget a failed list whose command never sent its piece, once its slot is reused
-        if ((ctx_valid && (list_slot[n] == ctx.slot)) || consume[n]) begin
-          list_failed[n] <= 1'b0;
-        end
-
         // Keep a landed list at once, so its region leaves the allocator's ring
         if (landed_stage_valid && (landed_index == ns_index_t'(n))) begin
           list_slot[n] <= landed_stage.slot;
           list_tag[n] <= landed_stage.tag;
           list_offset[n] <= landed_stage.offset;
           list_kept[n] <= landed_ok;
-          list_failed[n] <= !landed_ok;
           keep_due[n] <= landed_ok;
           free_due[n] <= !landed_ok;
         end

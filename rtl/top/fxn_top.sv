@@ -243,9 +243,6 @@ module fxn_top
   logic piece_gnt_free;
   logic [CFG.num_ns-1:0] free_ns;
   logic trk_cpl_valid;
-  logic barrier_raise_valid;
-  logic barrier_raise_ready;
-  ns_t barrier_raise_ns;
   logic barrier_clear_valid;
   ns_t barrier_clear_ns;
   logic barrier_lower_valid;
@@ -290,6 +287,10 @@ module fxn_top
   med_cmd_t space_cmd;
   logic space_release_valid;
   ns_t space_release_ns;
+  logic space_go_valid;
+  ns_t space_go_ns;
+  slot_t space_go_slot;
+  logic space_go_ok;
   logic spare_want;
   logic spare_valid;
   tag_t spare_tag;
@@ -725,6 +726,10 @@ module fxn_top
       .space_cmd(space_cmd),
       .space_release_valid(space_release_valid),
       .space_release_ns(space_release_ns),
+      .space_go_valid(space_go_valid),
+      .space_go_ns(space_go_ns),
+      .space_go_slot(space_go_slot),
+      .space_go_ok(space_go_ok),
       .spare_want(spare_want),
       .spare_valid(spare_valid),
       .spare_tag(spare_tag),
@@ -740,9 +745,6 @@ module fxn_top
       .cpl_valid(trk_cpl_valid),
       .cpl_ready(trk_cpl_ready),
       .cpl(trk_cpl),
-      .barrier_raise_valid(barrier_raise_valid),
-      .barrier_raise_ready(barrier_raise_ready),
-      .barrier_raise_ns(barrier_raise_ns),
       .barrier_clear_valid(barrier_clear_valid),
       .barrier_clear_ns(barrier_clear_ns),
       .barrier_lower_valid(barrier_lower_valid),
@@ -820,9 +822,6 @@ module fxn_top
       .copy_pi_valid(copy_pi_valid),
       .copy_pi_ready(copy_pi_ready),
       .verify_slot_request(verify_slot_request),
-      .barrier_raise_valid(barrier_raise_valid),
-      .barrier_raise_ready(barrier_raise_ready),
-      .barrier_raise_ns(barrier_raise_ns),
       .barrier_clear_valid(barrier_clear_valid),
       .barrier_clear_ns(barrier_clear_ns),
       .barrier_lower_valid(barrier_lower_valid),
@@ -838,6 +837,10 @@ module fxn_top
       .evt(trk_media_evt),
       .release_valid(space_release_valid),
       .release_ns(space_release_ns),
+      .go_valid(space_go_valid),
+      .go_ns(space_go_ns),
+      .go_slot(space_go_slot),
+      .go_ok(space_go_ok),
       .spare_want(spare_want),
       .spare_valid(spare_valid),
       .spare_tag(spare_tag),

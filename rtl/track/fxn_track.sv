@@ -55,6 +55,10 @@ module fxn_track
     input  MED_CMD_T   space_cmd,
     input  logic       space_release_valid,
     input  ns_t        space_release_ns,
+    input  logic       space_go_valid,
+    input  ns_t        space_go_ns,
+    input  slot_t      space_go_slot,
+    input  logic       space_go_ok,
     // Spare media tags of the space engine, taken and returned one at a time
     input  logic       spare_want,
     output logic       spare_valid,
@@ -73,10 +77,7 @@ module fxn_track
     output logic                        cpl_valid,
     input  logic                        cpl_ready,
     output CPL_T                        cpl,
-    // Namespace barrier
-    input  logic     barrier_raise_valid,
-    output logic     barrier_raise_ready,
-    input  ns_t      barrier_raise_ns,
+    // Namespace barrier, raised here as barrier pieces are issued
     output logic     barrier_clear_valid,
     output ns_t      barrier_clear_ns,
     input  logic     barrier_lower_valid,
@@ -212,6 +213,9 @@ module fxn_track
   logic grant_held;
   ns_t grant_held_ns;
   logic grant_held_free;
+  logic barrier_raise_valid;
+  logic barrier_raise_ready;
+  ns_t barrier_raise_ns;
 
   piece_t piece_out;
   piece_t space_piece_out;
@@ -420,6 +424,10 @@ module fxn_track
       .scrub_end_slot(scrub_slot),
       .space_release_valid(space_release_valid),
       .space_release_ns(space_release_ns),
+      .space_go_valid(space_go_valid),
+      .space_go_ns(space_go_ns),
+      .space_go_slot(space_go_slot),
+      .space_go_ok(space_go_ok),
       .piece_req_valid(piece_req_valid),
       .piece_req(piece_req),
       .piece_gnt_valid(grant_valid),
@@ -509,6 +517,9 @@ module fxn_track
       .space_ready(space_ready),
       .space_piece(space_piece_out),
       .space_acq(space_acq),
+      .barrier_raise_valid(barrier_raise_valid),
+      .barrier_raise_ready(barrier_raise_ready),
+      .barrier_raise_ns(barrier_raise_ns),
       .space_cmd_valid(space_cmd_valid),
       .space_cmd_ready(space_cmd_ready),
       .space_cmd(space_cmd_in),

@@ -27,6 +27,10 @@ module fxn_track_issue
     input  logic          space_ready,
     output piece_t        space_piece,
     output lock_acq_t     space_acq,
+    // Barrier of the namespace of each barrier piece
+    output logic          barrier_raise_valid,
+    input  logic          barrier_raise_ready,
+    output ns_t           barrier_raise_ns,
     // Media commands of barrier pieces
     input  logic          space_cmd_valid,
     output logic          space_cmd_ready,
@@ -78,6 +82,8 @@ module fxn_track_issue
   logic to_media;
   piece_t split_out;
   logic split_space;
+  logic split_raise;
+  logic raise_take;
   logic to_space;
   logic space_free;
   logic mover_free;
@@ -143,10 +149,22 @@ module fxn_track_issue
   assign split_space = (split_piece.op == POP_VERIFY) || (split_piece.op == POP_WRITE_ZEROES)
       || (split_piece.op == POP_WRITE_UNCORR) || (split_piece.op == POP_DEALLOCATE);
   assign space_free = !space_valid || space_ready;
-  assign to_space = split_valid && split_space && space_free;
+  assign to_space = split_valid && split_space && space_free && (!split_raise || raise_take);
   assign to_mover = split_valid && !split_flush && !split_space && mover_free;
   assign to_media = split_valid && split_flush && media_free && media_grant[1];
   assign split_ready = to_mover || to_media || to_space;
+
+  // Raise the barrier in the cycle a barrier piece leaves, so every later piece of its namespace
+  // asks for its lock after the raise. A deallocate of one block (AD clear, or a list that failed
+  // its check) raises none.
+  assign split_raise = (split_piece.op == POP_WRITE_ZEROES) || (split_piece.op == POP_WRITE_UNCORR)
+      || ((split_piece.op == POP_DEALLOCATE) && (split_piece.nblk != BLKCNT_W'(1)));
+
+  // Offer the raise only with the engine register empty, so a taken raise always hands the piece
+  // over
+  assign barrier_raise_valid = split_valid && split_raise && !space_valid;
+  assign barrier_raise_ns = split_piece.ns;
+  assign raise_take = barrier_raise_valid && barrier_raise_ready;
 
   // Record the tag
   assign tag_write_valid = split_valid && split_ready;
@@ -370,6 +388,9 @@ module fxn_track_issue
   assert property (@(posedge clk) disable iff (!rst_n)
       split_valid && !split_flush |-> split_piece.nblk != '0)
   else $error("fxn_track_issue: data piece without blocks");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      to_space && split_raise |-> raise_take)
+  else $error("fxn_track_issue: barrier piece issued without its raise");
 `endif
 
 endmodule

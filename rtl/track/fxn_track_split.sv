@@ -35,6 +35,11 @@ module fxn_track_split
     // Barrier commands finished by the space engine
     input  logic                        space_release_valid,
     input  ns_t                         space_release_ns,
+    // Dataset Management lists checked by the space engine
+    input  logic                        space_go_valid,
+    input  ns_t                         space_go_ns,
+    input  slot_t                       space_go_slot,
+    input  logic                        space_go_ok,
     // Admission of each data piece by the rate limiter
     output logic                        piece_req_valid,
     output piece_req_t                  piece_req,
@@ -77,7 +82,7 @@ module fxn_track_split
   logic [NUM_NS-1:0] delete_seen;
   logic [NUM_NS-1:0] data_kind;
   logic [NUM_NS-1:0] space_kind;
-  logic [NUM_NS-1:0] list_due;
+  logic [NUM_NS-1:0] list_open;
   logic [NUM_NS-1:0] class_wait;
   cmd_kind_e state_kind[NUM_NS];
   tenant_t state_tenant[NUM_NS];
@@ -116,7 +121,7 @@ module fxn_track_split
       .delete_seen(delete_seen),
       .data_kind(data_kind),
       .space_kind(space_kind),
-      .list_due(list_due),
+      .list_open(list_open),
       .class_wait(class_wait),
       .state_kind(state_kind),
       .state_tenant(state_tenant),
@@ -167,6 +172,10 @@ module fxn_track_split
       .cancel_valid(cancel_valid),
       .cancel_ns(cancel_ns),
       .cancel_slot(cancel_slot),
+      .space_go_valid(space_go_valid),
+      .space_go_ns(space_go_ns),
+      .space_go_slot(space_go_slot),
+      .space_go_ok(space_go_ok),
       .sq_deleting(sq_deleting),
       .scrub_end_valid(scrub_end_valid),
       .scrub_end_ready(scrub_end_ready),
@@ -184,7 +193,7 @@ module fxn_track_split
       .delete_seen(delete_seen),
       .data_kind(data_kind),
       .space_kind(space_kind),
-      .list_due(list_due),
+      .list_open(list_open),
       .class_wait(class_wait),
       .state_kind(state_kind),
       .state_tenant(state_tenant),

@@ -21,7 +21,7 @@ module fxn_track_split_request
     input  logic       [  NUM_NS-1:0] delete_seen,
     input  logic       [  NUM_NS-1:0] data_kind,
     input  logic       [  NUM_NS-1:0] space_kind,
-    input  logic       [  NUM_NS-1:0] list_due,
+    input  logic       [  NUM_NS-1:0] list_open,
     input  logic       [  NUM_NS-1:0] class_wait,
     input  cmd_kind_e                 state_kind         [NUM_NS],
     input  tenant_t                   state_tenant       [NUM_NS],
@@ -145,7 +145,7 @@ module fxn_track_split_request
     for (int n = 0; n < NUM_NS; n++) begin
       request_ok[n] = active[n] && data_kind[n] && !cancel[n] && (request_left[n] != '0)
           && (ahead[n] < PIECE_AHEAD) && (stale[n] == '0) && !(space_kind[n] && space_blocked[n])
-          && !copy_hold[n] && !list_due[n] && !class_wait[n] && !zero_wait[n];
+          && !copy_hold[n] && !list_open[n] && !class_wait[n] && !zero_wait[n];
     end
   end
 

@@ -24,6 +24,11 @@ module fxn_track_split_step
     input  logic                          cancel_valid,
     input  ns_t                           cancel_ns,
     input  slot_t                         cancel_slot,
+    // Dataset Management lists checked by the space engine
+    input  logic                          space_go_valid,
+    input  ns_t                           space_go_ns,
+    input  slot_t                         space_go_slot,
+    input  logic                          space_go_ok,
     // SQs being deleted, and waiting commands of theirs taken out of the namespace queues
     input  logic           [  NUM_QP-1:0] sq_deleting,
     input  logic                          scrub_end_valid,
@@ -45,7 +50,7 @@ module fxn_track_split_step
     output logic           [  NUM_NS-1:0] delete_seen,
     output logic           [  NUM_NS-1:0] data_kind,
     output logic           [  NUM_NS-1:0] space_kind,
-    output logic           [  NUM_NS-1:0] list_due,
+    output logic           [  NUM_NS-1:0] list_open,
     output logic           [  NUM_NS-1:0] class_wait,
     output cmd_kind_e                     state_kind     [NUM_NS],
     output tenant_t                       state_tenant   [NUM_NS],
@@ -120,7 +125,11 @@ module fxn_track_split_step
   class_count_t multi_count[NUM_NS];
   logic [NS_IDX_W-1:0] retire_index;
 
+  logic [NUM_NS-1:0] list_due;
   logic [NUM_NS-1:0] list_blocked;
+  logic [NUM_NS-1:0] list_wait;
+  logic [NS_IDX_W-1:0] space_go_index;
+  logic space_go_match;
   logic step_list;
   logic [NUM_NS-1:0] local_ok;
   logic select_granted;
@@ -162,6 +171,9 @@ module fxn_track_split_step
   assign retire_index = NS_IDX_W'(retire_class.ns);
   assign cancel_index = NS_IDX_W'(cancel_ns);
   assign go_index = NS_IDX_W'(copy_go.ns);
+  assign space_go_index = NS_IDX_W'(space_go_ns);
+  assign space_go_match = space_go_valid && active[space_go_index]
+      && (state_kind[space_go_index] == KIND_DSM) && (state_slot[space_go_index] == space_go_slot);
   assign go_match = copy_go_valid && active[go_index] && (state_kind[go_index] == KIND_COPY) &&
       (state_slot[go_index] == copy_go.slot);
 
@@ -277,6 +289,27 @@ module fxn_track_split_step
       end
     end
   end
+
+  // Hold a Dataset Management command's deallocate piece until the space engine has checked its
+  // list, so the piece raises its barrier with nothing of the list left to wait for. A list that
+  // fails to land cancels the command and is never checked.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_wait <= '0;
+    end else begin
+      if (step_fire && step_list && (step_kind == KIND_DSM)) begin
+        list_wait[select_ns] <= 1'b1;
+      end
+      if (space_go_match) begin
+        list_wait[space_go_index] <= 1'b0;
+      end
+      if (load_valid) begin
+        list_wait[load_index] <= 1'b0;
+      end
+    end
+  end
+
+  assign list_open = list_due | list_wait;
 
   // Size the next piece of the selected command
   assign step_live = active[select_ns];
@@ -436,6 +469,10 @@ module fxn_track_split_step
       if (go_match && !copy_go.resume) begin
         state_left[go_index]   <= copy_go.blocks;
         state_blocks[go_index] <= copy_go.blocks;
+      end
+      // A deallocate piece whose list failed its check carries one block and raises no barrier
+      if (space_go_match && !space_go_ok) begin
+        state_left[space_go_index] <= BLKCNT_W'(1);
       end
       if (load_valid) begin
         active[load_index] <= 1'b1;
@@ -611,6 +648,12 @@ module fxn_track_split_step
       load.kind
   ) |-> load.to_edge == EDGE_FAR && !load.multi)
   else $error("fxn_track_split_step: barrier command split at a granule edge");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select_valid && select_granted && (step_kind == KIND_DSM) |-> !list_wait[select_ns])
+  else $error("fxn_track_split_step: deallocate piece granted before its list was checked");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      space_go_valid |-> space_go_match && list_wait[space_go_index])
+  else $error("fxn_track_split_step: list check for a namespace not waiting for one");
   assert property (@(posedge clk) disable iff (!rst_n)
       copy_go_valid && !copy_go.resume |-> go_match && copy_wait[go_index])
   else $error("fxn_track_split_step: Copy run for a namespace not waiting for one");

@@ -40,7 +40,10 @@ module tb_track;
     CMD_FLUSH_ALL,
     CMD_ABORT,
     CMD_COMPARE,
-    CMD_CAW
+    CMD_CAW,
+    CMD_ZEROES,
+    CMD_UNCORR,
+    CMD_DSM
   } cmd_kind_t;
 
   // Failing status of a piece and the block it names
@@ -76,6 +79,13 @@ module tb_track;
     bit multi;
     int sqid;
     bit may_delete;
+    bit deallocate;
+    int list_bytes;
+    bit list_ended;
+    bit list_failed;
+    bit checked;
+    bit check_ok;
+    int load_seq;
   } cmd_model_t;
 
   typedef struct {
@@ -144,15 +154,18 @@ module tb_track;
   logic cpl_valid;
   logic cpl_ready;
   cpl_req_t cpl;
-  logic raise_valid;
-  logic raise_ready;
-  ns_t raise_ns;
   logic clear_valid;
   ns_t clear_ns;
   logic lower_valid;
   ns_t lower_ns;
+  logic release_valid;
+  ns_t release_ns;
+  logic go_valid;
+  ns_t go_ns;
+  slot_t go_slot;
+  logic go_ok;
 
-  // The bench sends no Verify or barrier command
+  // Barrier pieces go to the bench's space engine, which sends no Verify and no media request
   logic space_valid;
   piece_t space_piece;
   lock_acq_t space_acq;
@@ -206,8 +219,12 @@ module tb_track;
       .space_cmd_valid(1'b0),
       .space_cmd_ready(space_cmd_ready),
       .space_cmd('0),
-      .space_release_valid(1'b0),
-      .space_release_ns('0),
+      .space_release_valid(release_valid),
+      .space_release_ns(release_ns),
+      .space_go_valid(go_valid),
+      .space_go_ns(go_ns),
+      .space_go_slot(go_slot),
+      .space_go_ok(go_ok),
       .spare_want(1'b0),
       .spare_valid(),
       .spare_tag(),
@@ -223,9 +240,6 @@ module tb_track;
       .cpl_valid(cpl_valid),
       .cpl_ready(cpl_ready),
       .cpl(cpl),
-      .barrier_raise_valid(raise_valid),
-      .barrier_raise_ready(raise_ready),
-      .barrier_raise_ns(raise_ns),
       .barrier_clear_valid(clear_valid),
       .barrier_clear_ns(clear_ns),
       .barrier_lower_valid(lower_valid),
@@ -299,6 +313,23 @@ module tb_track;
   longint last_piece;
   int rate_pieces;
   longint barrier_since[NUM_NS];
+  // Barrier commands: the order of loads per namespace, and the command whose piece was admitted
+  int load_count[NUM_NS];
+  int barrier_slot[NUM_NS];
+  int barrier_seq[NUM_NS];
+  int req_slots[$];
+  int space_pieces;
+  int list_pieces;
+  int failed_lists;
+  int failed_checks;
+  int held_later;
+  // Range checks of landed lists, reported to the splitter when due
+  typedef struct {
+    longint due;
+    int slot;
+    bit ok;
+  } check_plan_t;
+  check_plan_t check_plan[$];
 
   // Clock and cycle count
   initial begin
@@ -308,9 +339,6 @@ module tb_track;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  always @(posedge clk) begin
-    if (rst_n && space_valid) fail("piece sent to the space engine");
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -325,6 +353,7 @@ module tb_track;
           fail($sformatf("namespace %0d has more than two pieces requested", piece_req.ns));
         end
         granted_queue.push_back(piece_req);
+        req_slots.push_back(int'(dut.u_split.u_step.state_slot[int'(piece_req.ns)]));
       end
       if (piece_gnt_valid && piece_gnt_ready) begin
         piece_gnt_valid <= 1'b0;
@@ -333,7 +362,14 @@ module tb_track;
           $urandom_range(0, 99) >= busy_pct) begin
         piece_req_t head;
         bit free;
+        int slot;
         head = granted_queue.pop_front();
+        slot = req_slots.pop_front();
+        // From the admission of a barrier command, no later command of its namespace may lock
+        if (cmds[slot].busy && raises_barrier(slot)) begin
+          barrier_slot[int'(head.ns)] = slot;
+          barrier_seq[int'(head.ns)] = cmds[slot].load_seq;
+        end
         ahead_count[int'(head.ns)]--;
         // A piece of a stopped command is granted without charge and holds no window bytes
         free = free_ns[int'(head.ns)];
@@ -353,6 +389,11 @@ module tb_track;
   function automatic void fail(input string message);
     errors++;
     $error("%0d: %s", cycle, message);
+  endfunction
+
+  function automatic bit raises_barrier(input int slot);
+    return (cmds[slot].kind == CMD_ZEROES) || (cmds[slot].kind == CMD_UNCORR)
+        || ((cmds[slot].kind == CMD_DSM) && cmds[slot].deallocate && cmds[slot].check_ok);
   endfunction
 
   function automatic status_t pick_error();
@@ -495,6 +536,15 @@ module tb_track;
     end else begin
       cmds[slot].kind = CMD_WRITE;
     end
+    if (barrier_pct != 0 && $urandom_range(0, 99) < barrier_pct) begin
+      case ($urandom_range(0, 3))
+        0: cmds[slot].kind = CMD_ZEROES;
+        1: cmds[slot].kind = CMD_UNCORR;
+        default: cmds[slot].kind = CMD_DSM;
+      endcase
+      cmds[slot].deallocate = ($urandom_range(0, 7) != 0);
+      cmds[slot].list_bytes = 16 * $urandom_range(1, 256);
+    end
     cap = ns_cfg[ns].lba_4k ? 16 : 128;
     case ($urandom_range(
         0, 5
@@ -507,6 +557,10 @@ module tb_track;
       default: cmds[slot].blocks = $urandom_range(100, 400);
     endcase
     if (rate_choice >= 0) cmds[slot].blocks = 1;
+    // A barrier command is one piece of at most 65,536 blocks
+    if (cmds[slot].kind == CMD_ZEROES || cmds[slot].kind == CMD_UNCORR) begin
+      cmds[slot].blocks = $urandom_range(1, 600);
+    end
     // Keep a fused pair within two granules and one piece
     if (cmds[slot].kind == CMD_CAW) begin
       int limit;
@@ -579,6 +633,15 @@ module tb_track;
       CMD_FLUSH_ALL: begin
         next.opcode = OPC_FLUSH;
         next.nsid   = 32'hFFFF_FFFF;
+      end
+      CMD_ZEROES: next.opcode = OPC_WRITE_ZEROES;
+      CMD_UNCORR: next.opcode = OPC_WRITE_UNCORR;
+      CMD_DSM: begin
+        next.opcode = OPC_DSM;
+        next.slba = '0;
+        next.nlb = '0;
+        next.cdw10[7:0] = 8'(cmds[slot].list_bytes / 16 - 1);
+        next.cdw11[2] = cmds[slot].deallocate;
       end
       default: next.opcode = OPC_READ;
     endcase
@@ -654,6 +717,14 @@ module tb_track;
       endcase
       if (!cmds[slot].busy) begin
         fail($sformatf("piece for idle slot %0d", slot));
+      end else if (cmds[slot].kind == CMD_DSM) begin
+        // A deallocate's list is its first piece
+        list_pieces++;
+        if (piece.op != POP_LIST || !cmds[slot].deallocate || cmds[slot].issued != 0
+            || int'(piece.nblk) != cmds[slot].list_bytes) begin
+          fail($sformatf("slot %0d: list piece op %0d of %0d bytes, expected %0d bytes", slot,
+                         piece.op, piece.nblk, cmds[slot].list_bytes));
+        end
       end else if (expected[slot].size() == 0) begin
         fail($sformatf("slot %0d: piece beyond the planned split", slot));
       end else begin
@@ -704,6 +775,7 @@ module tb_track;
       tags[tag].fua = cmds[slot].fua;
       tags[tag].lr = cmds[slot].lr;
       tags[tag].accepted = 1'b1;
+      if (piece.op == POP_LIST) tags[tag].nblk = 1;
       credit_wait.push_back('{tag: tag_t'(tag), tenant: piece.tenant, op: piece.op});
     end
   end
@@ -945,6 +1017,37 @@ module tb_track;
     tag = int'(event_in.tag);
     slot = tags[tag].slot;
     finished = 1'b0;
+    if (tags[tag].op == POP_LIST) begin
+      if (event_in.kind == PEV_WR_LANDED) begin
+        // The space engine keeps a landed list, or frees a failed one, and so ends its piece. It
+        // checks a kept list's ranges and reports the result, which one list in six fails.
+        timed_evt_t plan;
+        tags[tag].landed = 1'b1;
+        plan.due = cycle + $urandom_range(2, 30);
+        plan.evt = '0;
+        plan.evt.tag = event_in.tag;
+        plan.evt.kind = PEV_LIST_DONE;
+        plan.evt.status = STATUS_SUCCESS;
+        dmov_plan.push_back(plan);
+        if (!is_error(event_in.status)) begin
+          check_plan.push_back('{cycle + $urandom_range(4, 300), slot, $urandom_range(0, 5) != 0});
+        end
+      end else begin
+        tags[tag].busy = 1'b0;
+        cmds[slot].finished++;
+        cmds[slot].list_ended = 1'b1;
+        cmds[slot].list_failed = is_error(tags[tag].host_status);
+        if (cmds[slot].list_failed) failed_lists++;
+        note_failure(slot, tags[tag].host_status, 0);
+      end
+      return;
+    end
+    if (tags[tag].op inside {POP_WRITE_ZEROES, POP_WRITE_UNCORR, POP_DEALLOCATE}) begin
+      tags[tag].busy = 1'b0;
+      cmds[slot].finished++;
+      note_failure(slot, event_in.status, 0);
+      return;
+    end
     if (tags[tag].op == POP_FLUSH) begin
       tags[tag].busy = 1'b0;
       cmds[slot].finished++;
@@ -1100,6 +1203,8 @@ module tb_track;
       if (dut.u_queue.load_valid) begin
         int ns;
         ns = int'(dut.u_queue.load_ns);
+        load_count[ns]++;
+        cmds[int'(dut.u_queue.load.slot)].load_seq = load_count[ns];
         if (arrival[ns].size() == 0) begin
           fail($sformatf("namespace %0d loaded slot %0d with none waiting", ns, dut.u_queue.load.slot));
         end else begin
@@ -1139,22 +1244,77 @@ module tb_track;
     end
   endtask
 
-  // Raise and lower namespace barriers at random, checking each clear
+  // Space engine model: hold a raised barrier a while after its clear, then lower it, free the
+  // splitter and report the piece. It sends no media request of its own.
+  int space_tag[NUM_NS];
+  int space_state[NUM_NS];
+  longint space_due[NUM_NS];
+  localparam int SPACE_IDLE = 0;
+  localparam int SPACE_WAIT_CLEAR = 1;
+  localparam int SPACE_RUN = 2;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      raise_valid <= 1'b0;
-      raise_ns <= '0;
       lower_valid <= 1'b0;
       lower_ns <= '0;
+      release_valid <= 1'b0;
+      release_ns <= '0;
+      for (int n = 0; n < NUM_NS; n++) space_state[n] = SPACE_IDLE;
     end else begin
       lower_valid <= 1'b0;
-      if (raise_valid && raise_ready) begin
-        barrier_state[raise_ns] = 1;
-        raise_valid <= 1'b0;
-        barriers++;
+      release_valid <= 1'b0;
+      if (space_valid) begin
+        int slot;
+        int tag;
+        int ns;
+        piece_op_e want_op;
+        slot = int'(space_piece.slot);
+        tag = int'(space_piece.tag);
+        ns = int'(space_piece.ns);
+        space_pieces++;
+        case (cmds[slot].kind)
+          CMD_ZEROES: want_op = POP_WRITE_ZEROES;
+          CMD_UNCORR: want_op = POP_WRITE_UNCORR;
+          default: want_op = POP_DEALLOCATE;
+        endcase
+        if (!cmds[slot].busy || !(cmds[slot].kind inside {CMD_ZEROES, CMD_UNCORR, CMD_DSM})
+            || space_piece.op != want_op || ns != cmds[slot].ns) begin
+          fail($sformatf("space piece op %0d for slot %0d, which is no such barrier command",
+                         space_piece.op, slot));
+        end else begin
+          if (cmds[slot].kind == CMD_DSM && cmds[slot].deallocate
+              && (!cmds[slot].checked || cmds[slot].list_failed)) begin
+            fail($sformatf("deallocate piece of slot %0d issued before its list was checked", slot));
+          end
+          if (int'(space_piece.nblk) != ((cmds[slot].kind != CMD_DSM) ? cmds[slot].blocks
+              : (cmds[slot].deallocate && cmds[slot].check_ok) ? cmds[slot].list_bytes : 1)) begin
+            fail($sformatf("space piece of slot %0d carries %0d blocks", slot, space_piece.nblk));
+          end
+          if (space_state[ns] != SPACE_IDLE) fail($sformatf("second barrier piece in namespace %0d", ns));
+          if (raises_barrier(slot) != dut.u_lock.u_gate.barrier_up[ns]) begin
+            fail($sformatf("barrier of namespace %0d is %0d as slot %0d reaches the space engine", ns,
+                           dut.u_lock.u_gate.barrier_up[ns], slot));
+          end
+          if (tags[tag].busy) fail($sformatf("tag %0d reused while busy", tag));
+          tags[tag] = '{default: '0};
+          tags[tag].busy = 1'b1;
+          tags[tag].slot = slot;
+          tags[tag].op = space_piece.op;
+          tags[tag].ns = ns;
+          cmds[slot].issued++;
+          space_tag[ns] = tag;
+          if (raises_barrier(slot)) begin
+            space_state[ns] = SPACE_WAIT_CLEAR;
+            barrier_state[ns] = 1;
+            barriers++;
+          end else begin
+            space_state[ns] = SPACE_RUN;
+            space_due[ns] = cycle + $urandom_range(1, 10);
+          end
+        end
       end
       if (clear_valid) begin
-        if (barrier_state[clear_ns] != 1)
+        if (barrier_state[clear_ns] != 1 || space_state[clear_ns] != SPACE_WAIT_CLEAR)
           fail($sformatf("clear of namespace %0d not raised", clear_ns));
         for (int t = 0; t < NUM_TAG; t++) begin
           if (tags[t].busy && tags[t].lock_active && tags[t].ns == int'(clear_ns)) begin
@@ -1163,22 +1323,86 @@ module tb_track;
         end
         barrier_state[clear_ns] = 2;
         barrier_since[clear_ns] = cycle;
+        space_state[clear_ns] = SPACE_RUN;
+        space_due[clear_ns] = cycle + $urandom_range(1, 120);
       end
       for (int n = 0; n < NUM_NS; n++) begin
-        if (barrier_state[n] == 2 && cycle - barrier_since[n] > 40 && !lower_valid) begin
-          lower_valid <= 1'b1;
-          lower_ns <= ns_t'(n);
-          barrier_state[n] = 0;
+        if (space_state[n] == SPACE_RUN && cycle >= space_due[n]) begin
+          timed_evt_t plan;
+          int slot;
+          slot = tags[space_tag[n]].slot;
+          if (raises_barrier(slot)) begin
+            lower_valid <= 1'b1;
+            lower_ns <= ns_t'(n);
+            barrier_state[n] = 0;
+            barrier_slot[n] = -1;
+          end
+          release_valid <= 1'b1;
+          release_ns <= ns_t'(n);
+          plan.due = cycle + 1;
+          plan.evt = '0;
+          plan.evt.tag = tag_t'(space_tag[n]);
+          plan.evt.kind = PEV_MEDIA_DONE;
+          plan.evt.status = maybe_error();
+          if (cmds[slot].kind == CMD_DSM && cmds[slot].deallocate && !cmds[slot].check_ok) begin
+            plan.evt.status = make_status(SCT_GENERIC, SC_LBA_RANGE, 1'b1);
+          end
+          media_plan.push_back(plan);
+          space_state[n] = SPACE_IDLE;
           break;
         end
       end
-      if (!raise_valid && $urandom_range(0, 999) < barrier_pct) begin
-        int n;
-        n = $urandom_range(0, NUM_NS - 1);
-        if (barrier_state[n] == 0) begin
-          raise_valid <= 1'b1;
-          raise_ns <= ns_t'(n);
+    end
+  end
+
+  // Report each list check when it is due
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      go_valid <= 1'b0;
+      go_ns <= '0;
+      go_slot <= '0;
+      go_ok <= 1'b0;
+    end else begin
+      go_valid <= 1'b0;
+      for (int i = 0; i < check_plan.size(); i++) begin
+        if (check_plan[i].due <= cycle) begin
+          int slot;
+          slot = check_plan[i].slot;
+          go_valid <= 1'b1;
+          go_ns <= ns_t'(cmds[slot].ns);
+          go_slot <= slot_t'(slot);
+          go_ok <= check_plan[i].ok;
+          cmds[slot].checked = 1'b1;
+          cmds[slot].check_ok = check_plan[i].ok;
+          if (!check_plan[i].ok) failed_checks++;
+          check_plan.delete(i);
+          break;
         end
+      end
+    end
+  end
+
+  // No piece of a command loaded after an admitted barrier command locks before the barrier lowers
+  always @(posedge clk) begin
+    if (rst_n && dut.u_lock.u_gate.in_hold) begin
+      int tag;
+      int ns;
+      tag = int'(dut.u_lock.u_gate.in_acq.tag);
+      ns = int'(dut.u_lock.u_gate.in_acq.ns);
+      if (barrier_slot[ns] >= 0 && tags[tag].slot >= 0
+          && cmds[tags[tag].slot].load_seq > barrier_seq[ns]) begin
+        held_later++;
+      end
+    end
+    if (rst_n && dut.gnt_valid) begin
+      int tag;
+      int ns;
+      tag = int'(dut.gnt_tag);
+      ns = tags[tag].ns;
+      if (barrier_slot[ns] >= 0 && tags[tag].slot >= 0
+          && cmds[tags[tag].slot].load_seq > barrier_seq[ns]) begin
+        fail($sformatf("tag %0d of slot %0d, loaded after barrier slot %0d, locks namespace %0d first",
+                       tag, tags[tag].slot, barrier_slot[ns], ns));
       end
     end
   end
@@ -1295,6 +1519,9 @@ module tb_track;
       barrier_state[n] = 0;
       atomic_live[n] = 0;
       multi_live[n] = 0;
+      load_count[n] = 0;
+      barrier_slot[n] = -1;
+      barrier_seq[n] = 0;
     end
     ctx_send_valid = 1'b0;
     ctx_send = '0;
@@ -1325,7 +1552,14 @@ module tb_track;
     run_phase("stalls", count / 2, 3, 70, 400);
     run_phase("busy", count, 2, 5, 500);
     run_phase("hot", count, 2, 10, 200, 80);
-    run_phase("barrier", count, 2, 10, 200, 60, 20);
+    run_phase("barrier", count, 4, 10, 200, 60, 15);
+    $display("barrier pieces %0d, lists %0d, failed lists %0d, failed checks %0d, later pieces held %0d",
+             space_pieces, list_pieces, failed_lists, failed_checks, held_later);
+    // A short run need not meet a failed list
+    if (space_pieces == 0 || held_later == 0 || failed_checks == 0
+        || (count >= 1000 && failed_lists == 0)) begin
+      fail("the barrier phase held no later piece, or ran no barrier command, failed list or check");
+    end
 
     $display("pieces %0d, flush pieces %0d, one-piece %0d, edge splits %0d, cancelled %0d",
              pieces_seen, flush_pieces, one_piece_splits, edge_splits, cancelled_pieces);
