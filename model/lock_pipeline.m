@@ -10,6 +10,11 @@ const
   -- Set false to count it two cycles later, as it leaves stage B, and see a
   -- barrier clear while that piece is on its way to a bucket.
   COUNT_AT_GATE: true;
+  -- Raise the barrier in the step that admits its command, as the issue
+  -- stage does. Set false to raise it in a later clock, as the space engine
+  -- did after the range check, and see a piece issued after the barrier
+  -- command pass the gate.
+  RAISE_AT_ADMISSION: true;
 
 type
   piece_t: scalarset(PIECES);
@@ -19,8 +24,9 @@ type
 
   mode_t: enum { SHARED, EXCLUSIVE };
   op_t: enum { ACQUIRE, RELEASE, CONTINUE };
-  phase_t: enum { IDLE, ACQUIRE_PENDING, HELD_BY_BARRIER, WAITING, HOLDING, RELEASE_PENDING };
-  barrier_state_t: enum { LOWERED, RAISED, RUNNING };
+  phase_t: enum { IDLE, ISSUED, ACQUIRE_PENDING, HELD_BY_BARRIER, WAITING, HOLDING,
+                  RELEASE_PENDING };
+  barrier_state_t: enum { LOWERED, ADMITTED, RAISED, RUNNING };
 
   bucket_entry_t: record
     writer: boolean;
@@ -65,6 +71,8 @@ type
     bucket: bucket_t;
     mode: mode_t;
     grant_valid: boolean;
+    -- Issued after the barrier command was admitted, until the barrier lowers
+    later: boolean;
   end;
 
   ghost_bucket_t: record
@@ -189,14 +197,25 @@ begin
   for p: piece_t do
     pieces[p].phase := IDLE;
     pieces[p].grant_valid := false;
+    pieces[p].later := false;
   endfor;
 end;
 
 -- Pieces
 
+ruleset p: piece_t do
+  rule "piece is issued"
+    pieces[p].phase = IDLE
+  ==>
+  begin
+    pieces[p].phase := ISSUED;
+    pieces[p].later := barrier != LOWERED;
+  end;
+endruleset;
+
 ruleset p: piece_t; b: bucket_t; m: mode_t do
   rule "piece asks for a lock"
-    pieces[p].phase = IDLE
+    pieces[p].phase = ISSUED
   ==>
   begin
     pieces[p].phase := ACQUIRE_PENDING;
@@ -227,6 +246,13 @@ endruleset;
 
 -- Barrier of the namespace
 
+rule "barrier command is admitted before its raise"
+  !RAISE_AT_ADMISSION & barrier = LOWERED
+==>
+begin
+  barrier := ADMITTED;
+end;
+
 rule "barrier clears"
   barrier = RAISED & live_count = 0
 ==>
@@ -239,15 +265,20 @@ rule "barrier lowers"
 ==>
 begin
   barrier := LOWERED;
+  for p: piece_t do
+    pieces[p].later := false;
+  endfor;
 end;
 
 -- One clock cycle. The input is a pending continuation, a piece's
 -- operation, the replay of the oldest held acquire, or a bubble. A barrier
--- may be raised in the same cycle, and the gate sees that raise.
+-- may be raised in the same cycle, and the gate sees that raise. With
+-- RAISE_AT_ADMISSION the raise admits the barrier command too.
 
 ruleset input: 0..BUCKETS + 2; chosen: piece_t; raise: boolean do
   rule "clock"
-    (!raise | barrier = LOWERED) &
+    (!raise | (RAISE_AT_ADMISSION & barrier = LOWERED) |
+     (!RAISE_AT_ADMISSION & barrier = ADMITTED)) &
     ((input = BUCKETS + 1 &
       (forall b: bucket_t do !continue_valid[b] endforall)) |
      (input < BUCKETS & continue_valid[input]) |
@@ -256,7 +287,8 @@ ruleset input: 0..BUCKETS + 2; chosen: piece_t; raise: boolean do
       (pieces[chosen].phase = ACQUIRE_PENDING | pieces[chosen].phase = RELEASE_PENDING)) |
      (input = BUCKETS + 2 &
       (forall b: bucket_t do !continue_valid[b] endforall) &
-      held_count > 0 & barrier = LOWERED & !raise & held[0] = chosen))
+      held_count > 0 & (barrier = LOWERED | barrier = ADMITTED) & !raise &
+      held[0] = chosen))
   ==>
   var entry: bucket_entry_t;
   var final_c: bucket_entry_t;
@@ -268,7 +300,7 @@ ruleset input: 0..BUCKETS + 2; chosen: piece_t; raise: boolean do
   var head: piece_t;
   var gate_closed: boolean;
   begin
-    gate_closed := raise | barrier != LOWERED | held_count > 0;
+    gate_closed := raise | barrier = RAISED | barrier = RUNNING | held_count > 0;
     if raise then
       barrier := RAISED;
     endif;
@@ -509,6 +541,13 @@ invariant "barrier running with a piece past the gate"
       pieces[p].phase != WAITING & pieces[p].phase != HOLDING &
       pieces[p].phase != RELEASE_PENDING
     endforall;
+
+invariant "piece issued after the barrier command passed the gate"
+  forall p: piece_t do
+    pieces[p].later ->
+      (pieces[p].phase != WAITING & pieces[p].phase != HOLDING &
+       pieces[p].phase != RELEASE_PENDING)
+  endforall;
 
 invariant "count differs from the pieces past the gate"
   COUNT_AT_GATE -> live_count = past_gate();

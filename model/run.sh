@@ -48,5 +48,6 @@ check lock_protocol_barrier_deadlock model/lock_protocol.m deadlock SECOND_PASSE
 check lock_pipeline model/lock_pipeline.m pass
 check lock_pipeline_no_write_forward model/lock_pipeline.m "bucket holders differ from the abstract lock" FORWARD_WRITE_REGISTER
 check lock_pipeline_late_count model/lock_pipeline.m 'invariant "barrier running with a piece past the gate" failed' COUNT_AT_GATE
+check lock_pipeline_late_raise model/lock_pipeline.m 'invariant "piece issued after the barrier command passed the gate" failed' RAISE_AT_ADMISSION
 
 [ $failures -eq 0 ]
