@@ -127,7 +127,6 @@ module fxn_track_split_step
 
   logic [NUM_NS-1:0] list_due;
   logic [NUM_NS-1:0] list_blocked;
-  logic [NUM_NS-1:0] list_wait;
   logic [NS_IDX_W-1:0] space_go_index;
   logic space_go_match;
   logic step_list;
@@ -290,26 +289,26 @@ module fxn_track_split_step
     end
   end
 
-  // Hold a Dataset Management command's deallocate piece until the space engine has checked its
-  // list, so the piece raises its barrier with nothing of the list left to wait for. A list that
-  // fails to land cancels the command and is never checked.
+  // Request no other piece of a command with a list until its list piece has gone, and for Dataset
+  // Management until the space engine has checked the list, so the deallocate piece raises its
+  // barrier with nothing of the list left to wait for. A list that fails to land cancels the
+  // command and is never checked.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      list_wait <= '0;
+      list_open <= '0;
     end else begin
-      if (step_fire && step_list && (step_kind == KIND_DSM)) begin
-        list_wait[select_ns] <= 1'b1;
+      if (step_fire && step_list && (step_kind != KIND_DSM)) begin
+        list_open[select_ns] <= 1'b0;
       end
       if (space_go_match) begin
-        list_wait[space_go_index] <= 1'b0;
+        list_open[space_go_index] <= 1'b0;
       end
       if (load_valid) begin
-        list_wait[load_index] <= 1'b0;
+        list_open[load_index] <= (load.kind == KIND_COPY) ||
+            ((load.kind == KIND_DSM) && (load.blocks != BLKCNT_W'(1)));
       end
     end
   end
-
-  assign list_open = list_due | list_wait;
 
   // Size the next piece of the selected command
   assign step_live = active[select_ns];
@@ -649,10 +648,10 @@ module fxn_track_split_step
   ) |-> load.to_edge == EDGE_FAR && !load.multi)
   else $error("fxn_track_split_step: barrier command split at a granule edge");
   assert property (@(posedge clk) disable iff (!rst_n)
-      select_valid && select_granted && (step_kind == KIND_DSM) |-> !list_wait[select_ns])
+      select_valid && select_granted && (step_kind == KIND_DSM) |-> !list_open[select_ns])
   else $error("fxn_track_split_step: deallocate piece granted before its list was checked");
   assert property (@(posedge clk) disable iff (!rst_n)
-      space_go_valid |-> space_go_match && list_wait[space_go_index])
+      space_go_valid |-> space_go_match && list_open[space_go_index] && !list_due[space_go_index])
   else $error("fxn_track_split_step: list check for a namespace not waiting for one");
   assert property (@(posedge clk) disable iff (!rst_n)
       copy_go_valid && !copy_go.resume |-> go_match && copy_wait[go_index])
