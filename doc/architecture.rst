@@ -250,8 +250,10 @@ and ends it at once, with the count of pieces it has issued and a flag that make
 the command table complete it with Command Aborted due to SQ Deletion once those
 pieces are done. Two states are left alone. A Copy whose list is in the engine's
 check waits for its ``copy_go``, because the engine keeps the list until it answers.
-A Dataset Management command whose list piece is issued goes on to its deallocate
-piece, because the space engine holds its list until that piece comes. The space
+A Dataset Management command whose list piece is issued waits for its list to land
+and be checked, and then goes on to its deallocate piece, because the space engine
+holds its list until that piece comes. A list that fails to land ends its command
+with the landing status and no deallocate piece. The space
 engine keeps the SQ of each command, and a deallocation whose SQ is deleting stops
 between its requests as after a failed response, with the status Command Aborted due
 to SQ Deletion, so a long list can't hold the stop.
@@ -860,9 +862,10 @@ Both kinds go through the same step, and a command's other pieces are requested
 only once its list piece has been stepped. A Dataset Management list is stepped
 only after the barrier command before it in its namespace has left the space
 engine, because both would use the engine's one context of that namespace. The
-deallocate piece of the command is requested from the rate limiter only once its
-list piece has ended, so the list is in the buffer before the command is admitted
-and raises its barrier. The list piece's ``nblk`` field holds the list length in bytes. The data mover sizes it as a host region of a Write without metadata, and
+deallocate piece of the command is requested from the rate limiter only once the
+space engine has checked the list, so the list is in the buffer and its ranges are
+known to be good before the command is admitted and raises its barrier. The list
+piece's ``nblk`` field holds the list length in bytes. The data mover sizes it as a host region of a Write without metadata, and
 host landing fills it through the walker's normal segment request, so PRP and SGL
 lists land alike. The tracker records the landing event (``PEV_WR_LANDED``) of a
 list piece and starts nothing. The data mover's list reader (``fxn_dmov_list``)
@@ -1099,16 +1102,29 @@ piece. The engine sits in front of the Copy engine on the data mover's list port
 It takes the landing notices of Dataset Management slots and passes the others on,
 and it shares the line reads with a record of which engine asked for each line.
 A list that lands is detached at once, so it never holds the allocator's ring, and
-its list piece ends there. A list that failed to land is freed at once, which ends
-its list piece with the landing status, and the splitter then ends the command
-without requesting its deallocate piece. The deallocate piece therefore always
-finds its list kept when it arrives, and the engine pairs the two by command slot.
+its list piece ends there. The engine then reads every range once to check it
+against NSZE, in the context of the command's namespace and with no barrier up,
+and reports the result to the splitter (``space_go``, with the namespace, the slot
+and whether every range passed). Only then does the splitter request the command's
+deallocate piece. After a check that passed, the piece carries the list length in
+bytes and raises the barrier at the issue stage. After a check that failed, it
+carries one block, like a command with AD clear, and raises none, and the engine
+gives the list back and reports LBA Out of Range without a media request. A list
+that failed to land is freed at once, which ends its list piece with the landing
+status, and the splitter then ends the command without requesting its deallocate
+piece, so the engine's context is not used. Such a command holds neither the
+splitter's rule of one barrier command per namespace nor the wait of the
+namespace's next Dataset Management list, because both start only when a
+deallocate piece is requested, and the namespace's next command is loaded once the
+splitter has ended it. A deallocate piece therefore always finds its
+list kept and checked, and the engine pairs the two by command slot.
 
 The range reader fetches one 16-byte range at a time, from one line or two when
-the range crosses a line, for any namespace in turn. With the barrier already up,
-the engine reads every range once to check it against NSZE, waits for the clear if
-it has not come during the check, then reads each range again and deallocates it
-in requests of at most 65,536 blocks. It fetches the next range
+the range crosses a line, for the namespaces in turn. A fetch takes 7 cycles from
+one line and 8 from two, and back-to-back fetches of one namespace start about 11
+cycles apart (up to 20 were seen while Copy line reads used the list port). Once
+the clear has come, the engine reads each range again and deallocates it in
+requests of at most 65,536 blocks. It fetches the next range
 while earlier requests are out, and keeps up to 16 requests of a command at the
 media. The first goes on the piece's own tag and the others on spare tags that the
 tracker lends from its tag pool, in cycles when the splitter takes no tag, and that
@@ -1119,39 +1135,43 @@ spares add no wait to the resource order. The first failing response stops the
 sending, the engine waits for the requests still out, and then it gives the kept
 list back and reports the command with that status.
 
-A range past NSZE ends the check. The engine sends no media request, gives the
-list back, waits for the clear, lowers the barrier and reports LBA Out of Range, so
-the later commands of the namespace wait for it as for a deallocate. A command with
-AD clear has no list and raises no barrier, and the engine reports it at once.
+A command with AD clear has no list and raises no barrier, and the engine reports
+it at once.
 
 A list of 256 ranges of 3 blocks, every fifth of them empty
-(``space_bringup_dsm``), completes 9,175 cycles after its doorbell, against 100,218
+(``space_bringup_dsm``), completes 9,280 cycles after its doorbell, against 100,218
 with one request at a time. At the media model's 450 cycles a request, its 205
 requests 16 at a time take about 5,800 of those cycles.
 
-Synthesized alone at the slow corner, ``fxn_cvs_space`` is 80,092 cells with
-15,819 registers and meets 2,222 ps with 74 ps to spare by the synthesis estimate.
-Its longest path runs inside one namespace's context, from the blocks left of its
-range through the size of its next request into its next first block. Each
-namespace sizes its own next request, so the request choice only enables that
-update. Most of the registers are the 32 namespace contexts and the per-tag and
-per-slot marks.
+Synthesized alone at the slow corner, ``fxn_cvs_space`` is 72,162 cells with
+13,154 registers and meets 2,222 ps with 72 ps to spare by the synthesis estimate.
+Its longest path runs from the step of one namespace's context through the request
+choice into the media request register. Each namespace sizes its own next request,
+so the request choice only enables that update. Most of the registers are the 32
+namespace contexts and the per-tag and per-slot marks.
 
 Barrier raise
 ~~~~~~~~~~~~~
 
 The barrier goes up at the tracker's issue stage (``fxn_track_issue``). A Write
 Zeroes or Write Uncorrectable piece, or the deallocate piece of a Dataset
-Management command with AD set, waits at the head of the stage until the space
-engine's input register is empty. The stage then offers the raise to the lock
-table (``barrier_raise``) and passes the piece to the engine in the cycle the raise
-is accepted. Every piece behind it waits meanwhile. The lock table refuses a raise
+Management command whose list passed its check, waits at the head of the stage
+until the space engine's input register is empty. The stage then offers the raise
+to the lock table (``barrier_raise``) and passes the piece to the engine in the
+cycle the raise is accepted. Every piece behind it waits meanwhile. The lock table refuses a raise
 only while the namespace's barrier is up. The engine lowers a barrier in the same
 cycle as it releases the command to the splitter, and the next barrier command of
 the namespace is requested, admitted and stepped after that release, so it reaches
 the stage after the barrier has dropped and its raise is taken at once. Nothing is
 stored for the raise beyond the lock table's own state. The engine keeps, per
 namespace, whether its command raised a barrier and whether the clear has come.
+
+While a barrier piece waits at the head, the stage goes on merging media commands,
+which do not pass through the head. Only a Verify piece keeps the engine's input
+register full, while the Verify part's four-entry intake has no room. An entry
+leaves the intake when its protection setting has been written, each within 16
+cycles, and its lock request has been taken, so the wait lasts at most about 64
+cycles, of which the wait for the register to empty is at most one.
 
 The order holds because of where the raise is made. Pieces leave the issue stage
 in the order the splitter steps them, and the splitter steps the pieces of a
@@ -1169,15 +1189,17 @@ wait for credit behind it, and two of them hold the tenant at admission. The
 barrier command needs none of these after the raise:
 
 * Its slot, admission bytes (zero) and media tag were its own before the raise.
-* Its list, for a Dataset Management command, has landed and been detached before
-  the deallocate piece is requested, so the list's credit under CREDIT_CAP, its
-  landing slots, its host reads and its walker answer are all behind it. Credit
-  alone would not be enough, because the walker answers in request order, and an
-  answer can wait behind earlier ones whose host segments leave host-out only as
-  Read data reaches the host, after media accesses that the barrier may hold.
-* The range reads take one turn in three on the buffer read port beside host-out
-  and the Compare engine, and the give-back of the list uses the list port and the
-  allocator's loose free port, which wait for no lock.
+* Its list, for a Dataset Management command, has landed, been detached and been
+  checked before the deallocate piece is requested, so the list's credit under
+  CREDIT_CAP, its landing slots, its host reads, its walker answer and the check's
+  range reads are all behind it. Credit alone would not be enough, because the
+  walker answers in request order, and an answer can wait behind earlier ones whose
+  host segments leave host-out only as Read data reaches the host, after media
+  accesses that the barrier may hold.
+* The range reads of the deallocation take the range reader in turn with other
+  namespaces and one turn in three on the buffer read port beside host-out and the
+  Compare engine, and the give-back of the list uses the list port and the
+  allocator's loose free port. None of these waits for a lock.
 * The clear waits only for pieces that hold a lock. Such a piece needs only its
   media access, which waits for nothing later in the resource order.
 * Its media requests cost nothing against MEDIA_CAP, the port takes every request
@@ -1185,29 +1207,41 @@ barrier command needs none of these after the raise:
   command's own tag always lets it go on.
 
 Before the raise the barrier command waits as any piece does, for its list's
-credit and landing and for its own admission, and no barrier of its namespace is up
-then. A barrier of another namespace holds pieces only until its own command ends,
+credit, landing and check and for its own admission, and no barrier of its
+namespace is up then. A barrier of another namespace holds pieces only until its own command ends,
 which needs nothing that waits, so the waits before a raise end too.
 
 With no other piece of the namespace in flight, the clear comes two cycles after
-the raise, a Write Zeroes sends its request at once, and a deallocate finds the
-clear already there when its check ends. With every media tag, every command slot,
-the whole admission window and all of its tenant's credit held by pieces of the
-namespace at the gate, the barrier command still runs to its end, because it uses
-none of them. A barrier is up from the raise to the lower, which takes the range
-check (one or two line reads for each of up to 256 ranges, each waiting only for
-its turn at the read port), the wait for the pieces that already hold a lock, and
-the media requests. The deallocate piece's admission follows the landing of its
-list, so the later commands of the namespace start one list landing later than
-they would beside it, and no other command is slowed.
+the raise, and a Write Zeroes sends its request at once. With every media tag,
+every command slot, the whole admission window and all of its tenant's credit held
+by pieces of the namespace at the gate, the barrier command still runs to its end,
+because it uses none of them.
+
+A barrier is up from the raise to the lower, which takes the wait for the pieces
+that already hold a lock and then the command's media requests. For a deallocate
+that is one range read for each range and ceil(L / 65536) requests for a range of
+L blocks, 16 at a time. With the testbench models, 256 one-block ranges take about
+7,200 cycles, which the requests set. The range reader serves the namespaces in
+turn, so while k namespaces check or deallocate, each range read can wait for k - 1
+others, about 11 cycles each, and a deallocate of 256 ranges beside 31 others can
+take about 90,000 cycles for its range reads alone. The pieces held at the gate keep
+their ring positions all that time. Once the ring has wrapped round to them, no
+piece of any tenant is granted credit until the barrier lowers, as with any other
+long-lived piece (see Buffer credit order in the interface specification).
+
+The deallocate piece's admission follows the landing and the check of its list, so
+the later commands of the namespace start that much later than they would beside
+them. The check of 256 ranges takes about 2,800 cycles alone, and its range reads
+take their turns at the range reader like any other.
 
 An instance reset clears the barrier states, the held requests and the engine's
 contexts together. An SQ deletion or a controller stop cuts a deallocate between
 its requests, and its barrier is lowered once the requests already sent, at most
-16, have been answered. A command still checking its ranges ends its check first,
-and one whose list piece has not ended waits for it, as a list never waits for a
-barrier of its own namespace. The held pieces are issued pieces, so they run to
-their end after the lower, as for any cut command, and the stop bound holds.
+16, have been answered. A command whose list is still landing or being checked
+finishes that first, with no barrier up, and its deallocate piece is then admitted
+without tokens and cut before its first request, or, after a failed check, ends
+with LBA Out of Range. The held pieces are issued pieces, so they run to their end after
+the lower, as for any cut command, and the stop bound holds.
 
 Reset and controller stop
 -------------------------

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed twice and its later changes four times more, each time from the specification and the design guide alone, by working concrete cases through them. The last two reviews cover the stages that tenants share (buffer credit, host-in and media issue) and the stop of commands at controller reset, shutdown and SQ deletion. Each fault found is listed below with its failing case, its severity, the change made to the design, and the test or run that covers it. Where the covering test is not written yet, the table says so. Identifiers such as D1 and R21 are used only to refer to a row, and Q marks a question of a review.
+The architecture was reviewed twice and its later changes five times more, each time from the specification and the design guide alone, by working concrete cases through them. The last three reviews cover the stages that tenants share (buffer credit, host-in and media issue), the stop of commands at controller reset, shutdown and SQ deletion, and the raise of the namespace barrier. Each fault found is listed below with its failing case, its severity, the change made to the design, and the test or run that covers it. Where the covering test is not written yet, the table says so. Identifiers such as D1 and R21 are used only to refer to a row, and Q marks a question of a review.
 
 First review
 ------------
@@ -357,3 +357,38 @@ Review of controller stop and SQ deletion under load
      - low
      - No design change was needed. The mark is cleared when the scrub takes the namespace, so a mark set during the rotation causes a second one. The design guide now says so.
      - Unit test ``track_unit_delete`` takes 51 commands out of their queues and checks that the 526 commands loaded from the namespace queues keep their arrival order, but does not aim at a deletion during a rotation.
+
+Review of the namespace barrier raise
+-------------------------------------
+
+This review took the change that raises the namespace barrier at the tracker's issue stage and admits a deallocate only after its list has landed. It confirmed that the change keeps every piece of a later command of the namespace behind the barrier, and found no deadlock from the new raise point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R49
+     - With the range check run under the raised barrier, tenant V submits a deallocate of 256 one-block ranges in namespace 0 with a one-block Read behind it, while tenant G keeps a deallocate of 256 ranges running in each of namespaces 1 to 31. The engine's one range reader serves the namespaces in turn, so each of V's check fetches waits behind up to 31 of G's, and V's Read is held at the gate for about 57,000 cycles more, because of another tenant's load. The documents said that the check waited only for its turn at the read port and that barriers of other namespaces never slow a namespace.
+     - medium
+     - The space engine checks the ranges as soon as the list has landed, with no barrier up, and reports the result to the splitter, which requests the deallocate piece only then. A list that fails the check gives a piece of one block that raises no barrier. The barrier is up only for the clear and the deallocation pass, as before the change. The shared reader still slows a deallocation pass under its barrier while other namespaces check or deallocate, and the specification now states this, at about 11 cycles a range read for each such namespace.
+     - Unit test ``track_unit``: in its barrier phase the deallocate piece must come after its check, one check in six fails, and no piece of a later command may be granted a lock from the barrier command's admission until the lower. Top-level tests ``barrier_dsm_write``, ``barrier_reads_writes`` and ``barrier_matrix``. No test measures a barrier beside the deallocations of other namespaces.
+   * - R50
+     - Tenant G's barrier in namespace 1 holds a granted 4 KiB Read at the gate, while G's 64 KiB Reads in namespace 2 take the rest of the ring of chunk positions. Once the ring has wrapped round to the held Read, no piece of any tenant is granted credit until G's barrier lowers, and tenant V's queue-depth-1 Reads wait about 1,000 cycles more with the check under the barrier, and about 10,000 at the media's 1,024-cycle limit. The credit bound named only Copy destination pieces as long-lived.
+     - medium
+     - With the check before the raise the barrier lasts as long as before the change. The coupling itself is left. The specification now names a piece held at a barrier as a long-lived piece in the credit bound, with about 7,200 cycles for a deallocation of 256 one-block ranges with the testbench models, and the design guide states it under Barrier raise.
+     - Not covered. No test holds a granted piece at a barrier while the ring wraps.
+   * - R51
+     - A Copy with source range 0 at LBA 0 and source range 1 at LBA 64, in one destination piece, is followed by a deallocate of LBA 0 to 127 in one doorbell. The barrier is raised while source read 0 is at the media. Source read 1 is then held, the deallocate runs, and source read 1 reads LBA 64 to 67 as deallocated, so the destination holds old data in its first four blocks and READ_PATTERN in the next four. This was so before the change too.
+     - medium
+     - None in this change. The specification now says, in Namespace barrier and in the ordering table, that each source read of a Copy counts as a piece for the barrier, so a barrier command can run between two source reads of one destination piece. A fix would count the destination piece against its namespace's barrier from its first source acquire to its last source release, so that the clear waits for the whole piece.
+     - Not covered. No test raises a barrier between two source reads of one Copy piece.
+   * - R52
+     - The Controller enable table, the SQ deletion text and table and the design guide's stop text said that a Dataset Management command whose list piece was issued always goes on to its deallocate piece and ends with Command Aborted due to SQ Deletion. With the change, a list that fails to land ends the command with the landing status and no deallocate piece.
+     - low
+     - The four places now give the outcomes of the final design: a list that fails to land ends the command with the landing status, a range past NSZE with LBA Out of Range, both without a media request or a barrier, and otherwise the deallocate piece is issued without tokens and cut between its requests. A deallocate piece requested after a delete has begun is admitted free.
+     - ``space_errors`` (list read errors and ranges past NSZE) and ``stop_dsm`` (a delete during the deallocation). No test deletes an SQ while a list read fails.

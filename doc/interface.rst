@@ -502,11 +502,13 @@ written. The table gives the outcome by stage.
    * - Some piece issued, other pieces not yet issued (any command kind)
      - Cut. The issued pieces run to their end, every other piece is dropped
    * - Dataset Management command whose list piece has been issued
-     - Its one deallocate piece is still issued, without waiting for tokens. Once
-       its ranges have been checked, it sends no further deallocate request,
-       waits for those already sent, and ends with Command Aborted due to SQ
-       Deletion, or with the status of a request that failed first. The
-       requests sent keep their effect
+     - Once its list has landed and its ranges have been checked, its one
+       deallocate piece is still issued, without waiting for tokens. It sends no
+       further deallocate request, waits for those already sent, and ends with
+       Command Aborted due to SQ Deletion, or with the status of a request that
+       failed first. The requests sent keep their effect. A list that fails to
+       land ends the command with the landing status, and a range past NSZE with
+       LBA Out of Range, both without a media request
    * - Copy whose list is being checked
      - Cut once the check ends. A Copy whose list fails ends with the status of
        the check
@@ -588,9 +590,12 @@ The bound follows from the work that can be left when the stop starts. At most
 512 pieces are issued. Even when all of them take one lock bucket in turn, each
 holds it for at most one media request and one host transfer of at most 1,024
 beats, which is 512 x 2,048 = 2^20 cycles. A Copy piece adds at most 128 source
-reads, one after another, and a Dataset Management piece the check of at most 256
-ranges and at most 16 deallocate requests already sent, together less than 2^18
-cycles. The free admission of the
+reads, one after another, and a Dataset Management piece at most 16 deallocate
+requests already sent, together less than 2^18 cycles. The range checks of
+Dataset Management commands whose lists have landed, at most 32 of 256 ranges,
+share one range reader and take at most 8,192 range reads, less than 2^18 cycles
+at the 20 cycles that one range read was seen to take at most. The free admission
+of the
 requested pieces, the queue scrub of at most 512 commands and the completions
 take less than 2^13 cycles.
 
@@ -842,9 +847,11 @@ piece is issued, and the command completes with Command Aborted due to SQ Deleti
 once they have ended. For a Copy and for a Dataset Management command with AD set,
 the first piece is the list piece, which reads the list from host memory. A
 Dataset Management command whose list piece has been issued still issues its
-deallocate piece, stops sending deallocate requests once its ranges have been
-checked, and completes with Command Aborted due to SQ Deletion, unless a request
-had failed first, whose status it then gives. Where a command stands when the
+deallocate piece once its list has landed and its ranges have been checked, sends
+no further deallocate request, and completes with Command Aborted due to SQ
+Deletion, unless a request had failed first, whose status it then gives. If its
+list fails to land it completes with the landing status, and if a range is past
+NSZE with LBA Out of Range, in both cases without a media request. Where a command stands when the
 delete starts can't be seen at the ports, so for a command in flight any outcome of
 the table below is allowed, except that a command never completes successfully
 after a piece was dropped.
@@ -868,7 +875,9 @@ after a piece was dropped.
    * - some piece issued
      - cut, Command Aborted due to SQ Deletion
    * - Dataset Management with its list piece issued
-     - cut between its deallocate requests, Command Aborted due to SQ Deletion
+     - cut between its deallocate requests, Command Aborted due to SQ Deletion,
+       or, without a media request, the landing status when the list fails to
+       land and LBA Out of Range when a range is past NSZE
    * - every piece issued
      - runs to its end, its own status
    * - completion waiting for an entry of a full CQ
@@ -876,7 +885,8 @@ after a piece was dropped.
 
 A command of the SQ never waits for tokens. The pieces that the tracker had already
 requested for it are admitted at once without tokens and dropped, or, for a
-Dataset Management piece after its list, issued. They are not charged to their
+Dataset Management piece after its list, issued. A deallocate piece that is
+requested after the delete has begun is admitted the same way. They are not charged to their
 namespace's buckets or to the admission window. A piece that the rate limiter had
 admitted before the delete reached it is charged as usual and then dropped, and
 its bytes are returned to the window. There are at most two such pieces per
@@ -1593,7 +1603,8 @@ clear the command completes with success at once. The list is read from PRP1 and
 when it crosses into the next page, PRP2 (a page pointer, never a list). As for a
 Copy, the list is read by a list piece that is issued before the command's own
 piece is requested from the rate limiter, and the own piece is requested only once
-the list has landed in the buffer. The list piece is the command's first issued
+the list has landed in the buffer and its ranges have been checked. The list piece
+is the command's first issued
 piece (see SQ deletion), and the list stays in the buffer under the tenant's
 CREDIT_CAP until the command completes. A command whose list fails to land or
 fails its range checks gives the list back when it completes, without a media
@@ -1612,15 +1623,12 @@ Each range is 16 bytes, fields least significant byte first:
    * - 15:8
      - SLBA
 
-Every range is checked after the barrier is raised (see Namespace barrier) and
-before the first media request. If any range has SLBA + LLB greater than NSZE
-(computed without overflow), the command completes with LBA Out of Range (80h, DNR
-set) and sends no media request. Its barrier is lowered as any barrier is, once no
-other piece of the namespace holds a lock, so the later commands of the namespace
-wait for it as they would for a deallocate. A host error while the list is read
-completes the command with Data Transfer Error, and a bad PRP2 offset with PRP
-Offset Invalid, without a media request and without a barrier, because its own
-piece is then never requested. Otherwise range r
+Every range is checked before the barrier is raised, and before the command's own
+piece is requested. If any range has SLBA + LLB greater than NSZE (computed without
+overflow), the command completes with LBA Out of Range (80h, DNR set), sends no
+media request and raises no barrier. A host error while the list is read completes
+it with Data Transfer Error, and a bad PRP2 offset with PRP Offset Invalid, also
+without a media request and without a barrier. Otherwise range r
 sends deallocate requests that start at its SLBA and each cover the next 65,536
 blocks (``nlb`` = 65535) or what is left of the range, so a range of L blocks takes
 ceil(L / 65536) requests, and an empty range takes none.
@@ -1746,8 +1754,8 @@ the last response, and the pieces that were held then take their locks in the
 order in which they asked.
 
 A Dataset Management command with AD set is admitted only once its range list has
-landed, and it checks its ranges with the barrier up. With AD clear it raises no
-barrier.
+landed and every range has passed the NSZE check. One whose list fails to land or
+fails the check raises no barrier, and neither does one with AD clear.
 
 A piece asks for its lock when its media access is about to start: a Read once it
 has buffer credit, a Verify piece shortly after it is issued, and a Write, Compare or fused
@@ -1756,7 +1764,11 @@ still start and take buffer credit, but their pieces wait for the barrier before
 the media. A command that was submitted before the barrier command can therefore
 reach the media after it, and one submitted after it can't reach the media before
 it. Each piece of another command is seen by the barrier command whole or not at
-all, and sees the barrier command whole or not at all.
+all, and sees the barrier command whole or not at all. For this rule each source
+read of a Copy is a piece of its own. A Copy destination piece reads its sources
+one after another, each under its own lock, so a barrier command raised between
+two of them runs between them, and the destination piece then holds the data of
+some source blocks from before the barrier command and of others from after it.
 
 A piece that spans two lock granules and holds its first lock when the barrier is
 raised takes its second lock and finishes before the barrier command's requests.
@@ -1765,7 +1777,12 @@ to 11 that holds the lock of LBA 0 to 7 when a deallocate raises the barrier
 completes, and the deallocate runs after it.
 
 A second barrier command of the same namespace is not admitted until the first has
-lowered its barrier. Barriers of other namespaces never slow the namespace.
+lowered its barrier. A barrier of another namespace holds no piece of the
+namespace. The range reads of every Dataset Management command, for its check and
+for its deallocation, share one reader that serves the namespaces in turn, one
+range each. A range read takes about 11 cycles, so while k namespaces check or
+deallocate, each of their range reads can take up to about 11k cycles, and a
+deallocation lasts that much longer under its barrier.
 
 Protection information
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2708,7 +2725,10 @@ free unless the ring of virtual chunk positions is held up by a long-lived piece
 The ring has two positions for every chunk of the buffer, and a granted piece
 keeps its positions until it ends, so R also covers the rest of the life of the
 oldest granted piece of any tenant. For a Copy destination piece that is one media
-read for each of its source ranges, up to 128, one after another.
+read for each of its source ranges, up to 128, one after another. A piece held at a
+namespace barrier lives until the barrier command's last response (see Namespace
+barrier), which for a deallocation of 256 one-block ranges with the testbench
+models is about 7,200 cycles.
 
 A piece at the head of its tenant's list whose tenant rule allows it is therefore
 granted within the following bound, in cycles:
@@ -3003,7 +3023,7 @@ Ordering where requests meet
    * - A fused Compare and Write and any overlapping command
      - The pair runs as one step. No other command reaches the pair's blocks between its compare and its write.
    * - A Copy and any overlapping command
-     - Each source read is seen as a Read piece and each destination write as a Write piece. The Copy as a whole is not atomic, and another command may run between its pieces and between a piece's reads and its write.
+     - Each source read is seen as a Read piece and each destination write as a Write piece. The Copy as a whole is not atomic, and another command may run between its pieces, between two source reads of one piece, and between a piece's reads and its write.
    * - Two Compares, or a Compare and a Read, that overlap
      - Order free, and they may run at the same time.
    * - Buffer credit of pieces of different tenants
@@ -3033,7 +3053,7 @@ Ordering where requests meet
    * - A Write Zeroes with PRACT set on a namespace with PI_TYPE 1 to 3 and any other command
      - as a Write of the same blocks, including the atomicity of a Write that is one piece
    * - A Write Zeroes (other than the above), Write Uncorrectable or Dataset Management command and any other command of its namespace
-     - Order free at piece granularity. Each piece of the other command reaches the media entirely before the barrier command's first media request or entirely after its last response (see Namespace barrier).
+     - Order free at piece granularity. Each piece of the other command reaches the media entirely before the barrier command's first media request or entirely after its last response (see Namespace barrier). Each source read of a Copy counts as a piece here, so one Copy destination piece can read some sources before and some after the barrier command.
    * - Two barrier commands (Write Zeroes other than the above, Write Uncorrectable, Dataset Management) of one namespace
      - run one at a time, in arrival order
    * - Barrier commands of different namespaces

@@ -109,7 +109,7 @@ The parameters are ``NUM_TAG`` (512), ``NUM_BUCKET`` (1024) and ``NUM_NS`` (32).
 1. An acquire names the piece's tag, namespace and mode, and one bucket (``two`` = 0) or two buckets (``two`` = 1, ``bucket0`` below ``bucket1``, never equal).
 2. The unit requests ``bucket0`` first and ``bucket1`` only after ``bucket0`` is granted. It pulses ``gnt_valid`` with ``gnt_tag`` once, when every bucket of the piece is held. ``gnt_valid`` has no ready.
 3. A tag has at most one acquire outstanding or held. Its release names the same buckets, comes only after the grant, and frees every bucket of the piece. Two buckets take two operations of the pipeline, in either order.
-4. ``barrier_raise`` is accepted when no barrier of that namespace is up. From the cycle it is accepted, acquires of that namespace that have not passed the gate are held in arrival order. The gate and the raise are decided in one place in the same cycle.
+4. ``barrier_raise`` is accepted when no barrier of that namespace is up. From the cycle it is accepted, acquires of that namespace that have not passed the gate are held in arrival order. The gate and the raise are decided in one place in the same cycle. A raise is also accepted while acquires held by the namespace's last barrier are still being replayed. Those that remain stay held, in order and ahead of every later acquire, and are replayed after the new barrier lowers.
 5. A piece counts against its namespace from the cycle its acquire passes the gate until its release is accepted. ``barrier_clear`` pulses once for the namespace when its count is zero.
 6. ``barrier_lower`` may come only after the clear. The held acquires are then replayed in order before any new acquire of that namespace, and an acquire that arrives while held ones remain is held too.
 7. The request for a piece's second bucket never meets the gate (rule 6 of the lock rules). Other namespaces are never slowed by a barrier.
@@ -148,9 +148,9 @@ A piece sends its media command when its grant arrives, so its media access alwa
 Barrier raise
 ~~~~~~~~~~~~~
 
-The issue stage (``fxn_track_issue``) makes every raise. A Write Zeroes or Write Uncorrectable piece, or the deallocate piece of a Dataset Management command with AD set, waits at the head of the stage until the space engine's input register is empty, and then offers ``barrier_raise`` for its namespace. The piece goes to the engine in the cycle the raise is accepted, and the pieces behind it wait until then. The splitter steps the pieces of a namespace in command order, the stage issues them in that order, and a piece asks for its lock only after it is issued, so every piece of a later command of the namespace reaches the gate after the raise and is held.
+The issue stage (``fxn_track_issue``) makes every raise. A Write Zeroes or Write Uncorrectable piece, or the deallocate piece of a Dataset Management command whose list passed its check (a piece of more than one block), waits at the head of the stage until the space engine's input register is empty, and then offers ``barrier_raise`` for its namespace. The piece goes to the engine in the cycle the raise is accepted, and the pieces behind it wait until then. The splitter steps the pieces of a namespace in command order, the stage issues them in that order, and a piece asks for its lock only after it is issued, so every piece of a later command of the namespace reaches the gate after the raise and is held.
 
-The deallocate piece of a Dataset Management command is requested from the rate limiter only after its list piece has ended (``PEV_LIST_DONE``). A list that failed ends its command without a deallocate piece and without a barrier. After the raise the command checks its ranges, waits for the clear, sends its requests and gives its list back, and none of these waits for a resource that a held piece keeps. The design guide gives the argument in full under Verify and space management.
+The deallocate piece of a Dataset Management command is requested from the rate limiter only after the space engine has checked the command's list, which has then landed and been detached. A list that passed gives a piece that carries its length in bytes and raises the barrier. A list that failed the check gives a piece of one block, which raises none and ends with LBA Out of Range, and a list that failed to land ends its command without a deallocate piece. After the raise the command waits for the clear, sends its requests and gives its list back, and none of these waits for a resource that a held piece keeps. The design guide gives the argument in full under Verify and space management.
 
 Compare and Compare-and-Write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -223,7 +223,7 @@ Writes, every namespace     3.54
 
 ``perf_random_read`` measured 14.05 cycles per 512-byte completion at the top level with locks in place.
 
-Synthesis of ``fxn_track`` alone at the slow corner meets the 2,222 ps clock with 38 ps to spare by the synthesis estimate (82,363 cells, with the Verify, barrier and list pieces), and ``fxn_track_lock`` alone with 9 ps to spare (9,260 cells). Synthesis trades spare time for area, and estimates some 590 ps to spare for a build for speed. The longest path of the lock table runs through the gate's replay stage, and that of the tracker from the splitter's chosen namespace to the grant ready of the rate limiter channel.
+Synthesis of ``fxn_track`` alone at the slow corner meets the 2,222 ps clock with 37 ps to spare by the synthesis estimate (108,239 cells, with the Verify, barrier and list pieces), and ``fxn_track_lock`` alone with 12 ps to spare (9,389 cells). Synthesis trades spare time for area, and estimates some 590 ps to spare for a build for speed. The longest path of the lock table runs through the gate's replay stage, and that of the tracker from the tenant of a namespace's command in the splitter to the namespace's request cursor.
 
 
 Model checking
@@ -234,28 +234,33 @@ Two Murphi models are kept in ``model/`` and run by ``make model`` (rumur, with 
 ========================= ============================================================= ========================= ==================
 Model                     Size                                                          Result                    Run time
 ========================= ============================================================= ========================= ==================
-Lock protocol             3 pieces, 2 namespaces, 2 buckets each, 3 granules a          no error, 889,611 states  186 s
+Lock protocol             3 pieces, 2 namespaces, 2 buckets each, 3 granules a          no error, 889,611 states  66 s
                           namespace with granules 1 and 2 in one bucket, one barrier
                           per namespace
-Lock protocol without     the same                                                      deadlock (expected)       10 s
+Lock protocol without     the same                                                      deadlock (expected)       4 s
 rule 6
-Lock pipeline             3 pieces, 2 buckets, stages A to C with both forwarding       no error, 387,761 states  36 s
-                          paths, bubbles between operations at any point, one
-                          namespace with its barrier gate, held queue and count
+Lock pipeline             3 pieces, 2 buckets, stages A to C with both forwarding       no error, 1,123,050       62 s
+                          paths, bubbles between operations at any point, one       states
+                          namespace with its barrier gate, held queue and count,
+                          pieces issued before they ask for a lock, and the raise
+                          made in the step that admits the barrier command
 Lock pipeline without     the same                                                      lost update (expected)    under 1 s
 the write register
 Lock pipeline counting    the same, with a piece counted as it leaves stage B           barrier running with a    under 1 s
 late                                                                                    piece past the gate
                                                                                         (expected)
+Lock pipeline raising     the same, with the barrier command admitted in one step and  piece issued after the    under 1 s
+late                      its barrier raised in a later clock                           barrier command passed
+                                                                                        the gate (expected)
 ========================= ============================================================= ========================= ==================
 
 The run times are from one ``make model`` on 8 cores shared with other jobs.
 
-``make model`` passes only when the two full models find no error and the three reduced ones find exactly the error shown.
+``make model`` passes only when the two full models find no error and the four reduced ones find exactly the error shown.
 
 The protocol model checks that no two pieces with conflicting modes are in their media access on one bucket, that the writer flag and reader count match the holders, that a bucket with waiters always has a holder that blocks its head, that every waiter waits for the bucket it is queued in, that a running barrier has no piece of its namespace in a media access, and that a piece is never queued in two places. It flags every unexpected message as an error, and it checks that from every state all pieces and barriers can come to rest.
 
-The pipeline model compares every bucket value that stage B selects with an abstract lock (holders and an ordered queue), and fails on any difference, on a grant that is not the abstract head, and on a grant to a piece that is not waiting. It also checks mutual exclusion among holders, that a grantable head always has an operation or continuation on its way, and that the pipeline can always drain. Its one namespace has a barrier gate in front of stage A, with the raise decided in the same clock step as the gate, a held queue replayed in order, and the count of pieces past the gate. It checks that the count equals the pieces between the gate and their release, and that no such piece exists while the barrier is running. Counting a piece only as it leaves stage B breaks the second check, as the reduced run shows.
+The pipeline model compares every bucket value that stage B selects with an abstract lock (holders and an ordered queue), and fails on any difference, on a grant that is not the abstract head, and on a grant to a piece that is not waiting. It also checks mutual exclusion among holders, that a grantable head always has an operation or continuation on its way, and that the pipeline can always drain. Its one namespace has a barrier gate in front of stage A, with the raise decided in the same clock step as the gate, a held queue replayed in order, and the count of pieces past the gate. It checks that the count equals the pieces between the gate and their release, and that no such piece exists while the barrier is running. Counting a piece only as it leaves stage B breaks the second check, as the reduced run shows. Each piece is issued in a step of its own before it asks for its lock, and a piece issued after the barrier command's admission is marked until the barrier lowers. The model checks that no marked piece passes the gate. Admitting the barrier command in one step and raising its barrier in a later clock, as the space engine did after its range check, breaks that check at once, as the last reduced run shows.
 
 These models leave things out:
 
@@ -272,7 +277,7 @@ These choices were made while writing the models, and the RTL follows them:
 - A piece holding its first lock passes a barrier with its second request (rule 6).
 - A barrier replays held requests in order before any new request of its namespace, and a request that arrives while held ones remain is held too.
 - The gate and the raise are decided in one place in the same cycle, and a piece is counted from the cycle its acquire passes the gate.
-- The barrier is raised at the issue stage, in piece order, so no piece issued after a barrier command asks for its lock before the raise.
+- The barrier is raised at the issue stage, in piece order, so no piece issued after a barrier command asks for its lock before the raise. In the pipeline model each piece is issued before it asks for its lock, and the raise is the step that admits the barrier command.
 - Readers behind a granted reader are granted by continuations, one per pass, not in one cycle.
 - The lock table forwards from stage C and from the write register, and never stalls for a hazard.
 - Releases of one piece's two buckets are separate operations, and may be taken in either order.
@@ -280,15 +285,16 @@ These choices were made while writing the models, and the RTL follows them:
 Tests
 -----
 
-The tracker's unit testbench (``dv/unit/track/tb_track.sv``) runs random commands against its own model of splitting, statuses and completions. Its data mover and media models send every piece event, and it checks that no two pieces in conflicting modes reach the media with overlapping blocks of one namespace, that a barrier's clear comes only when no piece of its namespace is at the media and that no piece of that namespace reaches the media until the barrier lowers, and that an atomic write never takes credit beside a multi-piece command of its namespace.
+The tracker's unit testbench (``dv/unit/track/tb_track.sv``) runs random commands against its own model of splitting, statuses and completions. Its data mover and media models send every piece event, and it checks that no two pieces in conflicting modes reach the media with overlapping blocks of one namespace, that a barrier's clear comes only when no piece of its namespace is at the media and that no piece of that namespace reaches the media until the barrier lowers, and that an atomic write never takes credit beside a multi-piece command of its namespace. Its space engine model takes the barrier pieces, checks that the barrier is up as each arrives, holds it a while after its clear and lowers it, and it reports the check of each landed list, one in six failing. The testbench fails any lock grant to a piece of a command that its namespace loaded after a barrier command, from the cycle the rate limiter model admits the barrier command's piece until the barrier lowers, so a raise that comes after the admission is caught however short the gap.
 
 ======================= ==============================================================================
 Test                    What it runs
 ======================= ==============================================================================
 ``track_unit``          Reads, Writes, Compares, fused pairs, flushes and aborts in six phases: clean,
                         media and host errors, stalls, a busy phase, a hot phase in which 80% of
-                        commands touch LBAs 0 to 48, and a phase with barriers raised at random.
-                        ``PEV_WR_SENT`` is awaited.
+                        commands touch LBAs 0 to 48, and a barrier phase in which 15% of commands
+                        are Write Zeroes, Write Uncorrectable or Dataset Management, whose lists
+                        land, fail to land or fail their check. ``PEV_WR_SENT`` is awaited.
 ``track_unit_reduced``  The same in the reduced build, with ``WR_SENT_EVENTS`` clear.
 ``track_unit_rate``     The piece rates of the table above, then a short run of every phase.
 ======================= ==============================================================================
@@ -319,4 +325,4 @@ Test                            Case
 ``track_lock_random_*``         Random acquires, releases and barriers against a reference model.
 =============================== ============================================================================
 
-The top-level tests ``compare``, ``caw`` and ``random_compare`` send Compares and fused pairs through the tracker. Write Zeroes, Write Uncorrectable and Dataset Management raise barriers at the top level, and ``barrier_write_dealloc`` runs the deallocate of the example under rule 6 against the Write of LBA 4 to 11.
+The top-level tests ``compare``, ``caw`` and ``random_compare`` send Compares and fused pairs through the tracker. Write Zeroes, Write Uncorrectable and Dataset Management raise barriers at the top level, and ``barrier_write_dealloc`` runs the deallocate of the example under rule 6 against the Write of LBA 4 to 11. ``barrier_dsm_write``, ``barrier_reads_writes`` and ``barrier_matrix`` put Reads, Writes, Verifies and Write Zeroes with PRACT behind each barrier command in one doorbell, and their media port watch fails any read or write of the namespace whose commands were all submitted after an unfinished barrier command of their SQ (see the verification plan).

@@ -1289,13 +1289,10 @@ piece of more than 16 turns of 4 KiB, which the splitter's 64 KiB cap rules out,
 SQ operation on a queue number of 129 or more in ``fxn_qctx_sq``, a step of a
 command of no kind in ``fxn_track_split``, and a first beat of ``fxn_dmov_hpack``
 that lands past the end of its line, which can't happen because host-in places the
-first segment of a stream at its own host offset. The first ``bounded-wait`` entry
-is the wait of CTRL_READY for a pending controller event in ``fxn_regs_ctrl``,
-which the event queue's round robin ends within 6 cycles, while the path from
-CTRL_CLEARED to CTRL_ANNOUNCE takes at least 11. The second is a barrier raise of
-``fxn_cvs_space_barrier`` that finds its namespace's barrier still up. The barrier
-of the command before is lowered two cycles after that command finishes, and the
-next raise of the namespace comes three cycles after it at the earliest. The four
+first segment of a stream at its own host offset. The ``bounded-wait`` entry is
+the wait of CTRL_READY for a pending controller event in ``fxn_regs_ctrl``, which
+the event queue's round robin ends within 6 cycles, while the path from
+CTRL_CLEARED to CTRL_ANNOUNCE takes at least 11. The four
 ``stream-order`` entries are arms of the window searches of ``fxn_dmov_mout``:
 metadata found in the previous register alone, an unshifted data line already
 loaded at its output line, a shifted pair loaded before its first line is emitted,
