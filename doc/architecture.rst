@@ -563,7 +563,8 @@ Host-out order
 
 Read pieces are sent to the host in turns of 4 KiB, by tenant in round robin
 (``fxn_dmov_hsched``). A read piece enters the round robin when its walker summary
-is in, and is linked by tag into its tenant's list in grant order. The list heads
+is in (or earlier, see Answers longer than a ring), and is linked by tag into its
+tenant's list in grant order. The list heads
 and tails are registers, the piece record sits in a RAM by tag, and a second RAM
 holds each tag's successor. A tenant takes part while its head piece has its first
 block in the buffer. The data mover sets a bit per tag when the last beat of block
@@ -584,7 +585,8 @@ tenant is eligible or a picked turn waits for the gate. If it is set, the gate
 puts a pause token in place of the next block and reports the next block to the
 scheduler, which makes the tenant eligible again. If not, the piece runs on with
 no gap. The gate never pauses a piece that has stopped on a failed block or whose
-walker summary failed, so a resumed turn always starts with no failure behind it.
+walker summary failed, so a resumed turn starts with no failure behind it, unless
+the piece was paused before its summary came (see Answers longer than a ring).
 
 A pause reaches both host write builders (``fxn_dmov_hwb``) as an end chunk with
 ``pause`` set. The builder writes the line it holds with the strobes of the bytes
@@ -603,9 +605,9 @@ order queue and its turn queue. The ring reads that answer, one segment a cycle,
 into a four-entry output queue. Entries are freed when the builder takes them, and
 the tail moves over freed entries one a cycle. An answer whose piece has not landed
 therefore holds back the reuse of every entry written after it. A ring that fills
-only stalls the walker, because every answer older than the one being written
-belongs to a piece that will land and be served. One answer must fit in its ring,
-so a read piece can have at most 512 data segments.
+stalls the walker. Every answer older than the one being written belongs to a
+piece that has entered the round robin and will land and be served, so the tail
+moves on.
 
 At a pause the ring takes the turn at the head of its turn queue as the paused
 one. It stops reading that answer, drops the segments of it that are still queued
@@ -617,9 +619,82 @@ answer's next entries. The turn queue holds 16 turns, and the scheduler picks on
 while both rings have room.
 
 With one tenant, a piece is never paused, and the order is the grant order, as
-before. Under a flood of another tenant, a landed victim piece waits for at most
-one turn of every other tenant and for the blocks that host-out has already gated,
-which its token queue limits to four.
+before. Under a flood of another tenant, a landed victim piece whose answer is in
+waits for at most one turn of every other tenant and for the blocks that host-out
+has already gated, which its token queue limits to four.
+
+Answers longer than a ring
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+An answer may hold more segments than its ring. Its piece is then served while the
+walker is still answering it, and the rest of the answer is written as the builder
+frees entries. The scheduler takes a read piece into its tenant's list before its
+walker summary is in when both of these hold:
+
+- one of the piece's rings is full and holds nothing but the piece's answer, and
+  that answer has not ended;
+- each ring that the piece uses (the data ring, and the metadata ring if the piece
+  has separate metadata) is empty or holds nothing older than the piece's answer.
+
+Each ring keeps the first entry and the tag of its newest answer, and whether that
+answer has ended, in registers, and the scheduler compares the tag with the piece
+at its input. Only that piece can meet the conditions, because the walker answers
+in request order and the summaries of all older pieces are in. Until the piece's
+last segment the walker answers nothing else, so both rings hold nothing but this
+piece's entries while it streams. Every entry that the builder frees is at the
+tail and goes to the same piece, so the piece never waits for room that another
+piece holds. The reader of a ring stops at the write position, and the builder
+takes each segment as the walker writes it. Before the piece is taken, a full ring
+waits for the pieces of its older answers, as for any answer, and those pieces
+never wait for it.
+
+Host-out needs a block's data segments as it reads the block's lines, and the
+block's metadata segments as it reads the block's last line. If a piece's data
+answer came before its metadata answer and were longer than the data ring, the
+metadata of the first blocks would wait behind the rest of the data answer, and
+the data answer would wait for room that only the data builder frees, which waits
+for that metadata. The data mover therefore asks the walker for a read piece with
+separate metadata in parts, metadata first (``fxn_dmov_wreq``): the metadata of as
+many whole blocks as fit in 512 bytes (64 / MD8 blocks, rounded down), then the
+data of the same blocks, and so on to the end of the piece. A piece of 512-byte
+blocks with 8 bytes of metadata is asked for in parts of 32 KiB, and one of 4 KiB
+blocks with 8 bytes in one part. Each segment holds at least one byte, so a
+metadata part has at most 512 segments and fits in its ring once the blocks
+before it are taken. When the
+walker writes a data part, the metadata of all its blocks is already in the ring.
+When it writes a metadata part, every earlier part is complete, so the builders
+can take the blocks before it and free the entries that it needs.
+
+Landing clears the end flag of every part but the last of each list, so each ring
+sees one answer per piece. A part that ends with a failed segment ends its list,
+and landing drops the later parts of that list. The summary keeps the first
+failure of the data parts ahead of any failure of the metadata parts, as the
+interface specification requires, although the metadata is walked first.
+
+A piece taken early carries its summary as pending. The scheduler keeps the
+piece's record in a register, and when the summary arrives it rewrites the piece's
+entry and holds the summary (tag, failure flag and status) in registers that the
+gate reads. A turn picked while the summary was pending keeps it pending in the
+gate, and the gate takes the held summary when its tag matches. The gate ends the
+piece only once it has the summary. If the summary failed, the gate drains the
+blocks it has not gated yet without host writes and ends the piece with the
+failing status. A builder that meets the failed segment drops the bytes that
+follow it in its list for the blocks gated before the failure was known, so no
+host byte of that list is written past the failed segment. The gate may pause a
+piece whose summary is pending, so a later turn of a failed piece can start with
+the failure known.
+
+While a piece streams, the pieces granted after it, of every tenant, wait for its
+answer at the walker. They enter the round robin once its last segment is written,
+which is when the piece has at most 512 segments of each list left to write, so
+they wait for at most the host writes of the streaming piece (64 KiB). The
+streaming piece pauses at 4 KiB boundaries only for pieces already in the round
+robin, which at that time hold no entries, only a kept rest at most. Answers of up
+to 512 segments are whole before their pieces are taken, as before.
+
+An instance reset clears the rings, the pending piece and the held summary. A
+controller reset or an SQ deletion removes nothing. A streaming piece has been
+issued, so it runs to its end and the walker ends its answer.
 
 Host-in order
 ~~~~~~~~~~~~~
@@ -1198,6 +1273,8 @@ A context keeps its place in the list per slot and list (data or metadata) in a
 cursor table, and resumes there when the next request starts where the last one
 ended. Any other request walks the list again from SGL1. Two requests of one list
 run one after the other, and an order queue returns every answer, PRP or SGL, in
-request order. The host write builder cuts its byte stream at every segment end,
-so host writes take SGL segments of any size, and it consumes bit bucket bytes
-without a write.
+request order. The data mover asks for a read piece with separate metadata in
+parts, metadata first, and each part resumes where the last part of its list ended
+(see Answers longer than a ring). The host write builder cuts its byte stream at
+every segment end, so host writes take SGL segments of any size, and it consumes
+bit bucket bytes without a write.

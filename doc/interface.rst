@@ -1402,8 +1402,8 @@ except Data Transfer Error, whose DNR is clear.
 An SGL error is found during the transfer, like PRP Offset Invalid, so the rules of
 Errors during data transfer apply. The command completes with the status of its
 first failing piece in LBA order, and host bytes that earlier pieces of a Read wrote
-stay written. Within one piece the data SGL is walked before the metadata SGL, and
-the first error of the data SGL wins.
+stay written. Within one piece the first error of the data SGL wins over any error
+of the metadata SGL.
 
 Limits
 ^^^^^^
@@ -1459,7 +1459,9 @@ only when the walker reaches a descriptor with bytes in that line. The
 walker keeps its place in each list between the pieces of a command, and reads
 again the lines from the next descriptor on when a piece starts, so a descriptor
 line may be read more than once per command. The order of descriptor reads among
-commands is free.
+commands is free. A Read piece with separate metadata is walked in parts, each the
+metadata of as many whole blocks as fit in 512 bytes followed by the data of the
+same blocks, so the descriptor reads of its two lists interleave.
 
 Verify
 ~~~~~~
@@ -2829,21 +2831,22 @@ blocks of 512 bytes, counted from the piece's first block. The last turn of a
 piece may be shorter.
 
 A piece becomes ready once the first block of its media data has landed in the
-buffer, and it stays ready from its first turn until its last. Each tenant offers
-its oldest unfinished piece, so the pieces of one tenant go whole, one after the
-other, in the order they were granted buffer credit. Among the tenants that offer a
-ready piece, the port takes one turn from each in round robin. When a turn ends and
-no other tenant offers a ready piece, the same piece goes on with its next turn
-without a break.
+buffer and the walker has answered it in full (a piece with more segments than a
+ring holds can be ready earlier, see below), and it stays ready from its first turn
+until its last. Each tenant offers its oldest unfinished piece, so the pieces of
+one tenant go whole, one after the other, in the order they were granted buffer
+credit. Among the tenants that offer a ready piece, the port takes one turn from
+each in round robin. When a turn ends and no other tenant offers a ready piece, the
+same piece goes on with its next turn without a break.
 
 The host writes of one piece are issued in transfer order. A turn's writes end at
 its last byte, so a 64-byte host line that holds bytes of two turns is written
 twice, each time with the strobes of one turn's bytes, and writes of other tenants
 may come between the two. Host writes of separate metadata follow the same turns.
-A piece whose host segments failed is never paused. It is served as one turn from
-its first block up to its failing segment, and then drains its remaining blocks
-without host writes as they land. A piece whose media data failed on a block is not
-paused after that block, for the same reason.
+A piece whose host segments failed is not paused once the failure is known. It is
+served as one turn from its first block up to its failing segment, and then drains
+its remaining blocks without host writes as they land. A piece whose media data
+failed on a block is not paused after that block, for the same reason.
 
 A picked turn waits in front of the port in a register of one entry, and the port
 takes a turn from it only once the previous turn has ended. A tenant whose piece is
@@ -2854,6 +2857,19 @@ the turn in that register and the blocks that the port had already started (at m
 four blocks). A tenant whose piece has failed host segments counts here with the
 bytes up to its failing segment in place of one turn (60 KiB when the last page of
 a 64 KiB piece fails).
+
+The host segments of Read pieces pass through two rings of 512 segments, one for
+the data and one for separate metadata. A piece with more segments than that in
+either list is ready before the walker has answered it in full, once its first
+block has landed, one ring is full of its segments, and no segment of an earlier
+piece is left in either ring. Its host writes then follow the walker. If the walker reaches a failing segment in it,
+the piece writes no byte of that list past the failing segment, drains its
+remaining blocks without host writes, and ends with the failing status, even if it
+was paused before. The walker answers the pieces granted after such a piece, of
+every tenant, only after it, so they become ready only once the piece has at most
+512 segments of each list left to write. Beyond the bound above, a tenant can
+therefore wait for the host writes of each such piece granted ahead of its own,
+up to 64 KiB each.
 
 Completion counts the host writes of a command as each write is issued and each
 response returns, so the second write of a line shared by two turns is counted like
