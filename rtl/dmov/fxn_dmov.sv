@@ -169,6 +169,7 @@ module fxn_dmov
   logic read_data_seg_ready;
   logic read_meta_seg_valid;
   logic read_meta_seg_ready;
+  SEG_T read_seg;
   logic summary_valid;
   logic summary_take;
   logic summary_err;
@@ -355,6 +356,7 @@ module fxn_dmov
       .read_data_seg_ready(read_data_seg_ready),
       .read_meta_seg_valid(read_meta_seg_valid),
       .read_meta_seg_ready(read_meta_seg_ready),
+      .read_seg(read_seg),
       .summary_valid(summary_valid),
       .summary_take(summary_take),
       .summary_err(summary_err),
@@ -528,7 +530,7 @@ module fxn_dmov
       .data_seg_ready(read_data_seg_ready),
       .meta_seg_valid(read_meta_seg_valid),
       .meta_seg_ready(read_meta_seg_ready),
-      .seg(seg),
+      .seg(read_seg),
       .mbeat_valid(mbeat_valid),
       .mbeat_ready(mbeat_ready),
       .mbeat(mbeat),

@@ -555,6 +555,8 @@ module fxn_dmov_alloc
     emit_job.is_write = grant_host_in;
     emit_job.has_meta = grant.has_meta;
     emit_job.two_regions = (grant.op == POP_CAW);
+    emit_job.lba_4k = grant.lba_4k;
+    emit_job.md8 = grant.md8;
   end
 
   // Hand the walker request on a cycle later, off the path of the grant

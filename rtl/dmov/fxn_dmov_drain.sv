@@ -168,6 +168,21 @@ module fxn_dmov_drain
   logic first_landed;
   logic [DMOV_NBLK_W-1:0] served_start_block;
   logic served_hold;
+  logic served_pending;
+  logic served_late;
+  logic served_stopped;
+  logic turn_stopped;
+  logic [DMOV_LIST_BYTES_W-1:0] turn_need_data;
+  logic [DMOV_LIST_BYTES_W-1:0] turn_need_meta;
+  logic [DMOV_LIST_BYTES_W-1:0] stream_data_bytes;
+  logic stream_data_open;
+  logic [DMOV_LIST_BYTES_W-1:0] stream_meta_bytes;
+  logic stream_meta_open;
+  logic stream_full;
+  logic late_valid;
+  tag_t late_tag;
+  logic late_err;
+  status_t late_status;
   logic others_waiting;
   logic turn_valid;
   tenant_t turn_tenant;
@@ -212,12 +227,27 @@ module fxn_dmov_drain
       .out_status(served_status),
       .out_start_block(served_start_block),
       .out_hold(served_hold),
+      .out_pending(served_pending),
+      .out_late(served_late),
+      .out_stopped(served_stopped),
       .others_waiting(others_waiting),
+      .late_valid(late_valid),
+      .late_tag(late_tag),
+      .late_err(late_err),
+      .late_status(late_status),
+      .stream_data_bytes(stream_data_bytes),
+      .stream_data_open(stream_data_open),
+      .stream_meta_bytes(stream_meta_bytes),
+      .stream_meta_open(stream_meta_open),
+      .stream_full(stream_full),
       .turn_valid(turn_valid),
       .turn_tenant(turn_tenant),
       .turn_finished(turn_finished),
       .turn_next_block(turn_next_block),
       .turn_hold_next(turn_hold_next),
+      .turn_stopped(turn_stopped),
+      .turn_need_data(turn_need_data),
+      .turn_need_meta(turn_need_meta),
       .out_data_seg_valid(read_seg_valid[0]),
       .out_data_seg_ready(read_seg_take[0]),
       .out_data_seg(read_data_seg),
@@ -249,12 +279,27 @@ module fxn_dmov_drain
       .summary_status(served_status),
       .piece_start_block(served_start_block),
       .piece_hold(served_hold),
+      .piece_pending(served_pending),
+      .piece_late(served_late),
+      .piece_stopped(served_stopped),
       .others_waiting(others_waiting),
+      .late_valid(late_valid),
+      .late_tag(late_tag),
+      .late_err(late_err),
+      .late_status(late_status),
+      .stream_data_bytes(stream_data_bytes),
+      .stream_data_open(stream_data_open),
+      .stream_meta_bytes(stream_meta_bytes),
+      .stream_meta_open(stream_meta_open),
+      .stream_full(stream_full),
       .turn_valid(turn_valid),
       .turn_tenant(turn_tenant),
       .turn_finished(turn_finished),
       .turn_next_block(turn_next_block),
       .turn_hold_next(turn_hold_next),
+      .turn_stopped(turn_stopped),
+      .turn_need_data(turn_need_data),
+      .turn_need_meta(turn_need_meta),
       .map_write_en(map_write_en),
       .map_write_addr(map_write_addr),
       .map_write_data(map_write_data),

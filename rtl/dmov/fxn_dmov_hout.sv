@@ -10,61 +10,78 @@ module fxn_dmov_hout
     localparam int unsigned VCHUNK_W = PCHUNK_W + 1,
     localparam int unsigned LINE_AW = PCHUNK_W + 3
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // Read pieces and their segment summary
-    input  logic                            piece_valid,
-    output logic                            piece_ready,
-    input  dmov_piece_t                     piece,
-    input  logic                            summary_valid,
-    output logic                            summary_ready,
-    input  logic                            summary_err,
-    input  status_t                         summary_status,
+    input  logic                                piece_valid,
+    output logic                                piece_ready,
+    input  dmov_piece_t                         piece,
+    input  logic                                summary_valid,
+    output logic                                summary_ready,
+    input  logic                                summary_err,
+    input  status_t                             summary_status,
     // Turn of the piece, and its end
-    input  logic        [  DMOV_NBLK_W-1:0] piece_start_block,
-    input  logic                            piece_hold,
-    input  logic                            others_waiting,
-    output logic                            turn_valid,
-    output tenant_t                         turn_tenant,
-    output logic                            turn_finished,
-    output logic        [  DMOV_NBLK_W-1:0] turn_next_block,
-    output logic                            turn_hold_next,
+    input  logic        [      DMOV_NBLK_W-1:0] piece_start_block,
+    input  logic                                piece_hold,
+    input  logic                                piece_pending,
+    input  logic                                piece_late,
+    input  logic                                piece_stopped,
+    input  logic                                others_waiting,
+    // Summary of a piece taken before its answer ended
+    input  logic                                late_valid,
+    input  tag_t                                late_tag,
+    input  logic                                late_err,
+    input  status_t                             late_status,
+    // Bytes of the newest answers in the segment rings, for a piece that streams
+    input  logic        [DMOV_LIST_BYTES_W-1:0] stream_data_bytes,
+    input  logic                                stream_data_open,
+    input  logic        [DMOV_LIST_BYTES_W-1:0] stream_meta_bytes,
+    input  logic                                stream_meta_open,
+    input  logic                                stream_full,
+    output logic                                turn_valid,
+    output tenant_t                             turn_tenant,
+    output logic                                turn_finished,
+    output logic        [      DMOV_NBLK_W-1:0] turn_next_block,
+    output logic                                turn_hold_next,
+    output logic                                turn_stopped,
+    output logic        [DMOV_LIST_BYTES_W-1:0] turn_need_data,
+    output logic        [DMOV_LIST_BYTES_W-1:0] turn_need_meta,
     // Chunk map
-    input  logic                            map_write_en,
-    input  logic        [     VCHUNK_W-1:0] map_write_addr,
-    input  logic        [     PCHUNK_W-1:0] map_write_data,
-    input  logic        [     VCHUNK_W-1:0] map_tail,
-    input  logic        [       VCHUNK_W:0] map_filled,
+    input  logic                                map_write_en,
+    input  logic        [         VCHUNK_W-1:0] map_write_addr,
+    input  logic        [         PCHUNK_W-1:0] map_write_data,
+    input  logic        [         VCHUNK_W-1:0] map_tail,
+    input  logic        [           VCHUNK_W:0] map_filled,
     // Landed media lines
-    input  logic                            commit_valid,
-    input  logic        [      LINE_AW-1:0] commit_line,
-    input  logic        [       SIDE_W-1:0] commit_side,
+    input  logic                                commit_valid,
+    input  logic        [          LINE_AW-1:0] commit_line,
+    input  logic        [           SIDE_W-1:0] commit_side,
     // Buffer read port
-    output logic                            rd_valid,
-    input  logic                            rd_ready,
-    output logic        [      LINE_AW-1:0] rd_line,
-    input  logic                            rd_data_valid,
-    output logic                            rd_data_ready,
-    input  logic        [      HDATA_W-1:0] rd_data,
-    input  logic        [       META_W-1:0] rd_meta,
+    output logic                                rd_valid,
+    input  logic                                rd_ready,
+    output logic        [          LINE_AW-1:0] rd_line,
+    input  logic                                rd_data_valid,
+    output logic                                rd_data_ready,
+    input  logic        [          HDATA_W-1:0] rd_data,
+    input  logic        [           META_W-1:0] rd_meta,
     // Builders
-    output logic                            data_valid,
-    input  logic                            data_ready,
-    output dmov_chunk_t                     data_chunk,
-    output logic                            meta_valid,
-    input  logic                            meta_ready,
-    output dmov_chunk_t                     meta_chunk,
-    output logic                            done_valid,
-    input  logic                            done_ready,
-    output tag_t                            done_tag,
-    output status_t                         done_status,
-    output logic                            done_has_meta,
+    output logic                                data_valid,
+    input  logic                                data_ready,
+    output dmov_chunk_t                         data_chunk,
+    output logic                                meta_valid,
+    input  logic                                meta_ready,
+    output dmov_chunk_t                         meta_chunk,
+    output logic                                done_valid,
+    input  logic                                done_ready,
+    output tag_t                                done_tag,
+    output status_t                             done_status,
+    output logic                                done_has_meta,
     // Chunks handed back
-    output logic                            free_valid,
-    input  logic                            free_ready,
-    output logic        [DMOV_VCHUNK_W-1:0] free_start,
-    output logic        [DMOV_NCHUNK_W-1:0] free_count,
-    output tenant_t                         free_tenant
+    output logic                                free_valid,
+    input  logic                                free_ready,
+    output logic        [    DMOV_VCHUNK_W-1:0] free_start,
+    output logic        [    DMOV_NCHUNK_W-1:0] free_count,
+    output tenant_t                             free_tenant
 );
 
   localparam int unsigned NUM_CHUNK = CFG.buf_lines / CFG.chunk_lines;
@@ -86,8 +103,10 @@ module fxn_dmov_hout
     STEP_END
   } step_kind_e;
 
+  // A drained block of a piece that streams still takes its segments
   typedef struct packed {
     token_kind_e kind;
+    logic consume;
     logic [DMOV_NBLK_W-1:0] block;
     dmov_piece_t piece;
     status_t status;
@@ -96,6 +115,7 @@ module fxn_dmov_hout
   typedef struct packed {
     step_kind_e kind;
     logic pause;
+    logic drop;
     logic meta_lane_valid;
     logic [2:0] meta_lane;
     logic last_of_block;
@@ -154,6 +174,14 @@ module fxn_dmov_hout
   status_t gate_status;
   logic gate_stopped;
   logic gate_hold;
+  logic gate_pending;
+  logic late_match;
+  logic [DMOV_LIST_BYTES_W-1:0] gate_data_end;
+  logic [DMOV_LIST_BYTES_W-1:0] gate_meta_end;
+  logic [DMOV_LIST_BYTES_W-1:0] block_data_bytes;
+  logic [DMOV_LIST_BYTES_W-1:0] block_meta_bytes;
+  logic next_covered;
+  logic starve_pause;
   logic [DMOV_NBLK_W-1:0] gate_block;
   logic [DMOV_NBLK_W-1:0] gate_next_block;
   logic gate_last;
@@ -178,6 +206,30 @@ module fxn_dmov_hout
   assign gate_filled = {1'b0, gate_distance} < map_filled;
   assign gate_lookup = (gate_state == GATE_LOOK) && gate_filled;
   assign gate_landed = chunk_done[gate_chunk];
+
+  // Take the summary of a piece whose answer was still being written when its turn was picked
+  assign late_match = gate_pending && (gate_state != GATE_IDLE) && late_valid &&
+      (late_tag == gate_piece.tag);
+
+  // Follow the end of the current block in each list, so that a piece whose answer is still being
+  // written ends its turn before a block whose segments are not in. A block whose segments don't
+  // fit goes on once a ring is full, and its builder takes them as the walker writes them.
+  assign block_data_bytes = (gate_piece.lba_4k ? DMOV_LIST_BYTES_W'(4096) : DMOV_LIST_BYTES_W'(512)) +
+      (gate_piece.extended ? DMOV_LIST_BYTES_W'({gate_piece.md8, 3'b000}) : '0);
+  assign block_meta_bytes = DMOV_LIST_BYTES_W'({gate_piece.md8, 3'b000});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_covered <= 1'b1;
+    end else begin
+      next_covered <= !gate_pending || stream_full ||
+          (((gate_data_end + block_data_bytes) <= stream_data_bytes || !stream_data_open) &&
+           (!gate_piece.has_meta || (gate_meta_end + block_meta_bytes) <= stream_meta_bytes ||
+            !stream_meta_open));
+    end
+  end
+
+  assign starve_pause = gate_pending && !next_covered;
 
   // End a held piece's turn after each 4 KiB when another tenant waits, unless it has stopped
   assign gate_next_block = gate_block + 1'b1;
@@ -206,10 +258,11 @@ module fxn_dmov_hout
     token_in.status = gate_status;
     token_in.block = gate_block;
     token_in.kind = TOKEN_BLOCK;
+    token_in.consume = gate_pending;
     if (gate_state == GATE_CHECK && gate_landed) begin
       token_valid   = 1'b1;
       token_in.kind = (gate_stopped || chunk_err[gate_chunk]) ? TOKEN_DRAIN : TOKEN_BLOCK;
-    end else if (gate_state == GATE_END) begin
+    end else if (gate_state == GATE_END && !gate_pending) begin
       token_valid   = 1'b1;
       token_in.kind = TOKEN_END;
     end else if (gate_state == GATE_PAUSE) begin
@@ -224,20 +277,31 @@ module fxn_dmov_hout
   assign turn_tenant = gate_piece.tenant;
   assign turn_finished = (gate_state == GATE_END);
   assign turn_next_block = gate_block;
-  assign turn_hold_next = gate_piece.lba_4k ?
+  assign turn_hold_next = gate_pending || (gate_piece.lba_4k ?
       ((gate_piece.blocks - gate_block) > DMOV_NBLK_W'(1)) :
-      ((gate_piece.blocks - gate_block) > DMOV_NBLK_W'(8));
+      ((gate_piece.blocks - gate_block) > DMOV_NBLK_W'(8)));
+  assign turn_stopped = gate_stopped;
+  assign turn_need_data = gate_data_end;
+  assign turn_need_meta = gate_meta_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gate_state   <= GATE_IDLE;
       gate_stopped <= 1'b0;
+      gate_pending <= 1'b0;
     end else begin
+      if (late_match) begin
+        gate_pending <= 1'b0;
+        if (late_err) begin
+          gate_stopped <= 1'b1;
+        end
+      end
       case (gate_state)
         GATE_IDLE: begin
           if (piece_ready) begin
             gate_state   <= GATE_LOOK;
-            gate_stopped <= summary_err;
+            gate_stopped <= summary_err || piece_stopped;
+            gate_pending <= piece_pending;
           end
         end
         GATE_LOOK: begin
@@ -252,7 +316,7 @@ module fxn_dmov_hout
             end
             if (gate_last) begin
               gate_state <= GATE_END;
-            end else if (gate_pause) begin
+            end else if (gate_pause || starve_pause) begin
               gate_state <= GATE_PAUSE;
             end else begin
               gate_state <= GATE_LOOK;
@@ -260,7 +324,7 @@ module fxn_dmov_hout
           end
         end
         default: begin
-          if (token_ready) begin
+          if (token_valid && token_ready) begin
             gate_state <= GATE_IDLE;
           end
         end
@@ -268,14 +332,30 @@ module fxn_dmov_hout
     end
   end
 
+  // A turn starts at the end of its first block, counted in bytes of the piece
+  logic [  DMOV_NBLK_W:0] start_blocks;
+  logic [DMOV_NBLK_W+3:0] start_meta;
+
+  assign start_blocks = {1'b0, piece_start_block} + 1'b1;
+  assign start_meta   = start_blocks * piece.md8;
+
   always_ff @(posedge clk) begin
     if (piece_ready) begin
-      gate_piece  <= piece;
+      gate_piece <= piece;
       gate_status <= summary_err ? summary_status : STATUS_SUCCESS;
-      gate_block  <= piece_start_block;
-      gate_hold   <= piece_hold;
+      gate_block <= piece_start_block;
+      gate_hold <= piece_hold;
+      gate_data_end <= (piece.lba_4k ? (DMOV_LIST_BYTES_W'(start_blocks) << 12) :
+                                       (DMOV_LIST_BYTES_W'(start_blocks) << 9)) +
+          (piece.extended ? (DMOV_LIST_BYTES_W'(start_meta) << 3) : '0);
+      gate_meta_end <= DMOV_LIST_BYTES_W'(start_meta) << 3;
     end else if (gate_state == GATE_CHECK && token_valid && token_ready) begin
       gate_block <= gate_block + 1'b1;
+      gate_data_end <= gate_data_end + block_data_bytes;
+      gate_meta_end <= gate_meta_end + block_meta_bytes;
+    end
+    if (late_match && late_err) begin
+      gate_status <= late_status;
     end
   end
 
@@ -344,8 +424,19 @@ module fxn_dmov_hout
         end
       end
       TOKEN_DRAIN: begin
-        step_in.kind = STEP_FREE;
-        step_in.free_valid = 1'b1;
+        // Walk the lines of a drained block of a streaming piece unread, to take its segments
+        if (!token.consume) begin
+          step_in.kind = STEP_FREE;
+          step_in.free_valid = 1'b1;
+        end else if (issue_meta) begin
+          step_in.kind = STEP_META;
+          step_in.drop = 1'b1;
+        end else begin
+          step_in.kind = STEP_LINE;
+          step_in.drop = 1'b1;
+          step_in.last_of_block = (issue_line == last_line);
+          step_in.free_valid = (issue_line == last_line);
+        end
       end
       TOKEN_PAUSE: begin
         step_in.kind  = STEP_END;
@@ -357,15 +448,18 @@ module fxn_dmov_hout
     endcase
   end
 
+  logic token_lines;
+
+  assign token_lines = (token.kind == TOKEN_BLOCK) || (token.kind == TOKEN_DRAIN && token.consume);
   assign issue = step_valid && step_in_ready && (!step_reads || read_in_ready);
-  assign token_pop = issue && ((token.kind != TOKEN_BLOCK) || issue_meta ||
+  assign token_pop = issue && (!token_lines || issue_meta ||
       ((issue_line == last_line) && !(token.piece.extended && token.piece.md8 != '0)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_line <= '0;
       issue_meta <= 1'b0;
-    end else if (issue && token.kind == TOKEN_BLOCK) begin
+    end else if (issue && token_lines) begin
       if (token_pop) begin
         issue_line <= '0;
         issue_meta <= 1'b0;
@@ -439,7 +533,7 @@ module fxn_dmov_hout
   end
 
   always_comb begin
-    need_read = (step.kind == STEP_LINE);
+    need_read = (step.kind == STEP_LINE) && !step.drop;
     need_data = (step.kind == STEP_LINE) || (step.kind == STEP_META) || (step.kind == STEP_END);
     need_meta = step.has_meta && ((step.kind == STEP_LINE && step.last_of_block) ||
                                   (step.kind == STEP_END));
@@ -464,6 +558,7 @@ module fxn_dmov_hout
   assign data_chunk.length = (step.kind == STEP_META) ? meta_bytes : 7'd64;
   assign data_chunk.slot = step.slot;
   assign data_chunk.pause = step.pause;
+  assign data_chunk.drop = step.drop;
 
   assign meta_valid = fire && need_meta;
   assign meta_chunk.is_end = (step.kind == STEP_END);
@@ -471,6 +566,7 @@ module fxn_dmov_hout
   assign meta_chunk.length = meta_bytes;
   assign meta_chunk.slot = step.slot;
   assign meta_chunk.pause = step.pause;
+  assign meta_chunk.drop = step.drop;
 
   assign done_valid = fire && need_done;
   assign done_tag = step.tag;
@@ -512,8 +608,10 @@ module fxn_dmov_hout
       piece_ready |-> piece_start_block < piece.blocks)
   else $error("fxn_dmov_hout: turn starts past the piece");
   assert property (@(posedge clk) disable iff (!rst_n)
-      piece_ready && piece_start_block != '0 |-> !summary_err)
+      piece_ready && piece_start_block != '0 |-> !summary_err || piece_late)
   else $error("fxn_dmov_hout: failed piece resumed");
+  assert property (@(posedge clk) disable iff (!rst_n) piece_ready && piece_pending |-> !summary_err)
+  else $error("fxn_dmov_hout: failure on a piece whose summary is pending");
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid && commit_side[1] |-> !chunk_done[commit_chunk])
   else $error("fxn_dmov_hout: block landed twice on one chunk");

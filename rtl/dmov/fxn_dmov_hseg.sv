@@ -61,7 +61,7 @@ module fxn_dmov_hseg
     if (run && seg.err) begin
       // Fail every piece of the run from the failing one on
       piece_end = 1'b1;
-      consume = (piece_index == route.run_less);
+      consume   = (piece_index == route.run_less);
     end else if (run) begin
       split.seg.addr = seg.addr + ADDR_W'(seg_used);
       split.seg.length = take;
@@ -70,7 +70,7 @@ module fxn_dmov_hseg
       consume = (take == seg_left);
     end
     split.region_end = route.region_end && piece_end;
-    split.final_seg = route.final_seg && piece_end;
+    split.final_seg  = route.final_seg && piece_end;
   end
 
   assign split_ready = split.is_meta ? meta_in_ready : data_in_ready;
@@ -140,7 +140,7 @@ module fxn_dmov_hseg
   end
 
   logic unused_count;
-  assign unused_count = ^{data_count, meta_count, route.is_write};
+  assign unused_count = ^{data_count, meta_count, route.is_write, route.list_more};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) fire && consume && seg.last && run |->

@@ -39,8 +39,12 @@ module fxn_dmov_hwb
   dmov_chunk_t chunk;
   logic seg_loaded;
   logic seen_last;
+  logic failed;
+  logic dropping;
   logic discard;
   logic bucket;
+  logic skip;
+  logic drop_start;
   logic flush_pending;
   slot_t flush_slot;
   addr_t line_addr;
@@ -107,7 +111,7 @@ module fxn_dmov_hwb
 
   // Rotate the chunk's unused bytes to their host byte lanes
   always_comb begin
-    shift = pos - chunk_used;
+    shift   = pos - chunk_used;
     rotated = HDATA_W'({chunk.data, chunk.data} >> {~shift + 1'b1, 3'b000});
     if (shift == '0) begin
       rotated = chunk.data;
@@ -137,13 +141,24 @@ module fxn_dmov_hwb
   // Ready must not look at in_valid, because the source's valid waits on it
   logic can_step;
   logic can_end;
+  logic can_drop;
 
   assign can_step = !chunk.is_end && seg_loaded && !flush_pending && !discard && line_in_ready &&
-      burst_in_ready;
+      burst_in_ready && (dropping || !chunk.drop);
   assign can_end = chunk.is_end && !flush_pending && !discard && line_in_ready && burst_in_ready;
   assign step = chunk_valid && can_step;
   assign take_end = chunk_valid && can_end;
-  assign chunk_free = !chunk_valid || (can_step && chunk_done) || can_end;
+
+  // Drop the bytes past a failed segment. They belong to blocks gated before host-out knew of the
+  // failure, which comes late for a piece whose answer was still being written.
+  assign can_drop = !chunk.is_end && failed && !seg_loaded && !flush_pending && !discard;
+  assign chunk_free = !chunk_valid || (can_step && chunk_done) || can_end || can_drop;
+
+  // Write the line held for the bytes before a drained block, then take the block's segments as
+  // bit bucket bytes
+  assign drop_start = chunk_valid && chunk.drop && !chunk.is_end && !dropping && !failed &&
+      !flush_pending && !discard && line_in_ready && burst_in_ready;
+  assign skip = bucket || dropping;
   assign in_ready = chunk_free;
 
   // Hold the chunk while it is cut at segment ends
@@ -170,24 +185,28 @@ module fxn_dmov_hwb
     if (flush_pending) begin
       emit = line_in_ready && burst_in_ready;
       seg_end = emit;
-    end else if (step && !bucket && wraps) begin
+    end else if (step && !skip && wraps) begin
       emit = 1'b1;
       seg_end = seg_done && !spill;
       emit_line.data = (acc & ~high_bits) | (rotated & high_bits);
       emit_line.strb = acc_strb | high_lanes;
-    end else if (step && !bucket && seg_done) begin
+    end else if (step && !skip && seg_done) begin
       emit = 1'b1;
       seg_end = 1'b1;
       emit_line.data = (acc & ~new_bits) | (rotated & new_bits);
       emit_line.strb = acc_strb | new_lanes;
     end else if (take_end && acc_strb != '0) begin
       emit = 1'b1;
+    end else if (drop_start && acc_strb != '0) begin
+      emit = 1'b1;
+      seg_end = 1'b1;
     end
   end
 
   // Close bursts at segment ends, at the size limit, at a pause and at the piece end
   assign close = emit && (seg_end || open_count == COUNT_W'(BURST_MAX - 1));
-  assign push_burst = close || (take_end && (!chunk.pause || emit || open_count != '0));
+  assign push_burst = close || (take_end && (!chunk.pause || emit || open_count != '0)) ||
+      (drop_start && !emit && open_count != '0);
 
   always_comb begin
     burst_in.addr = (open_count == '0) ? line_addr : open_addr;
@@ -197,16 +216,18 @@ module fxn_dmov_hwb
     burst_in.piece_end = take_end && !chunk.pause;
   end
 
-  // Hand the segment's rest to the ring at a pause, from the next byte on
+  // Hand the segment's rest to the ring at a pause, from the next byte on, or the failed segment
+  // that ended the answer, which the next turn must meet again
   assign turn_end_valid = take_end;
   assign turn_end_pause = chunk.pause;
-  assign rest_valid = seg_loaded;
+  assign rest_valid = seg_loaded || failed;
 
   always_comb begin
     rest_seg = '0;
     rest_seg.addr = {line_addr[ADDR_W-1:6], pos};
     rest_seg.length = seg_left;
     rest_seg.last = seen_last;
+    rest_seg.err = failed;
     rest_seg.bucket = bucket;
   end
 
@@ -214,6 +235,8 @@ module fxn_dmov_hwb
     if (!rst_n) begin
       seg_loaded <= 1'b0;
       seen_last <= 1'b0;
+      failed <= 1'b0;
+      dropping <= 1'b0;
       discard <= 1'b0;
       flush_pending <= 1'b0;
       acc_strb <= '0;
@@ -227,14 +250,14 @@ module fxn_dmov_hwb
       if (step) begin
         chunk_used <= chunk_done ? '0 : chunk_used + count[5:0];
         pos <= total[5:0];
-        if (!bucket) begin
+        if (!skip) begin
           acc_strb <= wraps ? spill_lanes : (acc_strb | new_lanes);
         end
-        if (seg_done && !(spill && !bucket)) begin
+        if (seg_done && !(spill && !skip)) begin
           seg_loaded <= 1'b0;
-          acc_strb <= '0;
+          acc_strb   <= '0;
         end
-        if (seg_done && spill && !bucket) begin
+        if (seg_done && spill && !skip) begin
           flush_pending <= 1'b1;
         end
       end
@@ -248,9 +271,15 @@ module fxn_dmov_hwb
       end else if (emit) begin
         open_count <= open_count + 1'b1;
       end
+      if (drop_start) begin
+        dropping <= 1'b1;
+        acc_strb <= '0;
+      end
       if (take_end) begin
         acc_strb <= '0;
         seen_last <= 1'b0;
+        failed <= 1'b0;
+        dropping <= 1'b0;
         seg_loaded <= 1'b0;
         chunk_used <= '0;
         discard <= !seen_last && !chunk.pause;
@@ -258,6 +287,7 @@ module fxn_dmov_hwb
       if (load_seg) begin
         seg_loaded <= !seg.err;
         seen_last <= seg.last || seg.err;
+        failed <= seg.err;
         pos <= seg.addr[5:0];
         acc_strb <= '0;
       end
@@ -268,7 +298,7 @@ module fxn_dmov_hwb
     if (step) begin
       flush_slot <= chunk.slot;
     end
-    if (step && !bucket) begin
+    if (step && !skip) begin
       acc <= wraps ? (rotated & spill_bits) : ((acc & ~new_bits) | (rotated & new_bits));
     end
     if (step) begin
@@ -332,6 +362,9 @@ module fxn_dmov_hwb
   else $error("fxn_dmov_hwb: empty segment");
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> line_in_ready)
   else $error("fxn_dmov_hwb: line queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chunk_valid && !chunk.is_end && seen_last && !seg_loaded && !flush_pending |-> failed)
+  else $error("fxn_dmov_hwb: bytes past the last segment");
 `endif
 
 endmodule

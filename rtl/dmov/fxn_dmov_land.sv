@@ -46,6 +46,7 @@ module fxn_dmov_land
     input  logic                                              read_data_seg_ready,
     output logic                                              read_meta_seg_valid,
     input  logic                                              read_meta_seg_ready,
+    output SEG_T                                              read_seg,
     output logic                                              summary_valid,
     input  logic                                              summary_take,
     output logic                                              summary_err,
@@ -168,8 +169,12 @@ module fxn_dmov_land
   logic summary_in_ready;
   logic seg_take;
   logic summary_push;
-  logic summary_held_err;
-  status_t summary_held_status;
+  logic data_held_err;
+  status_t data_held_status;
+  logic meta_held_err;
+  status_t meta_held_status;
+  logic [1:0] list_failed;
+  logic read_drop;
   summary_t summary_in;
   logic write_seg_valid;
   logic write_seg_take;
@@ -178,31 +183,57 @@ module fxn_dmov_land
 
   assign summary_push = seg_take && !route.is_write && route.final_seg && seg.last;
 
+  // Drop the later parts of a read list once one of its parts has failed
+  assign read_drop = route.is_meta ? list_failed[1] : list_failed[0];
+
   always_comb begin
     if (route.is_write) begin
       seg_ready = write_seg_ready;
     end else begin
-      seg_ready = route_valid && (route.is_meta ? read_meta_seg_ready : read_data_seg_ready) &&
+      seg_ready = route_valid &&
+          (read_drop || (route.is_meta ? read_meta_seg_ready : read_data_seg_ready)) &&
           (!(route.final_seg && seg.last) || summary_in_ready);
     end
   end
 
-  assign seg_take = seg_valid && seg_ready;
+  assign seg_take  = seg_valid && seg_ready;
   assign route_pop = seg_take && seg.last;
-  assign summary_in.err = summary_held_err || seg.err;
-  assign summary_in.status = summary_held_err ? summary_held_status : seg.status;
+
+  // Keep the first failure of the data ahead of any failure of the metadata
+  always_comb begin
+    summary_in.err = data_held_err || meta_held_err || seg.err;
+    summary_in.status = seg.status;
+    if (data_held_err) begin
+      summary_in.status = data_held_status;
+    end else if (meta_held_err && !(seg.err && !route.is_meta)) begin
+      summary_in.status = meta_held_status;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      summary_held_err <= 1'b0;
-      summary_held_status <= STATUS_SUCCESS;
+      data_held_err <= 1'b0;
+      data_held_status <= STATUS_SUCCESS;
+      meta_held_err <= 1'b0;
+      meta_held_status <= STATUS_SUCCESS;
+      list_failed <= '0;
     end else if (seg_take && !route.is_write) begin
       if (summary_push) begin
-        summary_held_err <= 1'b0;
-        summary_held_status <= STATUS_SUCCESS;
-      end else if (seg.err && !summary_held_err) begin
-        summary_held_err <= 1'b1;
-        summary_held_status <= seg.status;
+        data_held_err <= 1'b0;
+        data_held_status <= STATUS_SUCCESS;
+        meta_held_err <= 1'b0;
+        meta_held_status <= STATUS_SUCCESS;
+        list_failed <= '0;
+      end else if (seg.err) begin
+        if (route.is_meta && !meta_held_err) begin
+          meta_held_err <= 1'b1;
+          meta_held_status <= seg.status;
+        end
+        if (!route.is_meta && !data_held_err) begin
+          data_held_err <= 1'b1;
+          data_held_status <= seg.status;
+        end
+        list_failed[route.is_meta] <= 1'b1;
       end
     end
   end
@@ -241,9 +272,15 @@ module fxn_dmov_land
   assign summary_err = summary.err;
   assign summary_status = summary.status;
 
-  // Tap the read segments for host-out
-  assign read_data_seg_valid = seg_take && !route.is_write && !route.is_meta;
-  assign read_meta_seg_valid = seg_take && !route.is_write && route.is_meta;
+  // Tap the read segments for host-out. Each list reaches its ring as one answer, so only the
+  // last part of a list, or a failed one, ends it.
+  assign read_data_seg_valid = seg_take && !route.is_write && !route.is_meta && !read_drop;
+  assign read_meta_seg_valid = seg_take && !route.is_write && route.is_meta && !read_drop;
+
+  always_comb begin
+    read_seg = seg;
+    read_seg.last = seg.last && (!route.list_more || seg.err);
+  end
 
   // Host-in: write piece data from the host
   fxn_dmov_hin #(

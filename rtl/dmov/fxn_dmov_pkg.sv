@@ -36,7 +36,7 @@ package fxn_dmov_pkg;
     logic [DMOV_SPAN_W-1:0] first;
     logic [DMOV_SPAN_W-1:0] last;
     first = DMOV_SPAN_W'(page_offset) + DMOV_SPAN_W'(offset[11:0]);
-    last = first + DMOV_SPAN_W'(length) - 1'b1;
+    last  = first + DMOV_SPAN_W'(length) - 1'b1;
     return (length == '0) ? '0 : DMOV_CHARGE_W'(last >> 12) + 1'b1;
   endfunction
 
@@ -50,16 +50,15 @@ package fxn_dmov_pkg;
   // Landing slots a host-data piece can take, charged at its grant. A CAW's Write region comes
   // from the second command, whose data pointer kind and page offsets are not kept, so it is
   // charged by the SGL rule, which is never below the PRP one.
-  function automatic dmov_charge_t dmov_land_charge(piece_op_e op, logic data_sgl, logic meta_sgl,
-                                                    logic [11:0] data_page, logic [11:0] meta_page,
-                                                    logic has_meta, logic meta_side,
-                                                    bytes_t data_offset, bytes_t data_length,
-                                                    bytes_t meta_offset, bytes_t meta_length);
+  function automatic dmov_charge_t dmov_land_charge(
+      piece_op_e op, logic data_sgl, logic meta_sgl, logic [11:0] data_page, logic [11:0] meta_page,
+      logic has_meta, logic meta_side, bytes_t data_offset, bytes_t data_length,
+      bytes_t meta_offset, bytes_t meta_length);
     dmov_charge_t data;
     dmov_charge_t meta;
     dmov_charge_t second;
     data = data_sgl ? dmov_sgl_segments(data_length) :
-                      dmov_host_pages(data_page, data_offset, data_length);
+        dmov_host_pages(data_page, data_offset, data_length);
     if (!has_meta) begin
       meta = '0;
     end else if (meta_side) begin
@@ -91,8 +90,8 @@ package fxn_dmov_pkg;
   } dmov_layout_t;
 
   // Place the regions of each piece kind one after another from the piece's first chunk
-  function automatic logic [DMOV_NCHUNK_W-1:0] dmov_region_first(piece_op_e op, dmov_layout_t layout,
-                                                                 dmov_region_e region);
+  function automatic logic [DMOV_NCHUNK_W-1:0] dmov_region_first(
+      piece_op_e op, dmov_layout_t layout, dmov_region_e region);
     logic [DMOV_NCHUNK_W-1:0] first;
     first = '0;
     if (region == REGION_MEDIA && (op == POP_COMPARE || op == POP_CAW)) begin
@@ -103,7 +102,8 @@ package fxn_dmov_pkg;
     return first;
   endfunction
 
-  function automatic logic [DMOV_NCHUNK_W-1:0] dmov_piece_chunks(piece_op_e op, dmov_layout_t layout);
+  function automatic logic [DMOV_NCHUNK_W-1:0] dmov_piece_chunks(piece_op_e op,
+                                                                 dmov_layout_t layout);
     logic [DMOV_NCHUNK_W-1:0] chunks;
     case (op)
       POP_WRITE, POP_LIST: chunks = layout.host_chunks;
@@ -115,9 +115,8 @@ package fxn_dmov_pkg;
   endfunction
 
   // First virtual line of a region
-  function automatic logic [DMOV_VCHUNK_W+2:0] dmov_region_vline(logic [DMOV_VCHUNK_W-1:0] vbase,
-                                                                 piece_op_e op, dmov_layout_t layout,
-                                                                 dmov_region_e region);
+  function automatic logic [DMOV_VCHUNK_W+2:0] dmov_region_vline(
+      logic [DMOV_VCHUNK_W-1:0] vbase, piece_op_e op, dmov_layout_t layout, dmov_region_e region);
     logic [DMOV_VCHUNK_W-1:0] vchunk;
     vchunk = vbase + DMOV_VCHUNK_W'(dmov_region_first(op, layout, region));
     return {vchunk, 3'b000};
@@ -201,12 +200,14 @@ package fxn_dmov_pkg;
 
   // Host segments of one piece, asked of the walker
   typedef struct packed {
-    tag_t   tag;
-    slot_t  slot;
-    slot_t  second_slot;
-    logic   is_write;
-    logic   has_meta;
-    logic   two_regions;
+    tag_t tag;
+    slot_t slot;
+    slot_t second_slot;
+    logic is_write;
+    logic has_meta;
+    logic two_regions;
+    logic lba_4k;
+    logic [3:0] md8;
     bytes_t data_offset;
     bytes_t data_length;
     bytes_t meta_offset;
@@ -224,6 +225,7 @@ package fxn_dmov_pkg;
     logic region_end;
     logic final_seg;
     logic meta_follows;
+    logic list_more;
     logic [DMOV_RUN_W-1:0] run_less;
     logic [DMOV_UNIT_W-1:0] unit;
   } dmov_route_t;
@@ -276,14 +278,19 @@ package fxn_dmov_pkg;
     logic zero;
   } dmov_mstep_t;
 
-  // Bytes handed to a host write builder. An end with pause set ends a turn, not the piece.
+  // Bytes handed to a host write builder. An end with pause set ends a turn, not the piece. A chunk
+  // with drop set takes its bytes' segments without a host write.
   typedef struct packed {
     logic is_end;
     logic [HDATA_W-1:0] data;
     logic [6:0] length;
     slot_t slot;
     logic pause;
+    logic drop;
   } dmov_chunk_t;
+
+  // Bytes of one list of a piece, up to 64 KiB of data and 8 KiB of metadata
+  localparam int unsigned DMOV_LIST_BYTES_W = 18;
 
   // Host write burst, or the end of a piece
   typedef struct packed {

@@ -2,6 +2,7 @@
 
 module fxn_dmov_sring
   import fxn_pkg::*;
+  import fxn_dmov_pkg::*;
 #(
     parameter int unsigned DEPTH = 512,
     parameter int unsigned NUM_TAG = 512,
@@ -32,7 +33,13 @@ module fxn_dmov_sring
     input  logic                             turn_end_valid,
     input  logic                             turn_end_pause,
     input  logic                             rest_valid,
-    input  seg_t                             rest_seg
+    input  seg_t                             rest_seg,
+    // Newest answer, and whether the ring holds it alone, one cycle late
+    output logic [               TAG_AW-1:0] last_tag,
+    output logic                             last_open,
+    output logic                             last_alone,
+    output logic                             ring_full,
+    output logic [    DMOV_LIST_BYTES_W-1:0] last_bytes
 );
 
   localparam int unsigned OUT_DEPTH = 4;
@@ -56,12 +63,14 @@ module fxn_dmov_sring
     logic [PTR_W-1:0] ptr;
   } start_t;
 
-  // Only the fields a builder sets in a rest are kept
+  // Only the fields a builder sets in a rest are kept. A rest with err set is a failed segment that
+  // the builder met before the pause, kept so that the next turn meets it again.
   typedef struct packed {
     logic valid;
     addr_t addr;
     logic [SEG_LEN_W-1:0] length;
     logic last;
+    logic err;
     logic bucket;
   } rest_t;
 
@@ -107,8 +116,10 @@ module fxn_dmov_sring
 
   // Write answers behind the oldest entry still unconsumed
   logic rewind_pending;
+  logic full;
 
-  assign in_ready = ((write_ptr - tail_ptr) != (PTR_W + 1)'(DEPTH)) && !rewind_pending;
+  assign full = (write_ptr - tail_ptr) == (PTR_W + 1)'(DEPTH);
+  assign in_ready = !full && !rewind_pending;
   assign push = in_valid && in_ready;
   assign tail_advance = (tail_ptr != write_ptr) && released[tail_ptr[PTR_W-1:0]];
 
@@ -230,16 +241,19 @@ module fxn_dmov_sring
   logic drop_active;
   logic resume_wait;
 
-  assign resume_wait = order_head.resume &&
-      ((turn_count > lookup_count) || turn_end_valid);
+  assign resume_wait = order_head.resume && ((turn_count > lookup_count) || turn_end_valid);
   assign lookup = order_head_valid && !cursor_valid && !lookup_q && !inject_valid &&
       !drop_active && !rewind_pending && !resume_wait;
 
-  // Read the answer's segments back to back, and stop as its last one comes out
+  // Read the answer's segments back to back, and stop as its last one comes out. An answer still
+  // being written is read up to the write position.
+  logic cursor_written;
+
   assign out_room = ((OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(read_q)) <
       (OUT_COUNT_W + 1)'(OUT_DEPTH);
   assign read_stop = read_q && read_data.last;
-  assign read_issue = cursor_valid && !read_stop && !inject_valid && out_room;
+  assign cursor_written = (cursor_ptr != write_ptr[PTR_W-1:0]) || full;
+  assign read_issue = cursor_valid && !read_stop && !inject_valid && out_room && cursor_written;
   assign inject = inject_valid && out_room;
 
   // Stop a paused turn's reads, and drop what it has queued
@@ -307,6 +321,7 @@ module fxn_dmov_sring
       inject_seg.addr <= rest_read.addr;
       inject_seg.length <= rest_read.length;
       inject_seg.last <= rest_read.last;
+      inject_seg.err <= rest_read.err;
       inject_seg.bucket <= rest_read.bucket;
     end else if (read_issue) begin
       cursor_ptr <= cursor_ptr + 1'b1;
@@ -351,6 +366,7 @@ module fxn_dmov_sring
       rewind_rest.addr <= rest_seg.addr;
       rewind_rest.length <= rest_seg.length;
       rewind_rest.last <= rest_seg.last;
+      rewind_rest.err <= rest_seg.err;
       rewind_rest.bucket <= rest_seg.bucket;
     end
   end
@@ -371,13 +387,13 @@ module fxn_dmov_sring
   end
 
   always_comb begin
-    out_in.seg = read_data;
+    out_in.seg   = read_data;
     out_in.owned = 1'b1;
-    out_in.ptr = read_ptr_q;
+    out_in.ptr   = read_ptr_q;
     if (inject) begin
-      out_in.seg = inject_seg;
+      out_in.seg   = inject_seg;
       out_in.owned = 1'b0;
-      out_in.ptr = '0;
+      out_in.ptr   = '0;
     end
   end
 
@@ -397,10 +413,42 @@ module fxn_dmov_sring
   );
 
   assign out_valid = out_head_valid && !drop_active;
-  assign out_seg = out_head.seg;
+  assign out_seg   = out_head.seg;
+
+  // Note where the newest answer starts and how many bytes it has, and report the ring's state as
+  // one snapshot
+  logic [PTR_W-1:0] newest_start;
+  logic [TAG_AW-1:0] newest_tag;
+  logic [DMOV_LIST_BYTES_W-1:0] newest_bytes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_start <= '0;
+      newest_tag <= '0;
+      newest_bytes <= '0;
+      last_bytes <= '0;
+      last_tag <= '0;
+      last_open <= 1'b0;
+      last_alone <= 1'b0;
+      ring_full <= 1'b0;
+    end else begin
+      if (push && in_first) begin
+        newest_start <= write_ptr[PTR_W-1:0];
+        newest_tag   <= in_seg.tag[TAG_AW-1:0];
+        newest_bytes <= DMOV_LIST_BYTES_W'(in_seg.length);
+      end else if (push) begin
+        newest_bytes <= newest_bytes + DMOV_LIST_BYTES_W'(in_seg.length);
+      end
+      last_tag   <= newest_tag;
+      last_bytes <= newest_bytes;
+      last_open  <= !in_first;
+      last_alone <= (write_ptr != tail_ptr) && (newest_start == tail_ptr[PTR_W-1:0]);
+      ring_full  <= full;
+    end
+  end
 
   logic unused_status;
-  assign unused_status = ^{out_in_ready, rest_seg.tag, rest_seg.err, rest_seg.status, rest_seg.sgl};
+  assign unused_status = ^{out_in_ready, rest_seg.tag, rest_seg.status, rest_seg.sgl};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) (read_q || inject) |-> out_in_ready)
@@ -423,8 +471,8 @@ module fxn_dmov_sring
   assert property (@(posedge clk) disable iff (!rst_n) out_pop |-> !drop_pop)
   else $error("fxn_dmov_sring: segment taken while dropped");
   assert property (@(posedge clk) disable iff (!rst_n)
-      pause_now && rest_valid |-> rest_seg.length != '0 && !rest_seg.err)
-  else $error("fxn_dmov_sring: empty or failed rest kept");
+      pause_now && rest_valid |-> rest_seg.err ? rest_seg.last : rest_seg.length != '0)
+  else $error("fxn_dmov_sring: empty rest, or a failed one that does not end its answer");
 `endif
 
 endmodule

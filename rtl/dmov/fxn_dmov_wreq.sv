@@ -8,27 +8,27 @@ module fxn_dmov_wreq
     localparam int unsigned SLOT_AW = $clog2(CFG.num_slot),
     localparam int unsigned TAG_AW = $clog2(CFG.num_tag)
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
+    input  logic                     clk,
+    input  logic                     rst_n,
     // Commands that strip the PI on the host side, by slot
-    input  logic        ctx_valid,
-    input  slot_t       ctx_slot,
-    input  logic        ctx_strip,
+    input  logic                     ctx_valid,
+    input  slot_t                    ctx_slot,
+    input  logic                     ctx_strip,
     // Pieces in grant order
-    input  logic        job_valid,
-    output logic        job_ready,
-    input  dmov_job_t   job,
+    input  logic                     job_valid,
+    output logic                     job_ready,
+    input  dmov_job_t                job,
     // Whether the write region of a Compare-and-Write landed without metadata, by tag
-    input  logic [TAG_AW-1:0] landed_tag,
-    output logic        landed_strip,
+    input  logic        [TAG_AW-1:0] landed_tag,
+    output logic                     landed_strip,
     // Walker requests
-    output logic        seg_req_valid,
-    input  logic        seg_req_ready,
-    output seg_req_t    seg_req,
+    output logic                     seg_req_valid,
+    input  logic                     seg_req_ready,
+    output seg_req_t                 seg_req,
     // Requests in flight, in walker answer order
-    output logic        route_push,
-    input  logic        route_room,
-    output dmov_route_t route
+    output logic                     route_push,
+    input  logic                     route_room,
+    output dmov_route_t              route
 );
 
   localparam int unsigned RUN_MAX = 2 ** DMOV_RUN_W;
@@ -69,6 +69,20 @@ module fxn_dmov_wreq
   logic issue_strip;
   logic second_plain;
   bytes_t plain_length;
+
+  // Parts of a read with separate metadata, asked for metadata first
+  logic form_split;
+  logic issue_split;
+  bytes_t chunk_data;
+  bytes_t chunk_meta;
+  bytes_t part_data;
+  bytes_t part_meta;
+  bytes_t rest_data;
+  bytes_t rest_meta;
+  bytes_t next_data;
+  bytes_t next_meta;
+  bytes_t first_chunk_data;
+  bytes_t first_chunk_meta;
 
   // Keep the strip flag of every slot. The Write of a fused pair may strip the PI while its
   // Compare moves metadata, so each host region of the pair is asked for by its own command.
@@ -136,6 +150,28 @@ module fxn_dmov_wreq
     end
   end
 
+  // Size the parts by the most whole blocks whose metadata fits in 512 bytes
+  function automatic logic [6:0] part_blocks(input logic [3:0] md8);
+    case (md8)
+      4'd1: return 7'd64;
+      4'd2: return 7'd32;
+      4'd3: return 7'd21;
+      4'd4: return 7'd16;
+      4'd5: return 7'd12;
+      4'd6: return 7'd10;
+      4'd7: return 7'd9;
+      default: return 7'd8;
+    endcase
+  endfunction
+
+  assign form_split = !form_job.is_write && form_job.has_meta;
+  assign first_chunk_data = form_job.lba_4k ? (bytes_t'(part_blocks(
+      form_job.md8
+  )) << 12) : (bytes_t'(part_blocks(
+      form_job.md8
+  )) << 9);
+  assign first_chunk_meta = (bytes_t'(part_blocks(form_job.md8)) * bytes_t'(form_job.md8)) << 3;
+
   // Ask for data then metadata of each host region, the write region of a CAW from its second slot
   assign request = seg_req_valid && seg_req_ready;
   assign seg_req_valid = issue_valid && route_room;
@@ -161,9 +197,21 @@ module fxn_dmov_wreq
     route_next.region_end = issue_half || !issue_job.has_meta || second_plain;
     route_next.final_seg = route_next.region_end && (issue_second || !issue_job.two_regions);
     route_next.meta_follows = !issue_half && issue_job.has_meta && !second_plain;
+    route_next.list_more = 1'b0;
     route_next.run_less = issue_less;
     route_next.unit = issue_half ? issue_meta_unit : issue_data_unit;
+    if (issue_split) begin
+      seg_req.length = issue_half ? part_meta : part_data;
+      route_next.region_end = 1'b1;
+      route_next.final_seg = !issue_half && (rest_data == '0);
+      route_next.meta_follows = 1'b0;
+      route_next.list_more = issue_half ? (rest_meta != '0) : (rest_data != '0);
+    end
   end
+
+  // Take the next part of each list off what is left
+  assign next_data = (rest_data > chunk_data) ? chunk_data : rest_data;
+  assign next_meta = (rest_meta > chunk_meta) ? chunk_meta : rest_meta;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,8 +221,11 @@ module fxn_dmov_wreq
     end else begin
       if (move) begin
         issue_valid  <= 1'b1;
-        issue_half   <= 1'b0;
+        issue_half   <= form_split;
         issue_second <= 1'b0;
+      end else if (request && issue_split) begin
+        issue_valid <= !route_next.final_seg;
+        issue_half  <= !issue_half;
       end else if (request) begin
         issue_valid  <= !route_next.final_seg;
         issue_half   <= !route_next.region_end;
@@ -192,8 +243,27 @@ module fxn_dmov_wreq
       issue_less <= form_less;
       issue_data_unit <= DMOV_UNIT_W'(form_job.data_length);
       issue_meta_unit <= DMOV_UNIT_W'(form_job.meta_length);
+      issue_split <= form_split;
+      chunk_data <= first_chunk_data;
+      chunk_meta <= first_chunk_meta;
+      part_data <= (form_data_total > first_chunk_data) ? first_chunk_data : form_data_total;
+      part_meta <= (form_meta_total > first_chunk_meta) ? first_chunk_meta : form_meta_total;
+      rest_data <= (form_data_total > first_chunk_data) ? form_data_total - first_chunk_data : '0;
+      rest_meta <= (form_meta_total > first_chunk_meta) ? form_meta_total - first_chunk_meta : '0;
+    end else if (request && issue_split && issue_half) begin
+      issue_job.meta_offset <= issue_job.meta_offset + part_meta;
+      part_meta <= next_meta;
+      rest_meta <= rest_meta - next_meta;
+    end else if (request && issue_split) begin
+      issue_job.data_offset <= issue_job.data_offset + part_data;
+      part_data <= next_data;
+      rest_data <= rest_data - next_data;
     end
   end
+
+  // The block format is read from the piece as it forms
+  logic unused_format;
+  assign unused_format = ^{issue_job.lba_4k, issue_job.md8};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) seg_req_valid && !seg_req_ready |=>
@@ -211,6 +281,15 @@ module fxn_dmov_wreq
       job
   ))
   else $error("fxn_dmov_wreq: piece changed before it was taken");
+  assert property (@(posedge clk) disable iff (!rst_n) request && issue_split |->
+      seg_req.length != '0 && (issue_half ? part_meta <= chunk_meta : part_data <= chunk_data))
+  else $error("fxn_dmov_wreq: read part empty or larger than its blocks");
+  assert property (@(posedge clk) disable iff (!rst_n) request && issue_split && !issue_half |->
+      (rest_data == '0) == (part_meta == '0))
+  else $error("fxn_dmov_wreq: data and metadata parts out of step");
+  assert property (@(posedge clk) disable iff (!rst_n) move && form_split |->
+      form_job.md8 != '0 && form_less == '0)
+  else $error("fxn_dmov_wreq: read parts without metadata or in a run");
 `endif
 
 endmodule
