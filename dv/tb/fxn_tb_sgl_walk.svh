@@ -179,3 +179,42 @@
     wait_done(other, env.cycle, 20000, "tenant 1's one-block Read");
     wait_done(cmd, rung, 40000, $sformatf("the Read of %0d Data Blocks", count));
   endtask
+
+  // The same long Read with an uncorrectable block early in the piece, so that host-out drains the
+  // piece while the walker is still answering it. The model allows only Unrecovered Read Error.
+  task automatic test_sgl_long_uncorr(int unsigned count, int unsigned length, bit meta,
+                                      int unsigned bad_block);
+    /*verilator no_inline_task*/
+    fxn_tb_cmd cmd;
+    fxn_tb_cmd other;
+    longint unsigned rung;
+    int unsigned nsid = (meta || count * length > 8192) ? 3 : 1;
+    basic_setup();
+    set_atomicity(0, 4, 0);
+    set_namespace(2, 0, meta ? 8 : 0, 0, 0, 4096);
+    set_atomicity(2, 7, 0);
+    set_tenant(1, 16);
+    set_namespace(1, 0, 0, 0, 1, 4096);
+    create_cq(2, 64, 1, 1);
+    create_sq(2, 64, 2, 1);
+    for (int n = 0; n < 3; n++) env.preload_blocks(n, 0, 256);
+
+    env.note($sformatf("a one-piece Read of %0d Data Blocks of %0d bytes with block %0d uncorrectable, then tenant 1's one-block Read 3,000 cycles later",
+                       count, length, bad_block));
+    env.media_uncorr[env.block_key(nsid - 1, bad_block)] = 1;
+    cmd = long_sgl_read(1, nsid, 0, count, length, meta);
+    submit_expect(cmd, StUnrecoveredRead);
+    rung = env.cycle;
+    repeat (3000) @(posedge clk);
+    other = make_io(2, OpRead, 2, $urandom_range(0, 255), 0);
+    submit_expect(other, StSuccess);
+    wait_done(other, env.cycle, 20000, "tenant 1's one-block Read");
+    wait_done(cmd, rung, 40000, $sformatf("the Read of %0d Data Blocks", count));
+    wait_idle(1000);
+
+    env.note("the same Read again with no uncorrectable block");
+    env.media_uncorr.delete();
+    cmd = long_sgl_read(1, nsid, 0, count, length, meta);
+    submit_expect(cmd, StSuccess);
+    wait_done(cmd, env.cycle, 40000, $sformatf("the Read of %0d Data Blocks", count));
+  endtask

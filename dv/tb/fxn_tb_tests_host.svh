@@ -37,6 +37,8 @@
       "sgl_long_read": test_sgl_long_read(1024, 8);
       "sgl_long_read_16": test_sgl_long_read(2048, 16);
       "sgl_long_meta": test_sgl_long_read(1024, 1, 1);
+      "sgl_long_uncorr": test_sgl_long_uncorr(1024, 8, 0, 1);
+      "sgl_long_meta_uncorr": test_sgl_long_uncorr(1024, 1, 1, 0);
       "ctrl_reset_stages": test_ctrl_reset_stages();
       "shutdown_stages": test_shutdown_stages();
       "reset_instance": test_reset_instance();

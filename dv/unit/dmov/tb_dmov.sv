@@ -208,6 +208,9 @@ module tb_dmov;
     status_t expect_status;
     int ns;
     bit strip;
+    int cut_data;
+    int cut_meta;
+    int walk_gap;
   } piece_model_t;
 
   piece_model_t model[int];
@@ -423,6 +426,9 @@ module tb_dmov;
     entry.seg_err_data = -1;
     entry.seg_err_data2 = -1;
     entry.seg_err_meta = -1;
+    entry.cut_data = 0;
+    entry.cut_meta = 0;
+    entry.walk_gap = 0;
     entry.resp_err = 0;
     entry.media_err_block = -1;
     entry.shared = shared_buffer;
@@ -590,6 +596,25 @@ module tb_dmov;
     end
   end
 
+  // Send a read whose segments are cut at fixed sizes, with a failed data or metadata segment
+  task automatic send_long(int fmt, int nblk, int blk_offset, int cut_data, int cut_meta, int err_data,
+                           int err_meta, int err_block = -1, int walk_gap = 0);
+    int tag;
+    prepare_piece(POP_READ, fmt, nblk, blk_offset, tag);
+    model[tag].media_err_block = err_block;
+    model[tag].walk_gap = walk_gap;
+    model[tag].cut_data = cut_data;
+    model[tag].cut_meta = cut_meta;
+    model[tag].seg_err_data = err_data;
+    model[tag].seg_err_meta = err_meta;
+    if (err_data >= 0) begin
+      model[tag].expect_status = make_status(SCT_GENERIC, SC_PRP_OFFSET, 1'b1);
+    end else if (err_meta >= 0) begin
+      model[tag].expect_status = make_status(SCT_GENERIC, SC_DATA_XFER_ERROR, 1'b0);
+    end
+    offer_piece(tag, 1'b0);
+  endtask
+
   task automatic send_op(piece_op_e op, int fmt, int nblk, int blk_offset);
     int tag;
     prepare_piece(op, fmt, nblk, blk_offset, tag);
@@ -637,6 +662,12 @@ module tb_dmov;
         end
         chunk = PAGE - int'(addr % PAGE);
         if (chunk > int'(request.length) - done_bytes) chunk = int'(request.length) - done_bytes;
+        // Cut the segments of a piece that asks for it at a fixed size too
+        begin
+          int cut;
+          cut = request.is_meta ? model[tag].cut_meta : model[tag].cut_data;
+          if (cut > 0 && chunk > cut) chunk = cut;
+        end
         if (second) begin
           fail = !request.is_meta && (model[tag].seg_err_data2 == index);
         end else begin
@@ -644,6 +675,7 @@ module tb_dmov;
                                    (model[tag].seg_err_data == index);
         end
         while (!rnd(ready_percent)) @(posedge clk);
+        repeat (model[tag].walk_gap) @(posedge clk);
         seg_send.tag = request.tag;
         seg_send.addr = addr_t'(addr);
         seg_send.length = SEG_LEN_W'(chunk);
@@ -1662,6 +1694,36 @@ module tb_dmov;
     end
   end
 
+  // Pieces that host-out took before the walker had answered them in full, and turns of them that
+  // ended before a block whose segments were not in
+  int early_entries = 0;
+  int starved_pauses = 0;
+  int failed_resumes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_drain.u_hout.piece_ready && u_dut.u_drain.u_hout.piece_start_block != '0 &&
+        (u_dut.u_drain.u_hout.summary_err || u_dut.u_drain.u_hout.piece_stopped)) begin
+      failed_resumes++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_drain.u_hout.gate_state == 3'd2 && u_dut.u_drain.u_hout.token_valid &&
+        u_dut.u_drain.u_hout.token_ready && !u_dut.u_drain.u_hout.gate_last &&
+        u_dut.u_drain.u_hout.starve_pause) begin
+      starved_pauses++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_drain.u_hsched.piece_ready && !u_dut.u_drain.u_hsched.summary_valid) begin
+      early_entries++;
+      $display("  [%0d] tag %0d of format %0d, %0d blocks, taken before its answer ended", cycle_count,
+               u_dut.u_drain.u_hsched.piece.tag, model[int'(u_dut.u_drain.u_hsched.piece.tag)].fmt,
+               u_dut.u_drain.u_hsched.piece.blocks);
+    end
+  end
+
   // Port rates: beats between the first and last beat of a phase
   localparam int NUM_PORT = 4;
   string port_name[NUM_PORT] = '{"host-in", "host-out", "media-in", "media-out"};
@@ -2124,6 +2186,81 @@ module tb_dmov;
     end
     tenant_cfg[0].read_cap = 20'd40960;
     slow_tenant = -1;
+    $display("  %0d pieces done, %0d errors", pieces_done, errors);
+
+    $display("phase 11: read answers longer than the segment rings, and reads of other tenants behind them");
+    begin
+      int tag;
+      int early_before;
+      early_before = early_entries;
+
+      // 512 B blocks in 1,024 data segments, and one-block 4 KiB reads of tenant 1 behind it
+      send_long(0, 16, 0, 8, 0, -1, -1);
+      for (int count = 0; count < 4; count++) begin
+        prepare_piece(POP_READ, 5, 1, count, tag);
+        offer_piece(tag, 1'b0);
+      end
+      // 512 + 8 separate, 8,192 data segments and two metadata parts of 512
+      send_long(2, 128, 0, 8, 1, -1, -1);
+      // 512 + 64 separate, two metadata parts of 512 segments and 1,024 data segments
+      send_long(4, 16, 0, 8, 1, -1, -1);
+      // 512 + 8 extended, 1,040 segments of data and metadata together
+      send_long(1, 16, 0, 8, 0, -1, -1);
+      for (int count = 0; count < 4; count++) begin
+        prepare_piece(POP_READ, 7, 1, count, tag);
+        offer_piece(tag, 1'b0);
+      end
+      wait_idle(400000);
+
+      // 4 KiB blocks in 1,024 segments each, two long pieces of one tenant, then a short one
+      send_long(7, 4, 0, 4, 1, -1, -1);
+      send_long(7, 2, 4, 4, 1, -1, -1);
+      send_long(2, 8, 0, 4, 1, -1, -1);
+      wait_idle(400000);
+
+      // Failed segments that the walker reaches after the piece has started
+      send_long(0, 16, 0, 8, 0, 700, -1);
+      send_long(2, 64, 0, 8, 1, -1, 300);
+      send_long(2, 64, 0, 8, 1, 900, 10);
+      prepare_piece(POP_READ, 5, 1, 0, tag);
+      offer_piece(tag, 1'b0);
+      wait_idle(400000);
+
+      // Uncorrectable blocks early in pieces whose answers are still being written, so their
+      // drained blocks must take their segments for the walker to end the answers
+      send_long(0, 16, 0, 8, 0, -1, -1, 1);
+      send_long(2, 64, 0, 8, 1, -1, -1, 0);
+      send_long(7, 4, 0, 4, 1, -1, -1, 1);
+      prepare_piece(POP_READ, 5, 1, 0, tag);
+      offer_piece(tag, 1'b0);
+      wait_idle(400000);
+
+      // The same with a walker slower than host-out, so that the pieces are paused before and
+      // after they fail, and resumed with the failure known
+      send_long(0, 16, 0, 8, 0, -1, -1, 3, 6);
+      send_long(0, 16, 0, 8, 0, 800, -1, -1, 6);
+      send_long(2, 64, 0, 8, 1, -1, 400, -1, 3);
+      prepare_piece(POP_READ, 5, 1, 0, tag);
+      offer_piece(tag, 1'b0);
+      wait_idle(400000);
+
+      $display("  %0d pieces taken before their answers ended, %0d of their turns ended before a block whose segments were not in",
+               early_entries - early_before, starved_pauses);
+      $display("  %0d turns resumed a piece that had failed", failed_resumes);
+      if (failed_resumes == 0) begin
+        $error("no turn resumed a piece that had failed after it was paused");
+        errors++;
+      end
+      if (starved_pauses == 0) begin
+        $error("no turn of a streaming piece ended before a block whose segments were not in");
+        errors++;
+      end
+      if (early_entries - early_before != 16) begin
+        $error("%0d pieces were taken before their answers ended, expected the 16 long ones",
+               early_entries - early_before);
+        errors++;
+      end
+    end
     $display("  %0d pieces done, %0d errors", pieces_done, errors);
 
     $display("%0d credit reports, %0d grants passed an older piece of another tenant", credits_seen,

@@ -28,6 +28,13 @@ module tb_dmov_hsched;
     int progress;
     longint ready_at;
     int streams_open;
+    // Answers as the walker sends them, metadata parts first
+    bit feed_meta[$];
+    seg_t feed_seg[$];
+    int data_total;
+    int meta_total;
+    bit early;
+    bit hold_next;
   } piece_model_t;
 
   // One turn handed out, as host-out and the builders see it
@@ -71,6 +78,18 @@ module tb_dmov_hsched;
   seg_t out_meta_seg;
   logic [DMOV_NBLK_W-1:0] out_start_block;
   logic out_hold;
+  logic out_pending;
+  logic out_late;
+  logic out_stopped;
+  logic [DMOV_LIST_BYTES_W-1:0] stream_data_bytes;
+  logic stream_data_open;
+  logic [DMOV_LIST_BYTES_W-1:0] stream_meta_bytes;
+  logic stream_meta_open;
+  logic stream_full;
+  logic late_valid;
+  tag_t late_tag;
+  logic late_err;
+  status_t late_status;
   logic others_waiting;
   logic turn_valid;
   tenant_t turn_tenant;
@@ -118,12 +137,27 @@ module tb_dmov_hsched;
       .out_meta_seg(out_meta_seg),
       .out_start_block(out_start_block),
       .out_hold(out_hold),
+      .out_pending(out_pending),
+      .out_late(out_late),
+      .out_stopped(out_stopped),
       .others_waiting(others_waiting),
+      .late_valid(late_valid),
+      .late_tag(late_tag),
+      .late_err(late_err),
+      .late_status(late_status),
+      .stream_data_bytes(stream_data_bytes),
+      .stream_data_open(stream_data_open),
+      .stream_meta_bytes(stream_meta_bytes),
+      .stream_meta_open(stream_meta_open),
+      .stream_full(stream_full),
       .turn_valid(turn_valid),
       .turn_tenant(turn_tenant),
       .turn_finished(turn_finished),
       .turn_next_block(turn_next_block),
       .turn_hold_next(turn_hold_next),
+      .turn_stopped(1'b0),
+      .turn_need_data('0),
+      .turn_need_meta('0),
       .data_turn_end_valid(end_valid[0]),
       .data_turn_end_pause(end_pause[0]),
       .data_rest_valid(rest_valid[0]),
@@ -142,6 +176,9 @@ module tb_dmov_hsched;
   int num_pieces = 3000;
   int tenants_used = 6;
   int land_spread = 400;
+  int long_percent = 0;
+  int early_count = 0;
+  int late_count = 0;
   int errors = 0;
   bit trace = 0;
   bit gate_mode = 0;
@@ -150,9 +187,10 @@ module tb_dmov_hsched;
   piece_model_t pieces[int];
   int granted_order[$];
   int walk_order[$];
-  int enter_order[$];
   int tenant_queue[NUM_TENANT][$];
   int served_order[$];
+  int pending_id = -1;
+  int late_check_id = -1;
   int data_expect[$];
   int meta_expect[$];
   int free_tags[$];
@@ -176,11 +214,17 @@ module tb_dmov_hsched;
     if (errors <= 10) $display("[%0d] ERROR: %s", cycle, message);
   endfunction
 
-  // Make a piece with random tenant, answers and summary
+  // Make a piece with random tenant, answers and summary. A long piece has more segments than a
+  // ring holds, and its metadata comes in parts that each fit.
   function automatic int new_piece(int tag);
     piece_model_t model;
     int id = next_id++;
-    int data_count = $urandom_range(1, MAX_SEGS - 1);
+    bit long_answer = ($urandom_range(0, 99) < long_percent);
+    int data_count = long_answer ? $urandom_range(SEG_DEPTH + 1, 5 * SEG_DEPTH) :
+        $urandom_range(1, MAX_SEGS - 1);
+    int meta_count = 0;
+    int data_fed = 0;
+    int meta_fed = 0;
     model.piece = '0;
     model.piece.tag = tag_t'(tag);
     model.piece.slot = slot_t'($urandom);
@@ -203,7 +247,7 @@ module tb_dmov_hsched;
       model.data.push_back(seg);
     end
     if (model.piece.has_meta) begin
-      int meta_count = $urandom_range(1, 2);
+      meta_count = long_answer ? $urandom_range(1, 3 * SEG_DEPTH) : $urandom_range(1, 2);
       for (int index = 0; index < meta_count; index++) begin
         seg_t seg;
         seg.tag = tag_t'(tag);
@@ -215,6 +259,22 @@ module tb_dmov_hsched;
         model.meta.push_back(seg);
       end
     end
+    while (data_fed < data_count || meta_fed < meta_count) begin
+      int part;
+      part = $urandom_range(1, SEG_DEPTH);
+      for (int index = 0; index < part && meta_fed < meta_count; index++) begin
+        model.feed_meta.push_back(1'b1);
+        model.feed_seg.push_back(model.meta[meta_fed++]);
+      end
+      part = long_answer ? $urandom_range(1, 2 * SEG_DEPTH) : data_count;
+      for (int index = 0; index < part && data_fed < data_count; index++) begin
+        model.feed_meta.push_back(1'b0);
+        model.feed_seg.push_back(model.data[data_fed++]);
+      end
+    end
+    model.data_total = data_count;
+    model.meta_total = meta_count;
+    model.early = 1'b0;
     model.granted = cycle;
     model.land_at = cycle + $urandom_range(1, land_spread);
     model.landed = -1;
@@ -278,10 +338,8 @@ module tb_dmov_hsched;
     end
   end
 
-  // Feed each piece's data answer, then its metadata answer, holding a segment until it is taken
+  // Feed each piece's answers in parts, metadata first, holding a segment until it is taken
   int walk_id = -1;
-  int walk_index = 0;
-  bit walk_meta = 1'b0;
 
   always @(posedge clk) begin
     automatic bit taken = (data_seg_valid && data_seg_ready) || (meta_seg_valid && meta_seg_ready);
@@ -291,31 +349,25 @@ module tb_dmov_hsched;
       meta_seg_valid <= 1'b0;
     end else begin
       if (taken) begin
-        walk_index++;
-        if (!walk_meta && walk_index == pieces[walk_id].data.size()) begin
-          walk_meta  = 1'b1;
-          walk_index = 0;
-        end
-        if (walk_meta && walk_index == pieces[walk_id].meta.size()) begin
+        void'(pieces[walk_id].feed_meta.pop_front());
+        void'(pieces[walk_id].feed_seg.pop_front());
+        if (pieces[walk_id].feed_seg.size() == 0) begin
           pieces[walk_id].segs_in = 1'b1;
-          enter_order.push_back(walk_id);
           walk_id = -1;
         end
       end
       if (walk_id < 0 && walk_order.size() != 0) begin
         walk_id = walk_order.pop_front();
-        walk_index = 0;
-        walk_meta = 1'b0;
       end
       data_seg_valid <= 1'b0;
       meta_seg_valid <= 1'b0;
       if (walk_id >= 0 && (hold || $urandom_range(0, 3) != 0)) begin
-        if (!walk_meta) begin
+        if (!pieces[walk_id].feed_meta[0]) begin
           data_seg_valid <= 1'b1;
-          data_seg <= pieces[walk_id].data[walk_index];
+          data_seg <= pieces[walk_id].feed_seg[0];
         end else begin
           meta_seg_valid <= 1'b1;
-          meta_seg <= pieces[walk_id].meta[walk_index];
+          meta_seg <= pieces[walk_id].feed_seg[0];
         end
       end
     end
@@ -342,24 +394,56 @@ module tb_dmov_hsched;
         ($urandom_range(0, 3) != 0);
     if (busy != 0) busy <= busy - 1;
 
-    // Note each piece entering
+    // Check the held summary a cycle after it was taken
+    if (late_check_id >= 0) begin
+      if (!late_valid || late_tag != pieces[late_check_id].piece.tag ||
+          late_err != pieces[late_check_id].err ||
+          (late_err && late_status != pieces[late_check_id].status))
+        fail($sformatf("held summary of piece %0d differs", late_check_id));
+      late_check_id = -1;
+    end
+
+    // Note each piece entering, and the summary of one that entered before its answer was in
     if (piece_valid && piece_ready) begin
-      automatic int id = enter_order.pop_front();
+      automatic int id = granted_order.pop_front();
+      if (piece != pieces[id].piece) fail($sformatf("piece %0d entered out of grant order", id));
       pieces[id].entered = cycle;
       pieces[id].ready_at = cycle;
       tenant_queue[pieces[id].piece.tenant].push_back(id);
-      if (granted_order.size() == 0 || granted_order[0] != id)
-        fail($sformatf("piece %0d entered out of grant order", id));
-      else void'(granted_order.pop_front());
+      pieces[id].hold_next = (pieces[id].piece.blocks > 8) || !summary_valid;
+      if (!summary_valid) begin
+        pieces[id].early = 1'b1;
+        pending_id = id;
+        early_count++;
+        if (pieces[id].data_total <= SEG_DEPTH && pieces[id].meta_total <= SEG_DEPTH)
+          fail($sformatf("piece %0d of %0d and %0d segments entered before its answer was in", id,
+                         pieces[id].data_total, pieces[id].meta_total));
+        if (trace) $display("[%0d] piece %0d enters before its answer is in", cycle, id);
+      end else if (!pieces[id].segs_in) begin
+        fail($sformatf("piece %0d entered with a summary before its answer was in", id));
+      end
+    end else if (summary_valid && summary_ready) begin
+      if (pending_id < 0 || !pieces[pending_id].segs_in) begin
+        fail("summary taken with no piece waiting for it");
+      end else begin
+        late_check_id = pending_id;
+        pending_id = -1;
+        late_count++;
+      end
     end
 
-    // Offer pieces in grant order once their answers are in
-    if (enter_order.size() != 0) begin
+    // Offer pieces in grant order, each with its summary once its answer is in
+    if (pending_id >= 0) begin
+      piece_valid <= 1'b0;
+      summary_valid <= pieces[pending_id].segs_in;
+      summary_err <= pieces[pending_id].err;
+      summary_status <= pieces[pending_id].status;
+    end else if (granted_order.size() != 0) begin
       piece_valid <= 1'b1;
-      summary_valid <= 1'b1;
-      piece <= pieces[enter_order[0]].piece;
-      summary_err <= pieces[enter_order[0]].err;
-      summary_status <= pieces[enter_order[0]].status;
+      summary_valid <= pieces[granted_order[0]].segs_in;
+      piece <= pieces[granted_order[0]].piece;
+      summary_err <= pieces[granted_order[0]].err;
+      summary_status <= pieces[granted_order[0]].status;
     end else begin
       piece_valid   <= 1'b0;
       summary_valid <= 1'b0;
@@ -376,11 +460,20 @@ module tb_dmov_hsched;
         fail($sformatf("tag %0d served with no piece waiting", tag));
       end else begin
         automatic int left = pieces[id].piece.blocks - pieces[id].progress;
-        automatic bit want_hold = left > 8;
+        // A piece whose summary is pending stays held, so that host-out can end its turn early
+        automatic bit want_hold = pieces[id].hold_next;
         automatic turn_model_t turn;
-        if (out_piece != pieces[id].piece || out_err != pieces[id].err ||
-            (out_err && out_status != pieces[id].status))
+        // A piece that entered before its answer was in may be served with its summary pending
+        if (out_piece != pieces[id].piece)
           fail($sformatf("piece %0d served with other fields", id));
+        else if (out_pending && (!pieces[id].early || out_err))
+          fail($sformatf("piece %0d served with a pending summary", id));
+        else if (!out_pending && (out_err != pieces[id].err ||
+                                  (out_err && out_status != pieces[id].status)))
+          fail($sformatf("piece %0d served with another summary", id));
+        if (out_stopped) fail($sformatf("piece %0d served as stopped, which no turn reported", id));
+        if (out_late && !pieces[id].early)
+          fail($sformatf("piece %0d served with a late summary it never had", id));
         if (pieces[id].landed < 0) fail($sformatf("piece %0d served before it landed", id));
         if (tenant_queue[tenant].size() == 0 || tenant_queue[tenant][0] != id)
           fail($sformatf("piece %0d of tenant %0d served out of its tenant's order", id, tenant));
@@ -445,7 +538,8 @@ module tb_dmov_hsched;
       turn_tenant <= tenant_t'(tenant);
       turn_finished <= !turn.pause;
       turn_next_block <= DMOV_NBLK_W'(turn.next_block);
-      turn_hold_next <= left > 8;
+      turn_hold_next <= (left > 8) || (pending_id == id);
+      if (turn.pause) pieces[id].hold_next = (left > 8) || (pending_id == id);
       tenant_busy[tenant] = 1'b0;
       if (turn.pause) begin
         pieces[id].ready_at = cycle + 1;
@@ -575,14 +669,15 @@ module tb_dmov_hsched;
     gate_mode = $test$plusargs("gate");
     void'($value$plusargs("tenants=%d", tenants_used));
     void'($value$plusargs("land_spread=%d", land_spread));
-    limit = num_pieces * 40 + 20000;
+    void'($value$plusargs("long=%d", long_percent));
+    limit = num_pieces * (40 + 3 * long_percent) + 20000;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     $display(
-        "tb_dmov_hsched: %0d pieces over %0d tenants and tenant %0d, landing within %0d cycles%s",
+        "tb_dmov_hsched: %0d pieces over %0d tenants and tenant %0d, landing within %0d cycles%s, %0d%% with answers longer than the rings",
         num_pieces, tenants_used, NUM_TENANT - 1, land_spread,
-        gate_mode ? ", one held turn out at a time" : "");
+        gate_mode ? ", one held turn out at a time" : "", long_percent);
     while (served < num_pieces && cycle < limit) @(posedge clk);
     repeat (200) @(posedge clk);
     if (served != num_pieces) fail($sformatf("%0d of %0d pieces served", served, num_pieces));
@@ -594,6 +689,12 @@ module tb_dmov_hsched;
     end
     $display("[%0d] %0d pieces served in %0d turns, %0d pauses, %0d rests, at most %0d passes of one tenant over another",
              cycle, served, turns, pauses, rests, max_passes);
+    $display("%0d pieces entered before their answers were in, %0d summaries came after", early_count,
+             late_count);
+    if (long_percent > 0 && (early_count == 0 || late_count != early_count))
+      fail($sformatf("%0d pieces entered early and %0d summaries came late", early_count, late_count));
+    if (long_percent == 0 && early_count != 0)
+      fail($sformatf("%0d pieces with short answers entered early", early_count));
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;
