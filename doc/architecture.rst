@@ -634,19 +634,19 @@ walker summary is in when both of these hold:
 - one of the piece's rings is full and holds nothing but the piece's answer, and
   that answer has not ended;
 - each ring that the piece uses (the data ring, and the metadata ring if the piece
-  has separate metadata) is empty or holds nothing older than the piece's answer.
+  has separate metadata) holds the piece's answer and nothing older.
 
-Each ring keeps the first entry and the tag of its newest answer, and whether that
-answer has ended, in registers, and the scheduler compares the tag with the piece
-at its input. Only that piece can meet the conditions, because the walker answers
-in request order and the summaries of all older pieces are in. Until the piece's
-last segment the walker answers nothing else, so both rings hold nothing but this
-piece's entries while it streams. Every entry that the builder frees is at the
-tail and goes to the same piece, so the piece never waits for room that another
-piece holds. The reader of a ring stops at the write position, and the builder
-takes each segment as the walker writes it. Before the piece is taken, a full ring
-waits for the pieces of its older answers, as for any answer, and those pieces
-never wait for it.
+Each ring keeps the first entry, the tag and the byte count of its newest answer,
+and whether that answer has ended, in registers, and the scheduler compares the tag
+with the piece at its input. Only that piece can meet the conditions, because the
+walker answers in request order and the summaries of all older pieces are in. Until
+the piece's last segment the walker answers nothing else, so each ring that the
+piece uses holds nothing but this piece's entries while it streams. Every entry
+that the builder frees is at the tail and goes to the same piece, so the piece
+never waits for room that another piece holds. The reader of a ring stops at the
+write position, and the builder takes each segment as the walker writes it. Before
+the piece is taken, a full ring waits for the pieces of its older answers, as for
+any answer, and those pieces never wait for it.
 
 Host-out needs a block's data segments as it reads the block's lines, and the
 block's metadata segments as it reads the block's last line. If a piece's data
@@ -655,46 +655,84 @@ metadata of the first blocks would wait behind the rest of the data answer, and
 the data answer would wait for room that only the data builder frees, which waits
 for that metadata. The data mover therefore asks the walker for a read piece with
 separate metadata in parts, metadata first (``fxn_dmov_wreq``): the metadata of as
-many whole blocks as fit in 512 bytes (64 / MD8 blocks, rounded down), then the
-data of the same blocks, and so on to the end of the piece. A piece of 512-byte
-blocks with 8 bytes of metadata is asked for in parts of 32 KiB, and one of 4 KiB
-blocks with 8 bytes in one part. Each segment holds at least one byte, so a
-metadata part has at most 512 segments and fits in its ring once the blocks
-before it are taken. When the
-walker writes a data part, the metadata of all its blocks is already in the ring.
-When it writes a metadata part, every earlier part is complete, so the builders
-can take the blocks before it and free the entries that it needs.
+many whole blocks as fit in 512 bytes (64 / MD8 blocks, rounded down, where MD8 is
+MD_BYTES / 8), then the data of the same blocks, and so on to the end of the piece.
+A piece of 512-byte blocks with 8 bytes of metadata is asked for in parts of
+32 KiB, and one of 4 KiB blocks with 8 bytes in one part. A Read with PRACT set
+whose metadata is exactly the PI moves no metadata with the host, so it is asked
+for in one part. Each segment holds at least one byte, so a metadata part has at
+most 512 segments and fits in its ring once the blocks before it are taken. When
+the walker writes a data part, the metadata of all its blocks is already in the
+ring. When it writes a metadata part, every earlier part is complete, so the
+builders can take the blocks before it and free the entries that it needs.
 
-Landing clears the end flag of every part but the last of each list, so each ring
-sees one answer per piece. A part that ends with a failed segment ends its list,
-and landing drops the later parts of that list. The summary keeps the first
-failure of the data parts ahead of any failure of the metadata parts, as the
-interface specification requires, although the metadata is walked first.
+The landing stage (``fxn_dmov_land``) clears the end flag of every part but the
+last of each list, so each ring sees one answer per piece, and it merges the
+summary of the parts. A part that ends with a failed segment ends its list, and
+the landing stage drops the segments of the later parts of that list. The walker
+still answers those parts, and walks each of them again from SGL1 (or from the
+descriptor at MPTR), because its place in the list no longer matches, so it may
+read descriptors past a failure that a second read would not meet. Their failures
+don't change the summary, which keeps the first failure of the data parts ahead of
+any failure of the metadata parts, as the interface specification requires,
+although the metadata is walked first.
+
+A streaming piece is always held, so each of its turns ends with a report. The gate
+follows, for the piece's current block, where the block ends in each list's bytes,
+and compares the end of the next block with the byte counts of the rings. Before
+a block that is not covered in both lists, and with neither ring full, the gate
+ends the turn as at a 4 KiB boundary, whether or not another tenant waits. The turn
+report gives the bytes that the next block needs in each list, and the scheduler
+keeps the piece's tenant out of the round robin until the rings hold them, a ring
+is full, or the summary has come. A list whose answer has ended counts as covered.
+When a ring is full and the next block is still not covered, its segments don't
+fit in the ring beside those of the blocks before it, and the builder takes them
+as the walker writes them. So a streaming piece holds the host write port while it
+waits for the walker only within one block whose segments fill a ring. Other
+tenants' ready pieces wait, beyond their turns, at most for the walk of the rest
+of such a block.
 
 A piece taken early carries its summary as pending. The scheduler keeps the
 piece's record in a register, and when the summary arrives it rewrites the piece's
 entry and holds the summary (tag, failure flag and status) in registers that the
 gate reads. A turn picked while the summary was pending keeps it pending in the
 gate, and the gate takes the held summary when its tag matches. The gate ends the
-piece only once it has the summary. If the summary failed, the gate drains the
-blocks it has not gated yet without host writes and ends the piece with the
-failing status. A builder that meets the failed segment drops the bytes that
-follow it in its list for the blocks gated before the failure was known, so no
-host byte of that list is written past the failed segment. The gate may pause a
-piece whose summary is pending, so a later turn of a failed piece can start with
-the failure known.
+piece only once it has the summary. A block that the gate drains while the summary
+is pending (after an uncorrectable block, for example) still takes its segments:
+host-out walks its lines without reading the buffer, and hands the builders chunks
+with ``drop`` set, which they take like bit bucket bytes after writing the line
+that they hold. Without this the answer would never end, because the walker
+would wait for room that only the builders free. The gate may pause a streaming
+piece that has stopped on a failed block. The stop is then kept with its tenant's
+head, and the next turn starts stopped. If the summary failed, the gate drains the
+blocks that it has not gated yet without host writes and ends the piece with the
+failing status. A builder that meets the failed segment drops the bytes that follow
+it in its list for the blocks that were gated before the failure was known, so no
+host byte of that list is written past the failed segment. A builder that is paused
+after it met the failed segment hands its ring that segment as its rest, so the
+next turn meets it again. The other list is still
+written for those blocks: after a failed data segment, the metadata of the blocks
+that were gated before the summary came reaches the host, and after a failed
+metadata segment their data. A later turn of a failed piece can start with the
+failure known.
 
-While a piece streams, the pieces granted after it, of every tenant, wait for its
-answer at the walker. They enter the round robin once its last segment is written,
-which is when the piece has at most 512 segments of each list left to write, so
-they wait for at most the host writes of the streaming piece (64 KiB). The
-streaming piece pauses at 4 KiB boundaries only for pieces already in the round
-robin, which at that time hold no entries, only a kept rest at most. Answers of up
-to 512 segments are whole before their pieces are taken, as before.
+While a piece streams, the pieces granted after it, of every tenant (reads,
+writes, Compares and lists alike), wait for its answer at the walker, as every
+answer waits for the walks of the requests before it. They enter the round robin,
+or start their host reads, once its last segment is written, which is when the
+piece has at most 512 segments of each list left to write. They therefore wait for
+the walk of all its descriptors, for the landing of its blocks, and for its host
+writes up to that point (its data, at most 64 KiB, and its separate metadata, at
+most 8 KiB more). The walk has no bound in time: zero-length Data Blocks take
+descriptor reads and describe no bytes. While the piece streams, it pauses at
+4 KiB boundaries for pieces already in the round robin. Those hold no entries in
+the piece's rings, but may hold entries in the other ring and a kept rest of any
+length. Answers of up to 512 segments are whole before their pieces are taken, as
+before.
 
-An instance reset clears the rings, the pending piece and the held summary. A
-controller reset or an SQ deletion removes nothing. A streaming piece has been
-issued, so it runs to its end and the walker ends its answer.
+An instance reset clears the rings, the pending piece, the held summary and the
+kept stops. A controller reset or an SQ deletion removes nothing. A streaming
+piece has been issued, so it runs to its end and the walker ends its answer.
 
 Host-in order
 ~~~~~~~~~~~~~

@@ -357,3 +357,46 @@ Review of controller stop and SQ deletion under load
      - low
      - No design change was needed. The mark is cleared when the scrub takes the namespace, so a mark set during the rotation causes a second one. The design guide now says so.
      - Unit test ``track_unit_delete`` takes 51 commands out of their queues and checks that the 526 commands loaded from the namespace queues keep their arrival order, but does not aim at a deletion during a rotation.
+
+Review of read answers longer than a segment ring
+-------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R59
+     - A streaming piece's turn waits for the walker while it holds the host write port. Tenant 0's 64 KiB PRP Read is granted just before tenant 1's Read of 1,024 Data Blocks of 8 bytes, with the host answering in 450 cycles. The second turn of the long Read needs 512 more segments, about 30 descriptor reads, and lasts about 13,000 cycles, and a list with 2^20 zero-length Data Blocks in the middle holds the port for about 29.5 million cycles. With block 0 uncorrectable and 8,192 Data Blocks of 8 bytes, the gate drains the piece and waits about 230,000 cycles at its end for the summary, and forever if the drained blocks leave their segments in the rings, because the walker then waits for room that only the builders free.
+     - high
+     - A streaming piece is always held. Its gate compares where the next block ends in each list with the byte counts of the rings, and ends the turn before a block that is not covered, unless a ring is full. The turn report gives the bytes that block needs, and the scheduler keeps the tenant out of the round robin until the rings hold them, a ring is full or the summary is in. A block drained while the summary is pending takes its segments through the builders, which drop its bytes. A stopped streaming piece may be paused, and its stop is kept with its tenant's head. A builder paused after it met a failed segment hands it back as its rest. Another tenant's ready piece now waits, beyond its turns, at most for the walk of the rest of one block whose segments fill a ring.
+     - Unit test ``dmov_unit`` phase 11: 16 pieces of up to 8,192 segments taken before their summaries, among them four with an uncorrectable block (block 0, 1 or 3) and three whose walker takes three or six cycles more a segment than host-out. The phase requires turns that end before an uncovered block (77 in the run with seed 1) and failed pieces that resume (8), and failed with 4 pieces hung when drained blocks took no segments. Top-level tests ``sgl_long_uncorr`` and ``sgl_long_meta_uncorr`` (block 1 or 0 uncorrectable, Unrecovered Read Error from the model, tenant 1's Read done in 5,175 and 5,411 cycles) both fail on the design whose drained blocks take no segments. No run measures another tenant's wait beside a streaming piece.
+   * - R60
+     - The stated wait of the pieces granted after a streaming piece left out that they also wait for the walk of all its descriptors (about 29,000 cycles for the issue's list at a 450-cycle host, unbounded with zero-length Data Blocks) and for the landing of its blocks behind its tenant's media backlog, and that the 64 KiB leaves out up to 8 KiB of metadata. The same wait holds for the Writes, Compares and lists granted after it.
+     - medium
+     - No design change. The specification (Host writes of Read data) and the design guide now give the wait: the walk, the landing and the host writes of the piece up to its last 512 segments of each list (at most 64 KiB of data and 8 KiB of metadata), with no bound in time, for pieces of every kind and tenant.
+     - Top-level tests ``sgl_long_read``, ``sgl_long_read_16`` and ``sgl_long_meta`` complete tenant 1's Read 5,110, 12,866 and 5,427 cycles after its doorbell. No test checks a bound.
+   * - R61
+     - The stop bound's derivation assumes one host transfer of at most 1,024 beats a piece. A streaming 64 KiB Read of 8,192 Data Blocks of 8 bytes needs 512 descriptor reads one after another and 8,192 host writes, and such pieces are walked one after another, so four of them at the reset CREDIT_CAP take 2^21 cycles alone.
+     - low
+     - No design change. The specification now lists, as a condition of the bound, that no issued piece needs more host reads or writes than the derivation counts, and names SGLs of many small Data Blocks as the case that breaks it. The bound is unchanged.
+     - None.
+   * - R62
+     - A 64 KiB Read of 512 + 8 byte blocks with 1,024 one-byte metadata Data Blocks and a data SGL that fails after block 9 is taken early. The gate gates blocks 10 to 63 before the summary comes, the data builder drops their data, and their metadata reaches the host, which the new specification text denied.
+     - low
+     - No design change. The specification and the design guide now say that the other list is written for the blocks started before the failure was known, and that those bytes are undefined.
+     - Unit test ``dmov_unit`` phase 11 reads pieces whose data fails at segment 700, 800 or 900 and whose metadata fails at segment 10, 300 or 400, one of them in both lists, and checks their statuses, the data failure first.
+   * - R63
+     - The specification still said that a piece whose host segments failed is served as one turn from its first block, and row R24 covers the rule with a host-out assertion that a failed piece is never resumed. A streaming piece that fails after a pause is resumed legally.
+     - low
+     - The specification now says the rule holds from the turn in which the failure is known, with the exception of streaming pieces. The assertion in ``fxn_dmov_hout`` now allows a resumed turn with a failed summary when the summary came after the piece was taken, and a resumed turn may start stopped.
+     - Unit test ``dmov_unit`` phase 11 resumes failed pieces (8 turns in the run with seed 1) with the assertion on.
+   * - R64
+     - The specification made a streaming piece ready only when no segment of an earlier piece is left in either ring, and the design guide said that both rings hold only its entries. The design checks only the rings that the piece uses, so a piece without metadata streams while another tenant's piece still has entries in the metadata ring.
+     - low
+     - No design change. The specification and the design guide now name the rings that the piece uses, and say that pieces in the round robin may hold entries in the other ring.
+     - No test aims at it.

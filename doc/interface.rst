@@ -582,7 +582,11 @@ provided that:
   1,024 cycles of the cycle in which the block offers it,
 - no completion waits for space in a full CQ, and the media drain after an
   instance reset has ended,
-- no SQ tail doorbell is written after SHN (for a shutdown).
+- no SQ tail doorbell is written after SHN (for a shutdown),
+- no issued piece needs more host reads or writes than the derivation below counts
+  for it. A Read or Write whose SGL has many small Data Blocks breaks this: a Read
+  piece of 8,192 Data Blocks of 8 bytes takes 512 descriptor reads one after
+  another and 8,192 host writes, and such pieces are walked one after another.
 
 The bound follows from the work that can be left when the stop starts. At most
 512 pieces are issued. Even when all of them take one lock bucket in turn, each
@@ -1460,8 +1464,13 @@ walker keeps its place in each list between the pieces of a command, and reads
 again the lines from the next descriptor on when a piece starts, so a descriptor
 line may be read more than once per command. The order of descriptor reads among
 commands is free. A Read piece with separate metadata is walked in parts, each the
-metadata of as many whole blocks as fit in 512 bytes followed by the data of the
-same blocks, so the descriptor reads of its two lists interleave.
+metadata of as many whole blocks as fit in 512 bytes (512 / MD_BYTES blocks,
+rounded down) followed by the data of the same blocks, so the descriptor reads of
+its two lists interleave. A Read with PRACT set whose metadata is exactly the PI
+moves no metadata and is walked in one part. When a part of a list fails, the later
+parts of that list are still walked, each again from SGL1 (or from the descriptor
+at MPTR). Their descriptor reads may go past a failure that a second read does not
+meet, and neither their segments nor their failures have any effect.
 
 Verify
 ~~~~~~
@@ -2832,7 +2841,7 @@ piece may be shorter.
 
 A piece becomes ready once the first block of its media data has landed in the
 buffer and the walker has answered it in full (a piece with more segments than a
-ring holds can be ready earlier, see below), and it stays ready from its first turn
+ring holds is ready earlier, see below), and it stays ready from its first turn
 until its last. Each tenant offers its oldest unfinished piece, so the pieces of
 one tenant go whole, one after the other, in the order they were granted buffer
 credit. Among the tenants that offer a ready piece, the port takes one turn from
@@ -2843,10 +2852,12 @@ The host writes of one piece are issued in transfer order. A turn's writes end a
 its last byte, so a 64-byte host line that holds bytes of two turns is written
 twice, each time with the strobes of one turn's bytes, and writes of other tenants
 may come between the two. Host writes of separate metadata follow the same turns.
-A piece whose host segments failed is not paused once the failure is known. It is
-served as one turn from its first block up to its failing segment, and then drains
-its remaining blocks without host writes as they land. A piece whose media data
-failed on a block is not paused after that block, for the same reason.
+A piece whose host segments failed is not paused once the failure is known. From
+the turn in which the failure is known, it is served as one turn up to its failing
+segment, and then drains its remaining blocks without host writes as they land. A
+piece whose media data failed on a block is not paused after that block, for the
+same reason. Both rules have the exception of a piece with more segments than a
+ring holds, given below.
 
 A picked turn waits in front of the port in a register of one entry, and the port
 takes a turn from it only once the previous turn has ended. A tenant whose piece is
@@ -2860,16 +2871,35 @@ a 64 KiB piece fails).
 
 The host segments of Read pieces pass through two rings of 512 segments, one for
 the data and one for separate metadata. A piece with more segments than that in
-either list is ready before the walker has answered it in full, once its first
-block has landed, one ring is full of its segments, and no segment of an earlier
-piece is left in either ring. Its host writes then follow the walker. If the walker reaches a failing segment in it,
-the piece writes no byte of that list past the failing segment, drains its
-remaining blocks without host writes, and ends with the failing status, even if it
-was paused before. The walker answers the pieces granted after such a piece, of
-every tenant, only after it, so they become ready only once the piece has at most
-512 segments of each list left to write. Beyond the bound above, a tenant can
-therefore wait for the host writes of each such piece granted ahead of its own,
-up to 64 KiB each.
+one of its lists is ready before the walker has answered it in full, once its first
+block has landed, one of its rings is full of its segments, and no segment of an
+earlier piece is left in the rings that it uses. Its host writes then follow the
+walker, and it is held over turns even when it has 4 KiB or less left. A turn of
+such a piece also ends before a block whose segments in either list are not all in
+the rings, unless one of its rings is full, whether or not another tenant waits.
+The piece is then not ready again until those segments are in, a ring is full, or
+the walker has answered it in full. A tenant with a ready piece therefore waits for
+the walker behind such a piece only within one block whose segments fill a ring:
+at most for the descriptor reads of that block's segments, on top of the bound
+above.
+
+If such a piece fails on a block, or the walker reaches a failing segment in it,
+it may already have been paused, and it is paused again when its next block's
+segments are not in. It writes no byte of the failing list past the failing
+segment, and drains its blocks without host writes from the failing block on, or
+from the block after the last one it had started when it learned of the failing
+segment. The other list is written for the blocks it had started, so after a
+failing data segment the metadata of up to all of its blocks can reach the host,
+and after a failing metadata segment the data. Those bytes are undefined (see
+Errors during data transfer).
+
+The walker answers requests in the order of their pieces' grants. The pieces
+granted after such a piece, of every tenant, are therefore answered only after it:
+they become ready (a Read) or start their host reads (a Write, a Compare, a host
+list) only once the walker has read all of its descriptors, its blocks have
+landed, and it has written its host bytes up to its last 512 segments of each list
+(at most 64 KiB of data and 8 KiB of metadata). The descriptor reads have no bound
+in time, since Data Blocks of length zero take reads and describe no bytes.
 
 Completion counts the host writes of a command as each write is issued and each
 response returns, so the second write of a line shared by two turns is counted like

@@ -197,7 +197,7 @@ Tests
    * - Random
      - ``random_1`` to ``random_3`` (600 commands each of mixed traffic, errors, backpressure and shortage mode), ``random_init`` (200 commands started from random two-state values), ``random_pi`` (2,000 commands over six PI formats), ``random_atomic`` (1,200 overlapping commands on four namespaces), ``random_compare`` (about 1,100 commands of Compare, Compare-and-Write, Read and Write)
    * - SGL
-     - ``sgl_segments`` (SGL1 alone, one last segment, chains of segments, data blocks inside 64-byte beats, zero-length blocks, 4 KiB blocks), ``sgl_bit_bucket``, ``sgl_metadata`` (PSDT 01b and 10b, metadata lists over several segments, extended blocks split across descriptors), ``sgl_errors`` (each descriptor check and its status, segment read errors, faults past the end of the transfer, a last segment and a metadata SGL 8 bytes off a 16-byte boundary), ``sgl_small_blocks`` (64 KiB in 8-byte data blocks both ways), ``sgl_pi``, ``sgl_behind_meta``, ``sgl_behind_data``, ``sgl_behind_pieces`` (a list that goes on in the line before the one that holds its Last Segment descriptor, with that descriptor at byte 78h of a line and its segment at byte 38h of the line before, so that the segment's first descriptor crosses into the line of the Last Segment descriptor: at MPTR of a one-block Read on Type 1 metadata, reached from a Segment in SGL1 for the data, and at MPTR of a 14-block Read whose first piece of 11 blocks takes the first of two Data Blocks. Each shape runs at line 0 of its page and at three other lines, and every Read must succeed with no host byte written outside its Data Blocks), ``sgl_long_read``, ``sgl_long_read_16``, ``sgl_long_meta`` (a one-piece Read whose data SGL has 1,024 Data Blocks of 8 bytes, or 2,048 of 16 bytes, or whose metadata SGL has 1,024 Data Blocks of one byte, each Data Block at a random offset of a 64-byte line of its own and the list in segments of 255 Data Blocks and a link, after a Read of 512 such Data Blocks of 8 bytes alone. Tenant 1 submits a one-block PRP Read 3,000 cycles after the long Read, and both must complete with their data, tenant 1's Read within 20,000 cycles)
+     - ``sgl_segments`` (SGL1 alone, one last segment, chains of segments, data blocks inside 64-byte beats, zero-length blocks, 4 KiB blocks), ``sgl_bit_bucket``, ``sgl_metadata`` (PSDT 01b and 10b, metadata lists over several segments, extended blocks split across descriptors), ``sgl_errors`` (each descriptor check and its status, segment read errors, faults past the end of the transfer, a last segment and a metadata SGL 8 bytes off a 16-byte boundary), ``sgl_small_blocks`` (64 KiB in 8-byte data blocks both ways), ``sgl_pi``, ``sgl_behind_meta``, ``sgl_behind_data``, ``sgl_behind_pieces`` (a list that goes on in the line before the one that holds its Last Segment descriptor, with that descriptor at byte 78h of a line and its segment at byte 38h of the line before, so that the segment's first descriptor crosses into the line of the Last Segment descriptor: at MPTR of a one-block Read on Type 1 metadata, reached from a Segment in SGL1 for the data, and at MPTR of a 14-block Read whose first piece of 11 blocks takes the first of two Data Blocks. Each shape runs at line 0 of its page and at three other lines, and every Read must succeed with no host byte written outside its Data Blocks), ``sgl_long_read``, ``sgl_long_read_16``, ``sgl_long_meta`` (a one-piece Read whose data SGL has 1,024 Data Blocks of 8 bytes, or 2,048 of 16 bytes, or whose metadata SGL has 1,024 Data Blocks of one byte, each Data Block at a random offset of a 64-byte line of its own and the list in segments of 255 Data Blocks and a link, after a Read of 512 such Data Blocks of 8 bytes alone. Tenant 1 submits a one-block PRP Read 3,000 cycles after the long Read, and both must complete with their data, tenant 1's Read within 20,000 cycles), ``sgl_long_uncorr`` and ``sgl_long_meta_uncorr`` (the same Reads of 1,024 Data Blocks with block 1, or block 0, uncorrectable, which must end with Unrecovered Read Error while tenant 1's Read completes, then the Read again with no bad block)
    * - Admin data, resets and deletion
      - ``admin_data`` (Identify and a PRP-list log page to the host, an image download, move checks, a held ADM_DATA read, host errors, CQE order), ``ctrl_reset_stages`` and ``shutdown_stages`` (CC.EN cleared or CC.SHN set with commands in every stage), ``reset_instance`` (an instance reset with a read beat and a response on offer, a held drain acknowledge with a Read waiting, and a reset during a drain), ``sq_delete_stages`` (including a doorbell to the SQ being deleted), ``sq_fetch_error_recreate``, ``cvs_ctrl_reset`` (CC.EN cleared while a Verify, a Copy of 64 ranges, Write Zeroes, a deallocate of 16 ranges and Writes run on namespaces of their own, and while a Hard command limit holds a Verify, a Write Zeroes and a Write with no piece issued. Each command must have changed all of its blocks or none, or for a Write or a Copy cut by the stop a run of blocks from its first, the held ones none, and the controller is enabled again with the access that follows the CSTS read that shows RDY clear). In the stage tests a command of a deleted SQ, or any command in flight at a shutdown, may end with Command Aborted due to SQ Deletion, and its written blocks must run from its first block. ``stop_hard`` (an SQ deleted while its Write, Verify and Read wait behind another SQ's commands in a namespace held to one 4 KiB piece in about a million cycles, then CC.EN cleared with a Verify of 2,048 blocks on a second such namespace. The deleted commands must end with Command Aborted due to SQ Deletion, the other SQ's commands must still wait, and the delete and the stop must end within the stop bound of 2^21 cycles), ``stop_dsm`` (the SQ of a deallocate of 256 ranges of 65,536 blocks deleted once 16 media requests are out and the next waits for a spare tag. The command must end with Command Aborted due to SQ Deletion with fewer than 256 requests sent, and exactly the ranges of the requests sent must be deallocated), ``stop_reset_hard`` and ``stop_shutdown_hard`` (CC.EN cleared, or CC.SHN set, while a Verify of 65,536 blocks and a Write Zeroes with PRACT of 4,096 blocks have each issued a piece on namespaces Hard-limited to 256 bytes per 1024 cycles, with CSTS.RDY or CSTS.SHST polled until it changes or 2^20 cycles have passed), ``stop_delete_hard`` (SQ 2 deleted while its Verify has issued a piece at that Hard rate and its Write waits behind a Read of SQ 1 in the namespace's queue. The delete must end within 2^20 cycles, and the Read must reach the media within 16,384 + 1,056 + 2,000 cycles of the Verify's first piece, which it can only if the Verify's requested pieces were not charged), ``copy_mcl_limit`` (MCL written past 131,071 and a Copy of 131,072 blocks), ``quad_reset_one``, ``quad_reset_two`` and ``quad_first_access`` (the four-instance bench: one instance reset in mid-traffic, two reset in the same cycle, and one reset twice with a read beat or response on offer, each beside the others' traffic)
    * - Rarely taken paths
@@ -207,7 +207,7 @@ Tests
    * - Isolation
      - ``soft_share_bytes``, ``soft_share_commands``, ``victim_read_flood``, ``victim_write_flood``, ``victim_zeroes_flood``, ``zeroes_pract_turns``, ``hard_caw``, ``caw_acwu_writer`` (see below)
    * - Units
-     - ``lib_ram``, ``lib_fifo``, ``regs_unit`` (with MCL writes around its ceiling of 131,071), ``qctx_unit``, ``fetch_hif_s1``, ``fetch_hif_s7``, ``decode_unit``, ``rate_unit`` (with a phase in which a Hard namespace deep in debt has its pieces admitted free, checked against no bucket charge and no window bytes), ``track_unit``, ``track_unit_delete`` (SQs deleted in turn under traffic, counting commands cut after a piece, taken out of a queue by the scrub, and grants dropped or admitted free, and checking that every namespace loads its commands in arrival order less those taken out), ``track_unit_reduced``, ``walk_unit``, ``dmov_unit``, ``dmov_unit_seed7``, ``dmov_credit_unit`` (the credit stage alone against the testbench's chunk counters: a tenant of 64 KiB pieces beside one of 4 KiB pieces must get one grant for every 14 to 18 of the other's, three tenants of 4 KiB pieces must never see one granted twice in a row while all wait, a tenant at a cap of 4 chunks and a 64 KiB piece in a 140-chunk buffer must keep being granted beside a tenant that fills it, and each tenant's grants must keep their offer order), ``dmov_buf_unit``, ``dmov_cmp_unit``, ``dmov_hsched_unit`` and ``dmov_hsched_unit_backlog``, ``dmov_hsched_unit_gate`` (the host-out round robin against a model, with 3,000 pieces over seven tenants, or two tenants with first blocks landing up to 1,500 cycles after grant. The testbench plays host-out and both builders: it pauses two in three held turns of pieces that did not fail, reports each turn's end 1 to 30 cycles after it took the turn, takes some of the piece's segments, and hands back a random remainder of the last one it took, so the checks cover the resumed start block, the hold flag and every segment of a resumed turn, the rest first), ``media_unit`` (which also checks every
+     - ``lib_ram``, ``lib_fifo``, ``regs_unit`` (with MCL writes around its ceiling of 131,071), ``qctx_unit``, ``fetch_hif_s1``, ``fetch_hif_s7``, ``decode_unit``, ``rate_unit`` (with a phase in which a Hard namespace deep in debt has its pieces admitted free, checked against no bucket charge and no window bytes), ``track_unit``, ``track_unit_delete`` (SQs deleted in turn under traffic, counting commands cut after a piece, taken out of a queue by the scrub, and grants dropped or admitted free, and checking that every namespace loads its commands in arrival order less those taken out), ``track_unit_reduced``, ``walk_unit``, ``dmov_unit``, ``dmov_unit_seed7`` (phase 11 reads pieces whose segments are cut at 1 to 8 bytes, up to 8,192 data segments and two metadata parts of 512 segments, beside one-block reads of other tenants, with failed data and metadata segments and uncorrectable blocks that the pieces meet while their answers are still being written, and with a walker slower than host-out, so that turns end before blocks whose segments are not in and failed pieces are resumed. Every long piece must be taken before its summary, and some turns must end early and some failed pieces resume), ``dmov_credit_unit`` (the credit stage alone against the testbench's chunk counters: a tenant of 64 KiB pieces beside one of 4 KiB pieces must get one grant for every 14 to 18 of the other's, three tenants of 4 KiB pieces must never see one granted twice in a row while all wait, a tenant at a cap of 4 chunks and a 64 KiB piece in a 140-chunk buffer must keep being granted beside a tenant that fills it, and each tenant's grants must keep their offer order), ``dmov_buf_unit``, ``dmov_cmp_unit``, ``dmov_hsched_unit`` and ``dmov_hsched_unit_backlog``, ``dmov_hsched_unit_gate`` (the host-out round robin against a model, with 3,000 pieces over seven tenants, or two tenants with first blocks landing up to 1,500 cycles after grant. The testbench plays host-out and both builders: it pauses two in three held turns of pieces that did not fail, reports each turn's end 1 to 30 cycles after it took the turn, takes some of the piece's segments, and hands back a random remainder of the last one it took, so the checks cover the resumed start block, the hold flag and every segment of a resumed turn, the rest first), ``dmov_hsched_unit_long`` and ``dmov_hsched_unit_long_gate`` (the same with one piece in seven, or in ten, whose data answer is longer than the testbench's rings of 32 segments and whose metadata comes first in parts that each fit. Such a piece must be taken before its summary, each of its turns must carry the pending flag until the summary is in, the held summary must match it a cycle after it is taken, and no piece with short answers may be taken early), ``media_unit`` (which also checks every
        media request against its tenant's order and MEDIA_CAP as Media issue counts it,
        with caps of 128 KiB, 8 KiB, 1 KiB and 100 bytes on four tenants, and times 150
        single commands of one tenant beside another tenant's backlog at a 4 KiB cap
