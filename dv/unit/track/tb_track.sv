@@ -339,6 +339,35 @@ module tb_track;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Report each list check when it is due
+  // The simulator seeds processes in the order of declaration, and the rate figures depend on the
+  // seeds of the bench models below. Keep this block third, and add new processes after the test
+  // sequence.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      go_valid <= 1'b0;
+      go_ns <= '0;
+      go_slot <= '0;
+      go_ok <= 1'b0;
+    end else begin
+      go_valid <= 1'b0;
+      for (int i = 0; i < check_plan.size(); i++) begin
+        if (check_plan[i].due <= cycle) begin
+          int slot;
+          slot = check_plan[i].slot;
+          go_valid <= 1'b1;
+          go_ns <= ns_t'(cmds[slot].ns);
+          go_slot <= slot_t'(slot);
+          go_ok <= check_plan[i].ok;
+          cmds[slot].checked = 1'b1;
+          cmds[slot].check_ok = check_plan[i].ok;
+          if (!check_plan[i].ok) failed_checks++;
+          check_plan.delete(i);
+          break;
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1355,58 +1384,6 @@ module tb_track;
     end
   end
 
-  // Report each list check when it is due
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      go_valid <= 1'b0;
-      go_ns <= '0;
-      go_slot <= '0;
-      go_ok <= 1'b0;
-    end else begin
-      go_valid <= 1'b0;
-      for (int i = 0; i < check_plan.size(); i++) begin
-        if (check_plan[i].due <= cycle) begin
-          int slot;
-          slot = check_plan[i].slot;
-          go_valid <= 1'b1;
-          go_ns <= ns_t'(cmds[slot].ns);
-          go_slot <= slot_t'(slot);
-          go_ok <= check_plan[i].ok;
-          cmds[slot].checked = 1'b1;
-          cmds[slot].check_ok = check_plan[i].ok;
-          if (!check_plan[i].ok) failed_checks++;
-          check_plan.delete(i);
-          break;
-        end
-      end
-    end
-  end
-
-  // No piece of a command loaded after an admitted barrier command locks before the barrier lowers
-  always @(posedge clk) begin
-    if (rst_n && dut.u_lock.u_gate.in_hold) begin
-      int tag;
-      int ns;
-      tag = int'(dut.u_lock.u_gate.in_acq.tag);
-      ns = int'(dut.u_lock.u_gate.in_acq.ns);
-      if (barrier_slot[ns] >= 0 && tags[tag].slot >= 0
-          && cmds[tags[tag].slot].load_seq > barrier_seq[ns]) begin
-        held_later++;
-      end
-    end
-    if (rst_n && dut.gnt_valid) begin
-      int tag;
-      int ns;
-      tag = int'(dut.gnt_tag);
-      ns = tags[tag].ns;
-      if (barrier_slot[ns] >= 0 && tags[tag].slot >= 0
-          && cmds[tags[tag].slot].load_seq > barrier_seq[ns]) begin
-        fail($sformatf("tag %0d of slot %0d, loaded after barrier slot %0d, locks namespace %0d first",
-                       tag, tags[tag].slot, barrier_slot[ns], ns));
-      end
-    end
-  end
-
   task automatic run_phase(input string name, input int count, input int errors_pct,
                            input int stall_pct, input int depth, input int hot = 0,
                            input int barrier = 0);
@@ -1584,6 +1561,32 @@ module tb_track;
     $error("timeout");
     $display("TEST FAILED (timeout)");
     $finish;
+  end
+
+  // No piece of a command loaded after an admitted barrier command locks before the barrier lowers
+  // It stands after the test sequence so that no process that draws random numbers changes seed.
+  always @(posedge clk) begin
+    if (rst_n && dut.u_lock.u_gate.in_hold) begin
+      int tag;
+      int ns;
+      tag = int'(dut.u_lock.u_gate.in_acq.tag);
+      ns = int'(dut.u_lock.u_gate.in_acq.ns);
+      if (barrier_slot[ns] >= 0 && tags[tag].slot >= 0
+          && cmds[tags[tag].slot].load_seq > barrier_seq[ns]) begin
+        held_later++;
+      end
+    end
+    if (rst_n && dut.gnt_valid) begin
+      int tag;
+      int ns;
+      tag = int'(dut.gnt_tag);
+      ns = tags[tag].ns;
+      if (barrier_slot[ns] >= 0 && tags[tag].slot >= 0
+          && cmds[tags[tag].slot].load_seq > barrier_seq[ns]) begin
+        fail($sformatf("tag %0d of slot %0d, loaded after barrier slot %0d, locks namespace %0d first",
+                       tag, tags[tag].slot, barrier_slot[ns], ns));
+      end
+    end
   end
 
   // Drive the context broadcast from one process
