@@ -242,7 +242,7 @@ Lock protocol             3 pieces, 2 namespaces, 2 buckets each, 3 granules a  
 Lock protocol without     the same                                                      deadlock (expected)       4 s
 rule 6
 Lock pipeline             3 pieces, 2 buckets, stages A to C with both forwarding       no error, 1,123,050       62 s
-                          paths, bubbles between operations at any point, one       states
+                          paths, bubbles between operations at any point, one           states
                           namespace with its barrier gate, held queue and count,
                           pieces issued before they ask for a lock, and the raise
                           made in the step that admits the barrier command
@@ -251,7 +251,7 @@ the write register
 Lock pipeline counting    the same, with a piece counted as it leaves stage B           barrier running with a    under 1 s
 late                                                                                    piece past the gate
                                                                                         (expected)
-Lock pipeline raising     the same, with the barrier command admitted in one step and  piece issued after the    under 1 s
+Lock pipeline raising     the same, with the barrier command admitted in one step and   piece issued after the    under 1 s
 late                      its barrier raised in a later clock                           barrier command passed
                                                                                         the gate (expected)
 ========================= ============================================================= ========================= ==================
