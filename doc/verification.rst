@@ -834,7 +834,12 @@ per-tenant stages and the controller stop changed, and m79 to m82 in the fetch
 unit, the data mover and the media port after their edge changes, each committed
 before its first run. m80 and m82 are caught by ``dmov_unit``, and m79 and m81
 survived it and are proved equivalent (see their READMEs in
-``formal/mutants/``).
+``formal/mutants/``). m83, which resets the command table's ``forward_valid``
+to 1, survived ``track_unit`` and is proved equivalent, because the flag is read
+only behind ``work_valid``, which is low in the first cycle after reset. m86,
+which resets the allocator's ``push_detach`` to 1, survived ``dmov_unit`` and is
+proved equivalent, because the flag is read only behind ``release_push``, which
+is low in the first cycle after reset.
 In the last full run, on 61 rows, 52 were caught, 7 were proved equivalent to the design (the
 proofs are in ``formal/mutants/``), 2 are waived with the reason given in the
 table, and none survived. Row m49, which stops the write bytes bucket from being
