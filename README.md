@@ -791,3 +791,35 @@ reports them apart while they fail that way, and fails them otherwise.
 53. `make gate-reset UNIT=fxn_cpl` fails, because its bench takes the payload
     output `cq_req` for a control output by its name, and that payload holds
     unknown bits while `cq_req_valid` is low after reset.
+54. A piece held at a namespace barrier keeps its buffer chunks and their
+    positions on the ring of virtual chunk positions, so a long deallocation can
+    stop the credit grants of every tenant once the ring has wrapped round to the
+    held piece (review row R50, a case of issue 33). With the range check made
+    before the raise, a barrier lasts as long as it did before the barrier moved
+    to the issue stage. No test holds a granted piece at a barrier while the ring
+    wraps.
+55. Each source read of a Copy counts as a piece of its own for the namespace
+    barrier, so a barrier command submitted after a Copy can run between two
+    source reads of one destination piece, and the destination then holds some
+    blocks read before the barrier command and some after it (review row R51).
+    The interface specification states this exception under Namespace barrier.
+    No test raises a barrier between two source reads of one Copy piece.
+56. A Read piece whose walker answer fills a host-out segment ring streams through
+    it, and the walker answers pieces in grant order whatever their tenant, so
+    every piece granted after it waits for the walk of all its descriptors, which
+    has no bound in time (a list of many small or zero-length Data Blocks, review
+    row R60). A streaming piece gives up its host write turn before a block whose
+    segments are not yet in its rings, so another tenant's ready piece waits at
+    most for the walk of one block whose segments fill a ring (row R59), but no
+    run measures that wait. `sgl_long_read`, `sgl_long_read_16` and
+    `sgl_long_meta` complete a one-block Read of another tenant 5,110 to 12,866
+    cycles after its doorbell, behind a Read of 1,024 or 2,048 Data Blocks.
+57. The stop bound of 2^21 cycles holds only while no issued piece needs more host
+    reads or writes than its derivation counts, which SGLs of many small Data
+    Blocks break (review row R61). No test stops the controller behind such
+    pieces.
+58. A Read with separate metadata is asked of the walker in parts, the metadata of
+    at most 512 bytes of blocks first and then their data, so a 64 KiB Read of
+    512-byte blocks with 64-byte metadata makes 32 walker requests. The sequential
+    Read figures with PRP are unchanged (`perf_seq_512` and `perf_seq_4k`), but no
+    run measures the rate of SGL Reads with separate metadata.
