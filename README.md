@@ -794,7 +794,7 @@ reports them apart while they fail that way, and fails them otherwise.
 54. A piece held at a namespace barrier keeps its buffer chunks and their
     positions on the ring of virtual chunk positions, so a long deallocation can
     stop the credit grants of every tenant once the ring has wrapped round to the
-    held piece (review row R50, a case of issue 33). With the range check made
+    held piece (review row R50, a case of known issue 33). With the range check made
     before the raise, a barrier lasts as long as it did before the barrier moved
     to the issue stage. No test holds a granted piece at a barrier while the ring
     wraps.
