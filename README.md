@@ -72,7 +72,8 @@ through `sw/fxn_regs.h`.
   can't take every landing slot.
 - Read, Write and Flush end to end: pieces at lock granules, PRP1, PRP2 and
   chained PRP lists, SGLs with chained segments, bit buckets and a metadata SGL
-  (Data Blocks of any size and alignment), 512-byte and 4 KiB blocks with 0 to 64 bytes of metadata,
+  (Data Blocks of any size and alignment, and Read answers of any length, which
+  stream through host-out's segment rings), 512-byte and 4 KiB blocks with 0 to 64 bytes of metadata,
   extended or separate, a banked 256 KiB buffer, media reads landing out of order,
   read data sent to the host in 4 KiB turns by tenant, host reads of write data
   issued by tenant in 4 KiB turns under each tenant's READ_CAP, deallocated and uncorrectable
@@ -99,12 +100,14 @@ through `sw/fxn_regs.h`.
   protection checks of PRCHK made on the landed blocks at the media port.
 - Write Zeroes (with DEAC and FUA), Write Uncorrectable and Dataset Management
   deallocate, each run under its namespace barrier once no piece of the
-  namespace holds a lock. A Write Zeroes with PRACT set on a namespace with PI
+  namespace holds a lock. The barrier is raised in the cycle its piece leaves the
+  tracker's issue stage, so no piece of a later command of the namespace takes a
+  lock before it. A Write Zeroes with PRACT set on a namespace with PI
   runs instead like a Write, whose zero blocks come from the data mover with
   generated PI at one beat a cycle, without host data or buffer credit, and with
   at most one such piece per tenant on its way to the media write stream. Dataset
   Management lists of up to 256 ranges are read from the host, kept off the buffer
-  allocator's ring, checked whole against NSZE, and sent in media requests of at
+  allocator's ring, checked whole against NSZE before the barrier is raised, and sent in media requests of at
   most 65,536 blocks, up to 16 of them at the media at once.
 - End-to-end protection information of Types 1 to 3 with the 16b Guard (CRC-16
   T10) and the 32b Guard (CRC-32C), inserted, replaced or checked at 64 bytes a
