@@ -152,16 +152,18 @@ module fxn_dmov_wreq
 
   // Size the parts by the most whole blocks whose metadata fits in 512 bytes
   function automatic logic [6:0] part_blocks(input logic [3:0] md8);
+    logic [6:0] blocks;
     case (md8)
-      4'd1: return 7'd64;
-      4'd2: return 7'd32;
-      4'd3: return 7'd21;
-      4'd4: return 7'd16;
-      4'd5: return 7'd12;
-      4'd6: return 7'd10;
-      4'd7: return 7'd9;
-      default: return 7'd8;
+      4'd1: blocks = 7'd64;
+      4'd2: blocks = 7'd32;
+      4'd3: blocks = 7'd21;
+      4'd4: blocks = 7'd16;
+      4'd5: blocks = 7'd12;
+      4'd6: blocks = 7'd10;
+      4'd7: blocks = 7'd9;
+      default: blocks = 7'd8;
     endcase
+    return blocks;
   endfunction
 
   assign form_split = !form_job.is_write && form_job.has_meta;
