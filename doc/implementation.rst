@@ -25,7 +25,7 @@ picoseconds, the time unit of the ASAP7 libraries.
      - 2,222 ps
    * - Clock uncertainty
      - 50 ps for setup, 20 ps for hold
-   * - Input delay on every data input
+   * - Input delay on every input but ``clk``, ``rst_n`` included
      - 650 ps maximum, 40 ps minimum
    * - Output delay on every output
      - 650 ps maximum, -40 ps minimum
@@ -33,16 +33,68 @@ picoseconds, the time unit of the ASAP7 libraries.
      - ``BUFx2_ASAP7_75t_R``
    * - Output load
      - 2.0 fF
-   * - ``rst_n``
-     - delays as a data input, and a false path from the port
+   * - Paths through clear and preset pins
+     - timed (``sta_preset_clear_arcs_enabled``)
+   * - Fall of ``rst_n`` into flop and RAM inputs
+     - false path
+   * - Fall of ``rst_n`` to a unit output other than a media handshake
+     - false path where the reset synchronizer is absent
+   * - Rise of ``rst_n``
+     - false path where the reset synchronizer is present
 
-The only timing exception is the false path from ``rst_n``. The reset is asserted
-asynchronously and released through ``fxn_lib_rst_sync``, so only the
-synchronizer's flops see the port, and the path from the port is not timed. Inside
-a unit laid out alone, ``rst_n`` drives the asynchronous resets directly, so their
-recovery and removal checks from the port are not timed either. Hold has a smaller
-uncertainty than setup because a hold check is made on one clock edge, so period
-jitter does not apply.
+Hold has a smaller uncertainty than setup because a hold check is made on one clock
+edge, so period jitter does not apply.
+
+The interface specification requires ``rst_n`` to fall on a clock edge, so the
+reset takes the input delays of the data inputs, and its assertion is timed
+through the clear pins of the flops like a path from a data input. Its release is
+timed as recovery and removal at the clear pin of every flop. These paths are
+timed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Assertion (fall of ``rst_n``)
+     - Release (rise of ``rst_n``)
+   * - ``fxn_top``, which holds the reset synchronizer
+     - from the port through the clears of the synchronizer and of every flop to
+       every output
+     - not timed from the port, which reaches only the synchronizer's own flops.
+       From the synchronizer's second flop to the clear of every flop, as recovery
+       and removal
+   * - A unit or part laid out alone
+     - from the port through the clear of every flop to the media handshake
+       outputs (``med_req_valid``, ``med_wr_tvalid``, ``med_rd_tready``,
+       ``med_rsp_ready`` and ``med_drain_req``), which only ``fxn_media`` and
+       ``fxn_dmov_mout`` have
+     - from the port to the clear of every flop, as recovery and removal
+
+The SDC tells the two apart by the design: it looks for the cells of
+``u_rst_sync``, which only ``fxn_top`` holds, so no variable has to be set by the
+caller. The assertion is not timed on from the clears into flop and RAM inputs,
+because every flop with a reset is still held cleared at the next edge, and flops
+without a reset and RAM words start unknown at power-up, so the design relies on
+none of them across a reset. The recovery check of the release also bounds the
+assertion, which takes the same buffers to the clear pins. In a unit, the other
+outputs go to units that are held in reset at the next edge, so only the media
+handshakes, whose backend keeps running through the reset, need the assertion
+timed.
+
+Both exceptions are needed to lay the units out. With the assertion timed into
+flop inputs, synthesis of ``fxn_regs`` alone gave -277 ps on paths from ``rst_n``
+into its move registers, which have no reset. With it timed to every output, the
+layout of ``fxn_dmov_hin`` was 741.5 ps short at the slow corner after the clock
+tree, from ``rst_n`` to ``list_landed_status``, and ``fxn_dmov_hseg`` ended 36.2 ps
+short from ``rst_n`` to ``seg_ready``. Those paths have the input delay of the
+reset, the chain of buffers that meets removal (see Hold repair after the clock
+tree) and the clear before their logic.
+
+A unit's ``rst_n`` is the synchronized reset, driven at the top by the
+synchronizer's second flop. Its input delay is the budget of that top-level wire:
+at each unit's ``rst_n`` the reset must arrive between 40 ps and 650 ps after the
+clock edge at the unit's ``clk`` port, at both corners. The top-level wire is not
+laid out (see The data mover), so no run checks this budget.
 
 Whole-design synthesis
 ----------------------
@@ -72,13 +124,14 @@ into ``build/pnr/UNIT``:
    the flow's own synthesis step does not run.
 3. ``syn/unit_checks.tcl`` reads the final layout and its extracted parasitics and
    reports the worst setup and hold slack at the slow (``WC``) and fast (``BC``)
-   corners, the signal nets with no wire, the violations left in the router's
-   report and the cell count without fill and tap cells. It prints the worst paths
-   of a corner that fails.
+   corners, the worst recovery and removal slack of the reset apart from them, the
+   signal nets with no wire, the violations left in the router's report and the
+   cell count without fill and tap cells. It prints the worst paths of a check
+   that fails.
 4. The routed netlist is proved equal to the RTL of the unit.
 
-A unit passes when every slack is zero or more, no signal net is left without a
-wire, the router reports no violation and the equivalence check proves the
+A unit passes when every slack is zero or more, recovery and removal are timed at
+both corners, no signal net is left without a wire, the router reports no violation and the equivalence check proves the
 netlists equal. A step that does not run is a failure. ``JOBS`` sets the cores of
 the flow and of synthesis, and should stay at 3 or fewer on a shared machine.
 ``make pnr-report`` prints one line a unit from the layouts in ``build/pnr``.
@@ -400,6 +453,13 @@ clock tree with a limit of 60% and the same margins, and that layout inserted
 where the stock repair has already met hold, and every layout in the table ran
 with it.
 
+The reset's minimum input delay is counted from the ideal clock too, so removal
+asks the same of it: the release must reach each flop's clear after that flop's
+clock edge. Hold repair meets this with a chain of buffers on ``rst_n`` ahead of
+its buffer tree, and the chain delays the assertion by as much. The assertion
+paths to the outputs then start about the depth of the clock tree later than the
+paths from flops.
+
 Inputs registered at the unit's edge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -502,7 +562,7 @@ timed only by the whole-design synthesis estimate. The constraints give every
 unit port 650 ps of input and 650 ps of output delay, so a path from the output
 logic of one unit to the input logic of another may take up to about 3,000 ps
 while both units meet their own constraints. No timing budget between units is
-set yet.
+set yet for the data ports. The reset has one (see Constraints).
 
 .. list-table:: Netlists from unknown state through reset (``make gate-reset``)
    :header-rows: 1

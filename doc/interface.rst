@@ -21,11 +21,17 @@ block.
 Clock and reset
 ---------------
 
-The block runs on one clock (``clk``, 450 MHz) and has one active-low asynchronous
-reset (``rst_n``). There is no other clock or reset domain inside the block, so a
-reset always resets the whole block. Reset assertion takes effect at once. Its
-release is synchronized inside the block and takes effect two clock edges after
-``rst_n`` rises.
+The block runs on one clock (``clk``, 450 MHz) and has one active-low reset
+(``rst_n``). There is no other clock or reset domain inside the block, so a reset
+always resets the whole block.
+
+``rst_n`` must be asserted synchronously to ``clk``. Its fall must be launched by a
+flop on the rising edge of ``clk`` and meet the input delays of the data inputs
+(see Constraints in the synthesis and layout guide), and ``rst_n`` must then stay
+low for at least one clock cycle. Its release may come at any time. It is
+synchronized inside the block and takes effect at the second or third rising edge
+of ``clk`` after ``rst_n`` rises, depending on where the rise falls against the
+edge.
 
 The PCIe controller, host memory and the MSI-X target are synchronous to the same
 clock and must be reset together with the block, so a reset ends every outstanding
@@ -34,6 +40,36 @@ synchronous to ``clk`` but is shared by several instances and keeps running thro
 the reset of one of them. The media drain described under `Media drain`_ keeps the
 old requests of the instance apart from its new ones. A backend that is reset with
 the block sees the same drain and can acknowledge it at once.
+
+The edge that launches the fall of ``rst_n`` is the last edge before the reset. A
+transfer that completes at that edge or earlier counts as done on both sides, and
+what the block took at that edge is then dropped with the rest of its state. Before
+the next edge, every output takes its reset value within the output delays, so at
+that edge and after it no port accepts or starts a transfer. The ports behave as
+follows in the cycle of the assertion:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Cycle of the assertion
+   * - AXI4-Lite slave
+     - Ready and valid outputs fall. A request taken at the last edge gets no
+       response.
+   * - Host AXI4 master and MSI-X master
+     - Valid and ready outputs fall. A burst that the host took at the last edge or
+       earlier stays incomplete, because the host is reset with the block.
+   * - Media request port and write stream
+     - ``med_req_valid`` and ``med_wr_tvalid`` fall. A request or write beat that the
+       backend took at the last edge was sent before the reset, so a write whose
+       last beat it took then is carried out in full (see `Media drain`_).
+   * - Media read stream and response port
+     - ``med_rd_tready`` and ``med_rsp_ready`` fall. A beat or response taken at the
+       last edge is discarded, and the backend counts it as taken.
+   * - ``med_drain_req``
+     - Falls, and the drain in progress, if any, is abandoned.
+   * - ``fw_irq``
+     - Falls.
 
 While the block is in reset, every ready and valid output is low and
 ``med_drain_req`` is low, so no port accepts or starts a transfer. A backend that
@@ -357,7 +393,7 @@ instance, so that one instance's drain never waits on another's traffic.
 
 The instance does not raise ``med_drain_req`` while ``med_drain_ack`` is still high
 from an earlier drain. If the instance is reset again during a drain,
-``med_drain_req`` falls at once, and the next drain must again cover every request
+``med_drain_req`` falls in the cycle of the assertion, and the next drain must again cover every request
 sent before either reset. The drain takes place after every reset, the first one
 included.
 

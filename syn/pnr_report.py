@@ -7,20 +7,29 @@ import os
 import re
 import sys
 
-SLACKS = ["setup_slack_WC", "hold_slack_WC", "setup_slack_BC", "hold_slack_BC"]
-CHECK_KEYS = SLACKS + ["signal_nets", "unrouted_nets", "route_drc", "cells", "result"]
+# Slack lines of checks.txt by their report column
+SLACKS = {
+    f"{check}_slack_{corner}": (check, corner, f"{column}_{corner}")
+    for corner in ("WC", "BC")
+    for check, column in (("setup", "setup"), ("hold", "hold"), ("recovery", "rec"), ("removal", "rem"))
+}
+CHECK_KEYS = list(SLACKS) + ["signal_nets", "unrouted_nets", "route_drc", "cells", "result"]
 STEPS = ["synthesis", "layout", "checks", "equivalence"]
 LINE = re.compile(r"^(\S+) (\S+)(?: (\S+))?$")
 COLUMNS = [
-    ("unit", 12),
+    ("unit", 15),
     ("synth", 9),
     ("routed", 9),
     ("no_wire", 8),
     ("drc", 6),
     ("setup_WC", 9),
     ("hold_WC", 8),
+    ("rec_WC", 8),
+    ("rem_WC", 8),
     ("setup_BC", 9),
     ("hold_BC", 8),
+    ("rec_BC", 8),
+    ("rem_BC", 8),
     ("equiv", 8),
     ("result", 7),
 ]
@@ -91,10 +100,12 @@ def unit_row(unit, folder):
         row["routed"] = checks["cells"][0]
         row["no_wire"] = checks["unrouted_nets"][0]
         row["drc"] = checks["route_drc"][0]
-        for key, column in zip(SLACKS, ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]):
+        for key, (check, corner, column) in SLACKS.items():
             row[column] = checks[key][0]
-            if number(checks[key][0], key) < 0:
-                reasons.append(f"{column} slack is negative")
+            if checks[key][0] == "none":
+                reasons.append(f"no {check} check timed at {corner}")
+            elif number(checks[key][0], key) < 0:
+                reasons.append(f"{check} slack at {corner} is negative")
         if number(row["no_wire"], "unrouted_nets") != 0:
             reasons.append("nets without wire")
         if number(row["drc"], "route_drc") != 0:

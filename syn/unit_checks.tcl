@@ -15,15 +15,41 @@ proc put_line { out text } {
   puts "unit_checks: $text"
 }
 
-# Worst setup and hold slack at each corner
+# Give the worst slack in ps of the path groups named, or nothing when none of them is timed
+proc worst_group_slack { kind corner groups } {
+  set worst ""
+  foreach end [find_timing_paths -path_delay $kind -corner $corner -path_group $groups \
+                 -group_path_count 1] {
+    set slack [sta::time_sta_ui [$end slack]]
+    if { $worst eq "" || $slack < $worst } {
+      set worst $slack
+    }
+  }
+  return $worst
+}
+
+# Worst setup and hold slack, and apart from them recovery and removal, at each corner
+set async_group asynchronous
+set clock_groups [lsearch -inline -all -not -exact [sta::path_group_names] $async_group]
 foreach corner $::env(CORNERS) {
   foreach kind {max min} {
-    set slack [worst_slack -$kind -corner $corner]
-    set name [expr { $kind eq "max" ? "setup" : "hold" }]
-    put_line $out [format "%s_slack_%s %.1f" $name $corner $slack]
-    if { $slack < 0 } {
-      set pass 0
-      report_checks -path_delay $kind -corner $corner -group_path_count 3 -fields {slew cap fanout}
+    foreach {name groups} [list \
+        [expr { $kind eq "max" ? "setup" : "hold" }] $clock_groups \
+        [expr { $kind eq "max" ? "recovery" : "removal" }] [list $async_group]] {
+      set slack [worst_group_slack $kind $corner $groups]
+
+      # A reset that reaches no timed check leaves the release untimed, so it fails too
+      if { $slack eq "" } {
+        put_line $out "${name}_slack_$corner none"
+        set pass 0
+        continue
+      }
+      put_line $out [format "%s_slack_%s %.1f" $name $corner $slack]
+      if { $slack < 0 } {
+        set pass 0
+        report_checks -path_delay $kind -corner $corner -path_group $groups -group_path_count 3 \
+          -fields {slew cap fanout}
+      }
     }
   }
 }

@@ -143,7 +143,7 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | `make model` | the Murphi models of the lock protocol (outside CI, needs rumur) |
 | `make synth` | synthesis of the full design at the slow corner (outside CI) |
 | `make pnr UNIT=fxn_rate JOBS=3` | one unit through synthesis, the router, the routed checks at both corners and equivalence (outside CI) |
-| `make pnr-report` | one line a unit from the layouts in `build/pnr`: cells after synthesis and routed, nets without wire, router violations, the four slacks, equivalence and the result. A unit without a layout is `not run`, and a missing or unreadable report fails it. It exits 1 unless every unit passes (outside CI) |
+| `make pnr-report` | one line a unit from the layouts in `build/pnr`: cells after synthesis and routed, nets without wire, router violations, setup, hold, recovery and removal slack at both corners, equivalence and the result. A unit without a layout is `not run`, and a missing or unreadable report, or a corner where no recovery or removal check was timed, fails it. It exits 1 unless every unit passes (outside CI) |
 | `make gate-reset UNIT=fxn_hif` | a unit's synthesized netlist, or without `UNIT` the whole block's, from unknown state through reset, failing if a control output stays unknown (outside CI) |
 | `make gate-test TEST=smoke` | one test of `dv/tests.list` on the whole block's synthesized netlist (outside CI) |
 
