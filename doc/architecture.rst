@@ -1125,22 +1125,23 @@ Reset and controller stop
 -------------------------
 
 The whole block is one reset domain. ``rst_n`` passes through one synchronizer
-(``fxn_lib_rst_sync``) and every unit takes the synchronized reset. The
-synchronizer clears its two flops as soon as ``rst_n`` falls, so the assertion
-reaches the asynchronous clear of every flop without waiting for a clock. The
-specification requires ``rst_n`` to fall on a clock edge, so this path is timed
-like one from a data input, through the clears of the synchronizer and of the
-flops, to every output. Each output then changes only after the edge that
-launched the reset and has its reset value before the next one, and a media
-backend that keeps running never samples a handshake output in transition. The
-paths that go on from the clears into flop and RAM inputs are not timed, because a
-flop with a reset is still held cleared at the next edge, and no flop without a
-reset and no RAM word is relied on across a reset, since they start unknown at
-power-up. The release leaves the synchronizer's second flop on a clock edge and is
-timed as recovery and removal at the clear of every flop, so all flops leave reset
-at the same edge. Skid buffers and FIFOs hold their input ready low until the
-cycle after the release, and a skid buffer takes a beat only on a full handshake,
-so a beat offered across the release is taken exactly once.
+(``fxn_lib_rst_sync``) and every unit takes the synchronized reset. The synchronizer
+clears its two flops as soon as ``rst_n`` falls, so the assertion reaches the
+asynchronous clear of every flop without waiting for a clock. The specification
+requires ``rst_n`` to fall on a clock edge, so this path is timed like one from a
+data input, through the clear of the synchronizer and the clear or set pin of each
+flop, to every output. Each output then changes only after the edge that launched
+the reset and has its reset value before the next one, and a media backend or
+firmware that keeps running never samples a handshake output or ``fw_irq`` in
+transition. The paths that go on from those pins into flop and RAM inputs are not
+timed, because a flop with a reset is still held at its reset value at the next
+edge, and no flop without a reset and no RAM word is relied on across a reset, since
+they start unknown at power-up. The release leaves the synchronizer's second flop on
+a clock edge and is timed as recovery and removal at the clear or set pin of every
+flop, so all flops leave reset at the same edge. Skid buffers and FIFOs hold their
+input ready low until the cycle after the release, and a skid buffer takes a beat
+only on a full handshake, so a beat offered across the release is taken exactly
+once.
 
 The media port is the one edge whose peer keeps running through the reset. After
 the release, ``fxn_media`` steps through a small drain sequence before it opens the

@@ -25,31 +25,29 @@ picoseconds, the time unit of the ASAP7 libraries.
      - 2,222 ps
    * - Clock uncertainty
      - 50 ps for setup, 20 ps for hold
-   * - Input delay on every input but ``clk``, ``rst_n`` included
+   * - Input delay on every input but ``clk`` and ``rst_n``
      - 650 ps maximum, 40 ps minimum
+   * - Input delay on ``rst_n`` of ``fxn_top``
+     - 250 ps maximum, 40 ps minimum
+   * - Input delay on ``rst_n`` of a unit
+     - 650 ps maximum, 300 ps minimum
    * - Output delay on every output
      - 650 ps maximum, -40 ps minimum
    * - Input driver
      - ``BUFx2_ASAP7_75t_R``
    * - Output load
      - 2.0 fF
-   * - Paths through clear and preset pins
+   * - Paths through the clear and set pins of flops
      - timed (``sta_preset_clear_arcs_enabled``)
-   * - Fall of ``rst_n`` into flop and RAM inputs
-     - false path
-   * - Fall of ``rst_n`` to a unit output other than a media handshake
-     - false path where the reset synchronizer is absent
-   * - Rise of ``rst_n``
-     - false path where the reset synchronizer is present
 
 Hold has a smaller uncertainty than setup because a hold check is made on one clock
 edge, so period jitter does not apply.
 
-The interface specification requires ``rst_n`` to fall on a clock edge, so the
-reset takes the input delays of the data inputs, and its assertion is timed
-through the clear pins of the flops like a path from a data input. Its release is
-timed as recovery and removal at the clear pin of every flop. These paths are
-timed:
+The interface specification requires ``rst_n`` to fall on a clock edge and reach
+the block within 250 ps, and the assertion is timed through the clear and set pins
+of the flops like a path from a data input.
+Its release is timed as recovery and removal at those pins. ``rst_n`` drives
+nothing but them, in every unit. These paths are timed:
 
 .. list-table::
    :header-rows: 1
@@ -58,43 +56,113 @@ timed:
      - Assertion (fall of ``rst_n``)
      - Release (rise of ``rst_n``)
    * - ``fxn_top``, which holds the reset synchronizer
-     - from the port through the clears of the synchronizer and of every flop to
-       every output
-     - not timed from the port, which reaches only the synchronizer's own flops.
-       From the synchronizer's second flop to the clear of every flop, as recovery
-       and removal
+     - from the port through the clear of the synchronizer and the clear and set
+       pins of every flop to every output
+     - from the synchronizer's second flop to the clear and set pins of every
+       flop, as recovery and removal
    * - A unit or part laid out alone
-     - from the port through the clear of every flop to the media handshake
-       outputs (``med_req_valid``, ``med_wr_tvalid``, ``med_rd_tready``,
-       ``med_rsp_ready`` and ``med_drain_req``), which only ``fxn_media`` and
-       ``fxn_dmov_mout`` have
-     - from the port to the clear of every flop, as recovery and removal
+     - from the port through the clear and set pins to the outputs whose
+       receivers keep running through the reset: the media handshakes
+       (``med_req_valid``, ``med_wr_tvalid``, ``med_rd_tready``, ``med_rsp_ready``
+       and ``med_drain_req``), which only ``fxn_media`` and ``fxn_dmov_mout`` have,
+       and ``fw_irq`` of ``fxn_regs``
+     - from the port to the clear and set pins of every flop, as recovery and
+       removal
 
 The SDC tells the two apart by the design: it looks for the cells of
 ``u_rst_sync``, which only ``fxn_top`` holds, so no variable has to be set by the
-caller. The assertion is not timed on from the clears into flop and RAM inputs,
-because every flop with a reset is still held cleared at the next edge, and flops
-without a reset and RAM words start unknown at power-up, so the design relies on
-none of them across a reset. The recovery check of the release also bounds the
-assertion, which takes the same buffers to the clear pins. In a unit, the other
-outputs go to units that are held in reset at the next edge, so only the media
-handshakes, whose backend keeps running through the reset, need the assertion
-timed.
+caller. Every other path of the reset is a false path:
 
-Both exceptions are needed to lay the units out. With the assertion timed into
-flop inputs, synthesis of ``fxn_regs`` alone gave -277 ps on paths from ``rst_n``
-into its move registers, which have no reset. With it timed to every output, the
-layout of ``fxn_dmov_hin`` was 741.5 ps short at the slow corner after the clock
-tree, from ``rst_n`` to ``list_landed_status``, and ``fxn_dmov_hseg`` ended 36.2 ps
-short from ``rst_n`` to ``seg_ready``. Those paths have the input delay of the
-reset, the chain of buffers that meets removal (see Hold repair after the clock
-tree) and the clear before their logic.
+.. list-table::
+   :header-rows: 1
+
+   * - False path
+     - Design
+     - Reason
+   * - From ``rst_n`` into flop and RAM inputs other than clears and sets
+     - both
+     - Every flop with a reset is still held at its reset value at the next edge,
+       and flops without one and RAM words start unknown at power-up, so the
+       design relies on none of them across a reset. The recovery check of the
+       release also bounds the assertion, which takes the same buffers.
+   * - From the rise of ``rst_n``
+     - ``fxn_top``
+     - The release may come at any time and reaches only the synchronizer's own
+       flops.
+   * - From the synchronizer's flops to the outputs and to the inputs of other
+       flops
+     - ``fxn_top``
+     - The synchronized release changes no flop before the next clock edge. The
+       cell library gives the set pin of ``DFFASRHQNx1_ASAP7_75t_R`` an arc from
+       its release to the output, which holds only while the clear pin is low,
+       and the clear of every flop that the reset sets is tied high.
+   * - From the rise of ``rst_n`` to the outputs
+     - unit
+     - The same arc.
+   * - From the fall of ``rst_n`` to outputs other than the media handshakes and
+       ``fw_irq``
+     - unit
+     - Those outputs go to units that are held in reset at the next edge, or to
+       the PCIe controller, the host or the MSI-X target, which the interface
+       specification has cleared at the same edge as the block. Only the media
+       backend and the firmware keep running through the reset.
 
 A unit's ``rst_n`` is the synchronized reset, driven at the top by the
-synchronizer's second flop. Its input delay is the budget of that top-level wire:
-at each unit's ``rst_n`` the reset must arrive between 40 ps and 650 ps after the
-clock edge at the unit's ``clk`` port, at both corners. The top-level wire is not
-laid out (see The data mover), so no run checks this budget.
+synchronizer's second flop through buffers alone. Its input delay is the budget of
+that top-level reset net: at each unit's ``rst_n``, both edges must arrive between
+300 ps and 650 ps after the clock edge reaches the unit's ``clk`` pin, at both
+corners. The window is narrower than that of a data input, which comes through
+logic of another unit with short and long paths, because the reset's arrival moves
+only with the corner. The cells of the fast corner are about twice as fast as
+those of the slow one (a ``BUFx2_ASAP7_75t_R`` of the hold chains took 26.7 ps at
+the slow corner and 12.1 ps at the fast one), so a wire that arrives at 650 ps at
+the slow corner arrives at about 300 ps at the fast one. The budgets of the top
+then add up as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path at the top
+     - Budget
+   * - Fall at the block's ``rst_n`` after the edge at the block's ``clk``
+     - 40 ps to 250 ps (interface specification)
+   * - Fall from the block's ``rst_n``, through the clear of the synchronizer's
+       second flop and the reset net, to each unit's ``rst_n``, less the delay of
+       the clock from the block's ``clk`` pin to that unit's ``clk`` pin
+     - 260 ps to 400 ps, so that the fall reaches the unit between 300 ps and
+       650 ps after the edge at its ``clk`` pin
+   * - Rise from the edge at the synchronizer's second flop, through the flop
+       and the reset net, to each unit's ``rst_n``, counted against the edge at
+       that unit's ``clk`` pin
+     - 300 ps to 650 ps
+
+The top-level reset net, like every wire of the top, is not laid out (see The data
+mover), so no run checks these budgets, and the release where the units meet is
+timed only inside each unit.
+
+The exceptions and the reset budget are needed to lay the units out. Removal asks
+the release to reach each flop's clear after that flop's clock edge, and hold
+repair meets it with a chain of buffers on ``rst_n``, which delays the assertion
+by as much (see Hold repair after the clock tree). The layouts that showed it ran
+with a unit's ``rst_n`` at the data inputs' delays:
+
+- With the assertion timed into flop inputs, the timing report of ``fxn_regs``
+  synthesized alone, with ideal clocks, gave -277 ps on paths from ``rst_n`` into
+  its move registers, which have no reset.
+- With every output timed from ``rst_n``, the layout of ``fxn_dmov_hin`` was
+  741.5 ps short at the slow corner after the clock tree, from ``rst_n`` to
+  ``list_landed_status``, and ``fxn_dmov_hseg`` ended 36.2 ps short from the fall
+  of ``rst_n`` to ``seg_ready``.
+- With the fall of ``rst_n`` cut from the outputs of ``fxn_dmov_hin`` but its
+  rise still timed, the layout was 365.8 ps short after the clock tree from the
+  rise of ``rst_n``, through the set pin of ``u_read.first_data``, to
+  ``landed_write_en``.
+- With the assertion timed to the media handshakes alone and a minimum delay of
+  40 ps, the layout of ``fxn_media`` was 235.0 ps short at the slow corner after the
+  clock tree, from ``rst_n`` to ``med_req_valid``, which a flop drives. Removal at
+  the fast corner, where the flops see the clock 301 ps after the port, had put 18
+  hold buffers ahead of the reset's tree, and with the input and slew buffers
+  among them they took 707 ps at the slow corner.
 
 Whole-design synthesis
 ----------------------
@@ -131,9 +199,10 @@ into ``build/pnr/UNIT``:
 4. The routed netlist is proved equal to the RTL of the unit.
 
 A unit passes when every slack is zero or more, recovery and removal are timed at
-both corners, no signal net is left without a wire, the router reports no violation and the equivalence check proves the
-netlists equal. A step that does not run is a failure. ``JOBS`` sets the cores of
-the flow and of synthesis, and should stay at 3 or fewer on a shared machine.
+both corners, no signal net is left without a wire, the router reports no
+violation and the equivalence check proves the netlists equal. A step that does
+not run is a failure. ``JOBS`` sets the cores of the flow and of synthesis, and
+should stay at 3 or fewer on a shared machine.
 ``make pnr-report`` prints one line a unit from the layouts in ``build/pnr``.
 
 ``syn/config.mk`` sets the floorplan to 40% core utilization with a placement
@@ -455,10 +524,9 @@ with it.
 
 The reset's minimum input delay is counted from the ideal clock too, so removal
 asks the same of it: the release must reach each flop's clear after that flop's
-clock edge. Hold repair meets this with a chain of buffers on ``rst_n`` ahead of
-its buffer tree, and the chain delays the assertion by as much. The assertion
-paths to the outputs then start about the depth of the clock tree later than the
-paths from flops.
+clock edge. Where the reset's minimum delay of 300 ps and its buffer tree fall
+short of that, hold repair puts a chain of buffers on ``rst_n`` ahead of the tree,
+and the chain delays the assertion by as much.
 
 Inputs registered at the unit's edge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -561,8 +629,8 @@ The wires between units are not laid out at all, so paths that cross units are
 timed only by the whole-design synthesis estimate. The constraints give every
 unit port 650 ps of input and 650 ps of output delay, so a path from the output
 logic of one unit to the input logic of another may take up to about 3,000 ps
-while both units meet their own constraints. No timing budget between units is
-set yet for the data ports. The reset has one (see Constraints).
+while both units meet their own constraints. The data ports have no timing budget
+between units. The reset net alone has one (see Constraints), and no run checks it.
 
 .. list-table:: Netlists from unknown state through reset (``make gate-reset``)
    :header-rows: 1

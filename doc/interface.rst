@@ -26,27 +26,44 @@ The block runs on one clock (``clk``, 450 MHz) and has one active-low reset
 always resets the whole block.
 
 ``rst_n`` must be asserted synchronously to ``clk``. Its fall must be launched by a
-flop on the rising edge of ``clk`` and meet the input delays of the data inputs
-(see Constraints in the synthesis and layout guide), and ``rst_n`` must then stay
-low for at least one clock cycle. Its release may come at any time. It is
-synchronized inside the block and takes effect at the second or third rising edge
-of ``clk`` after ``rst_n`` rises, depending on where the rise falls against the
-edge.
+flop on the rising edge of ``clk`` and reach the block's ``rst_n`` pin between 40 ps
+and 250 ps after that edge reaches the block's ``clk`` pin, at every corner, and
+``rst_n`` must then stay low for at least one clock cycle. Its release may come at
+any time. It is synchronized inside the block and takes effect at the second or
+third rising edge of ``clk`` after ``rst_n`` rises, depending on where the rise
+falls against the edge. ``rst_n`` may also be low from power-up, before ``clk``
+runs. Every flop of the block is then cleared without a clock, and the ports are
+in reset from power-up. ``clk`` must be running when ``rst_n`` rises, and the
+release then starts the media drain as after any other reset.
 
-The PCIe controller, host memory and the MSI-X target are synchronous to the same
-clock and must be reset together with the block, so a reset ends every outstanding
-transaction on the AXI4-Lite, host AXI4 and MSI-X ports. The media backend is also
-synchronous to ``clk`` but is shared by several instances and keeps running through
-the reset of one of them. The media drain described under `Media drain`_ keeps the
-old requests of the instance apart from its new ones. A backend that is reset with
-the block sees the same drain and can acknowledge it at once.
+The peers of the block fall into two groups:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Peer
+     - At a reset of the block
+   * - PCIe controller (AXI4-Lite slave port), host memory side (host AXI4 port)
+       and MSI-X target
+     - Synchronous to ``clk`` and reset by the same assertion, so that they are
+       cleared at the same clock edge as the block. A reset ends every outstanding
+       transaction on these ports.
+   * - Media backend
+     - Synchronous to ``clk``, shared by several instances, and keeps running
+       through the reset of one of them. The media drain described under `Media
+       drain`_ keeps the old requests of the instance apart from its new ones. A
+       backend that is reset with the block sees the same drain and can
+       acknowledge it at once.
+   * - Firmware that takes ``fw_irq``
+     - Keeps running through the reset.
 
 The edge that launches the fall of ``rst_n`` is the last edge before the reset. A
 transfer that completes at that edge or earlier counts as done on both sides, and
 what the block took at that edge is then dropped with the rest of its state. Before
-the next edge, every output takes its reset value within the output delays, so at
-that edge and after it no port accepts or starts a transfer. The ports behave as
-follows in the cycle of the assertion:
+the next edge, every valid and ready output, ``med_drain_req`` and ``fw_irq`` fall
+within the output delays, so at that edge and after it no port accepts or starts a
+transfer. Payload outputs are not defined while their valid is low. The ports
+behave as follows in the cycle of the assertion:
 
 .. list-table::
    :header-rows: 1
@@ -69,7 +86,7 @@ follows in the cycle of the assertion:
    * - ``med_drain_req``
      - Falls, and the drain in progress, if any, is abandoned.
    * - ``fw_irq``
-     - Falls.
+     - Falls, so firmware sampling it at the next edge sees it low.
 
 While the block is in reset, every ready and valid output is low and
 ``med_drain_req`` is low, so no port accepts or starts a transfer. A backend that
