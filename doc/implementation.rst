@@ -193,9 +193,10 @@ into ``build/pnr/UNIT``:
 3. ``syn/unit_checks.tcl`` reads the final layout and its extracted parasitics and
    reports the worst setup and hold slack at the slow (``WC``) and fast (``BC``)
    corners, the worst recovery and removal slack of the reset apart from them, the
-   signal nets with no wire, the violations left in the router's report and the
-   cell count without fill and tap cells. It prints the worst paths of a check
-   that fails.
+   worst slack of the reset's assertion to the outputs (part of the setup figure,
+   and ``none`` in a unit where no output has such a path), the signal nets with
+   no wire, the violations left in the router's report and the cell count without
+   fill and tap cells. It prints the worst paths of a check that fails.
 4. The routed netlist is proved equal to the RTL of the unit.
 
 A unit passes when every slack is zero or more, recovery and removal are timed at

@@ -54,6 +54,21 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Worst slack of reset assertion to the outputs, which the setup figures include.
+# Only the outputs whose receivers keep running through a reset have such paths
+foreach corner $::env(CORNERS) {
+  set slack ""
+  foreach end [find_timing_paths -path_delay max -corner $corner -fall_from [get_ports rst_n] \
+                 -to [all_outputs] -group_path_count 1] {
+    set slack [sta::time_sta_ui [$end slack]]
+  }
+  if { $slack eq "" } {
+    put_line $out "assertion_slack_$corner none"
+  } else {
+    put_line $out [format "assertion_slack_%s %.1f" $corner $slack]
+  }
+}
+
 # Count signal nets with pins on two or more cells and no wire
 set block [ord::get_db_block]
 set signal_nets 0
