@@ -58,6 +58,12 @@ export HOLD_SLACK_MARGIN = 20
 # wires left an input path of fxn_cpl 5 ps short of the estimate made there
 export SETUP_SLACK_MARGIN = 20
 
+# Keep 70 ps in fxn_dmov_grant, where a path from the input piece through hold
+# buffers ended 13.7 ps short on the final wires after 38.6 ps on the global routes
+ifeq ($(UNIT),fxn_dmov_grant)
+  export SETUP_SLACK_MARGIN = 70
+endif
+
 # Pins on two layer pairs and every track, because the units carry up to
 # several thousand port bits on a die sized by their cells
 export IO_PLACER_H = M4 M6
