@@ -59,8 +59,10 @@ export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 20
 
 # Keep 70 ps in fxn_dmov_grant, where a path from the input piece through hold
-# buffers ended 13.7 ps short on the final wires after 38.6 ps on the global routes
-ifeq ($(UNIT),fxn_dmov_grant)
+# buffers ended 13.7 ps short on the final wires after 38.6 ps on the global routes,
+# and in fxn_dmov_drain, where a path from hin_evt_valid through 50 hold buffers
+# ended 58.7 ps short. Hold repair keeps the same setup slack where it adds buffers
+ifneq ($(filter $(UNIT),fxn_dmov_grant fxn_dmov_drain),)
   export SETUP_SLACK_MARGIN = 70
 endif
 
