@@ -437,3 +437,48 @@ This review took the change that lets a Read piece's walker answer of any length
      - low
      - No design change. The specification and the design guide now name the rings that the piece uses, and say that pieces in the round robin may hold entries in the other ring.
      - No test aims at it.
+
+Review of the reset timing
+--------------------------
+
+This review took the change that requires ``rst_n`` to fall on a clock edge and times the reset's assertion and release in the synthesis and layout constraints. It confirmed that leaving flop and RAM inputs out of the assertion's paths is sound, that the constraints keep paths through clear pins timed through every step of the layout flow, and that recovery and removal inside a unit now make ``drain_state`` and ``drain_discard`` of ``fxn_media`` leave reset at the same edge, as long as the reset reaches the unit within its budget.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R53
+     - The block's ``rst_n`` may fall 600 ps after the edge. The clear of the synchronizer and the top-level reset net then add their delay before a unit's ``rst_n`` falls, while the layouts of ``fxn_media`` and ``fxn_dmov_mout`` took that fall to come within 650 ps of the edge, so a media handshake could still be falling at the next edge, where the running backend samples it.
+     - high
+     - The specification now requires the block's ``rst_n`` to fall 40 ps to 250 ps after the edge. A unit's ``rst_n`` takes 300 ps to 650 ps, and the implementation guide gives the top-level reset net 260 ps to 400 ps for the fall, less the clock's delay between the two ``clk`` pins, and 300 ps to 650 ps for the rise, so the budgets add up.
+     - The layouts of ``fxn_media``, ``fxn_dmov_mout`` and ``fxn_regs`` meet the fall of ``rst_n`` at 650 ps on their outputs to running peers with 281.3, 261.2 and 300.8 ps to spare at the slow corner. No run checks the top-level reset net, which is not laid out.
+   * - R54
+     - The layout tables and the README gave the layouts made under the false path from ``rst_n``, with no recovery or removal figure, and called them passing, while the new check fails every one of them.
+     - medium
+     - Every unit and part was laid out again under the committed constraints, and the tables give recovery and removal at both corners and name the tree of each layout.
+     - ``make pnr`` of 20 units and parts and ``make pnr-report``: 19 pass, ``fxn_dmov_drain`` misses setup and its equivalence check is undecided.
+   * - R55
+     - With IRQ_MASK bit 0 set and an event queued, ``fw_irq`` is high when a reset is launched. The fall of ``rst_n`` to unit outputs was cut, so ``fw_irq`` could still be high or falling at the next edge, where firmware that keeps running samples it.
+     - medium
+     - The assertion is timed to ``fw_irq`` in ``fxn_regs`` as to the media handshakes. ``fw_irq`` is already a flop with a reset, so the RTL is unchanged. The specification lists the peers that are cleared at the same edge (PCIe controller, host memory side and MSI-X target) and those that keep running (media backend and firmware).
+     - Layout of ``fxn_regs``: the fall of ``rst_n`` reaches ``fw_irq`` with 300.8 ps to spare at the slow corner.
+   * - R56
+     - The release where the units meet is checked in no run. If the reset reached ``fxn_media`` past the recovery limit of some of its flops, ``drain_discard`` could leave reset one edge before ``drain_state``, and no report would show it.
+     - medium
+     - The implementation guide gives the budget of the top-level reset net, and README known issue 10 says that no run checks it because the top is not laid out. The guide no longer says that no budget between units is set.
+     - Not covered. Recovery and removal are met inside every unit at both corners. The whole-design synthesis estimate times the release from the synchronizer to every flop, at the slow corner with ideal clocks only.
+   * - R57
+     - At the top, paths from the synchronizer's second flop through the clear pins into flop inputs and to the outputs were timed in synthesis, while the implementation guide said that they were not.
+     - low
+     - The constraints cut the paths from the synchronizer's flops to the outputs and to the inputs of other flops, so only recovery and removal are timed from them, and the guide's table of false paths says so.
+     - ``make synth`` with the final constraints, and a small design with the synchronizer and one unit, synthesized and timed by both tools, which report the same paths.
+   * - R58
+     - The specification said that every output takes its reset value before the next edge, while 17 of the block's 32 payload outputs hold unknown bits after reset.
+     - low
+     - It now says that every valid and ready output, ``med_drain_req`` and ``fw_irq`` fall, and that payload outputs are not defined while their valid is low.
+     - ``make gate-reset``: none of the 19 control outputs is unknown after reset, and 17 of 32 payload outputs hold unknown bits.

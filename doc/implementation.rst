@@ -6,7 +6,8 @@ whole design at the slow corner to check that it meets the clock, and you place 
 route it one unit at a time in the stock OpenROAD flow, because the whole block is
 far past 40,000 cells. Every unit is laid out at its full size from the same
 ``syn/config.mk`` and ``syn/fxn.sdc``, and the data mover, which is far larger than
-the others, part by part (see The data mover). The commands of the synthesis tool, the
+the others, part by part (see The data mover). Two parts of the data mover keep a
+larger setup margin in repair (see Results). The commands of the synthesis tool, the
 router, the simulator and the equivalence checker are kept in ``tools/`` (see
 ``tools/README.rst``).
 
@@ -311,25 +312,35 @@ Results
      - 267,232
      - 651
      - 35 ps
-   * - Current, with the landing credit, the landing slot tables in RAM and the edge registers below
+   * - With the landing credit, the landing slot tables in RAM and the edge registers below
      - 1,177,937
      - 248,956
      - 677
      - 60 ps
+   * - Current, with the reset timed, the barrier raised at issue and streaming Read answers
+     - 1,171,100
+     - 247,586
+     - 681
+     - -15 ps
 
 Slack is the synthesis estimate. The RAM macros of the current design are 32
-``fakeram7_256x256``, 16 ``fakeram_256x64`` and 629 ``fakeregfile_128x64``. Its
-latest path runs from the register of the Copy engine's room in the grant part of ``fxn_dmov`` to the ``fit`` flops of its credit stage.
+``fakeram7_256x256``, 16 ``fakeram_256x64`` and 633 ``fakeregfile_128x64``. Its
+latest path is the release of the reset, from the synchronizer's second flop to
+the clear of ``pick_tenant`` in the fetch arbiter, which no run timed while
+``rst_n`` had a false path. The estimate counts the reset net to all 247,586
+registers as buffered, and misses the clock on it by 15 ps. A second synthesis
+with a false path to every clear and set pin, run only to see the rest, met the
+clock with 77 ps to spare, on a path inside the fetch arbiter. The design before,
+with 60 ps to spare, had its latest path from the register of the Copy engine's
+room in the grant part of ``fxn_dmov`` to the ``fit`` flops of its credit stage.
 
-Every net of every layout below is routed, the router reports no violation, and
-no slack is negative. Every routed netlist but that of ``fxn_dmov_drain`` is proved
-equal to its RTL, so those layouts pass. The equivalence check of
-``fxn_dmov_drain``, at 233,596 cells routed the largest layout, reached the end of
-its budget of 1,800 s of wall time without a verdict, so that part fails ``make
-pnr``. Two more runs of the check on the same routed netlist decided nothing
-either: one with a budget of 7,200 s ended after about 34 minutes without a
-relation for 1,287 of its registers, and one with the reset named and held for two
-cycles ran out of a budget of 3,600 s.
+Every unit and part below was laid out again with the reset constraints above, every
+net of every layout is routed, and the router reports no violation. Every layout but
+that of ``fxn_dmov_drain`` meets setup, hold, recovery and removal at both corners
+and is proved equal to its RTL, so those layouts pass. ``fxn_media``,
+``fxn_dmov_mout`` and ``fxn_regs`` time the reset's assertion to their outputs whose
+receivers keep running, and meet it with 281.3, 261.2 and 300.8 ps to spare at the
+slow corner.
 
 .. list-table:: Unit layouts (``make pnr UNIT=name JOBS=2``), slack in ps
    :header-rows: 1
@@ -339,158 +350,289 @@ cycles ran out of a budget of 3,600 s.
      - Cells routed
      - Setup, WC
      - Hold, WC
+     - Recovery, WC
+     - Removal, WC
      - Setup, BC
      - Hold, BC
+     - Recovery, BC
+     - Removal, BC
    * - ``fxn_hif``
-     - 35,701
-     - 56,617
-     - 395.3
-     - 65.5
-     - 661.8
+     - 35,922
+     - 55,222
+     - 332.2
+     - 60.6
+     - 1,233.2
+     - 249.1
+     - 680.9
      - 19.0
+     - 1,404.5
+     - 245.2
    * - ``fxn_decode``
-     - 26,063
-     - 40,220
-     - 146.0
-     - 62.8
-     - 533.8
-     - 14.3
+     - 26,231
+     - 40,532
+     - 95.2
+     - 64.4
+     - 1,413.1
+     - 127.1
+     - 517.7
+     - 19.0
+     - 1,495.8
+     - 179.5
    * - ``fxn_pi``
-     - 20,842
-     - 29,637
-     - 445.6
-     - 64.6
-     - 674.6
-     - 19.3
-   * - ``fxn_qctx``
-     - 33,367
-     - 46,327
-     - 250.4
-     - 47.0
-     - 724.9
-     - 19.4
-   * - ``fxn_fetch``
-     - 61,505
-     - 82,775
-     - 53.0
-     - 67.3
-     - 844.6
-     - 16.6
-   * - ``fxn_walk``
-     - 88,811
-     - 147,575
-     - 196.0
-     - 34.2
-     - 916.6
-     - 15.4
-   * - ``fxn_track``
-     - 107,529
-     - 166,602
-     - 38.7
-     - 32.1
-     - 497.7
-     - 12.9
-   * - ``fxn_rate``
-     - 91,806
-     - 110,917
-     - 24.9
-     - 58.1
-     - 828.3
-     - 18.7
-   * - ``fxn_cpl``
-     - 43,985
-     - 81,540
-     - 86.4
-     - 40.0
-     - 699.7
-     - 19.4
-   * - ``fxn_regs``
-     - 85,163
-     - 134,738
-     - 88.9
-     - 29.8
-     - 510.0
-     - 19.1
-   * - ``fxn_media``
-     - 73,640
-     - 119,427
-     - 346.9
-     - 32.0
-     - 986.1
-     - 13.2
-   * - ``fxn_cvs``
-     - 54,261
-     - 103,405
-     - 40.2
-     - 34.7
-     - 494.6
-     - 8.7
-   * - ``fxn_dmov_grant``
-     - 41,929
-     - 78,604
-     - 70.6
-     - 24.4
-     - 539.0
-     - 16.2
-   * - ``fxn_dmov_buf``
-     - 43,353
-     - 106,367
-     - 242.3
-     - 66.9
-     - 870.2
-     - 19.1
-   * - ``fxn_dmov_mout``
-     - 59,706
-     - 104,980
-     - 165.4
-     - 23.1
-     - 633.4
-     - 16.2
-   * - ``fxn_dmov_drain``
-     - 118,227
-     - 233,596
-     - 53.8
-     - 20.4
-     - 490.0
-     - 18.0
-   * - ``fxn_dmov_hin``
-     - 105,267
-     - 180,386
-     - 32.5
-     - 36.1
-     - 477.1
+     - 20,840
+     - 30,014
+     - 416.1
+     - 58.8
+     - 1,619.4
+     - 139.0
+     - 662.5
      - 17.3
-   * - ``fxn_dmov_min``
-     - 5,613
-     - 19,284
-     - 165.7
-     - 47.7
-     - 527.1
-     - 20.7
-   * - ``fxn_dmov_wreq``
-     - 6,657
-     - 8,262
-     - 43.5
-     - 62.7
-     - 542.6
-     - 20.1
-   * - ``fxn_dmov_hseg``
-     - 2,221
-     - 3,749
-     - 99.6
+     - 1,586.6
+     - 194.4
+   * - ``fxn_qctx``
+     - 33,406
+     - 47,380
+     - 247.4
+     - 33.6
+     - 959.8
+     - 130.7
+     - 655.3
+     - 19.2
+     - 1,283.4
+     - 174.4
+   * - ``fxn_fetch``
+     - 61,108
+     - 81,736
+     - 46.1
      - 65.7
-     - 506.7
-     - 17.0
+     - 1,067.5
+     - 163.6
+     - 836.1
+     - 13.9
+     - 1,334.5
+     - 194.3
+   * - ``fxn_walk``
+     - 88,438
+     - 144,471
+     - 185.1
+     - 31.4
+     - 1,146.5
+     - 160.3
+     - 914.5
+     - 15.4
+     - 1,380.6
+     - 180.3
+   * - ``fxn_track``
+     - 108,237
+     - 165,509
+     - 121.8
+     - 27.0
+     - 688.6
+     - 171.6
+     - 540.7
+     - 14.9
+     - 1,167.0
+     - 185.0
+   * - ``fxn_rate``
+     - 91,702
+     - 111,584
+     - 71.6
+     - 53.4
+     - 527.6
+     - 167.5
+     - 843.4
+     - 18.3
+     - 1,067.6
+     - 196.0
+   * - ``fxn_cpl``
+     - 44,527
+     - 78,204
+     - 75.0
+     - 35.1
+     - 819.6
+     - 144.2
+     - 668.3
+     - 19.6
+     - 1,230.2
+     - 177.7
+   * - ``fxn_regs``
+     - 85,075
+     - 135,777
+     - 156.2
+     - 34.5
+     - 366.8
+     - 146.3
+     - 543.4
+     - 18.3
+     - 881.9
+     - 195.9
+   * - ``fxn_media``
+     - 71,882
+     - 120,255
+     - 258.5
+     - 31.3
+     - 1,139.0
+     - 68.1
+     - 580.2
+     - 11.9
+     - 1,357.9
+     - 143.1
+   * - ``fxn_cvs``
+     - 56,470
+     - 111,122
+     - 59.1
+     - 37.5
+     - 1,145.7
+     - 175.2
+     - 489.6
+     - 14.3
+     - 1,380.8
+     - 188.5
+   * - ``fxn_dmov_grant``
+     - 41,922
+     - 84,458
+     - 41.7
+     - 39.1
+     - 882.7
+     - 184.9
+     - 543.1
+     - 7.0
+     - 1,250.8
+     - 184.1
+   * - ``fxn_dmov_buf``
+     - 42,659
+     - 108,558
+     - 195.5
+     - 66.5
+     - 1,037.7
+     - 156.2
+     - 897.6
+     - 20.0
+     - 1,326.6
+     - 174.2
+   * - ``fxn_dmov_mout``
+     - 59,547
+     - 103,518
+     - 227.2
+     - 25.3
+     - 1,209.7
+     - 129.4
+     - 585.8
+     - 15.5
+     - 1,389.7
+     - 179.3
+   * - ``fxn_dmov_drain``
+     - 121,817
+     - 253,219
+     - -18.5
+     - 19.2
+     - 683.1
+     - 90.3
+     - 500.0
+     - 18.9
+     - 1,148.9
+     - 144.0
+   * - ``fxn_dmov_hin``
+     - 104,379
+     - 177,679
+     - 60.9
+     - 32.8
+     - 869.7
+     - 208.4
+     - 485.3
+     - 18.5
+     - 1,262.2
+     - 199.9
+   * - ``fxn_dmov_min``
+     - 5,639
+     - 17,748
+     - 133.2
+     - 68.0
+     - 1,616.9
+     - 119.2
+     - 521.9
+     - 20.8
+     - 1,586.4
+     - 181.3
+   * - ``fxn_dmov_wreq``
+     - 7,609
+     - 9,553
+     - 50.3
+     - 63.9
+     - 1,365.0
+     - 214.1
+     - 532.2
+     - 20.8
+     - 1,459.8
+     - 234.9
+   * - ``fxn_dmov_hseg``
+     - 2,235
+     - 3,781
+     - 71.9
+     - 66.5
+     - 1,461.1
+     - 128.0
+     - 507.9
+     - 16.0
+     - 1,502.0
+     - 192.3
 
-The layouts ran with ``JOBS=2``, up to eight at a time on the shared 8-core
-machine, and took from 2 to 42 minutes each up to the equivalence check. ``fxn_dmov_hin`` ran on the tree
-with host-in split into its three stages, ``fxn_media`` and ``fxn_dmov_grant`` on
-the tree with their edge changes below, and ``fxn_fetch`` with its registered
-arbitration settings. The other parts of the data mover ran on the tree just
-before those changes, which touch none of their files except ``fxn_dmov_pkg``,
-where the split only added the type of host-in's read tag. ``fxn_rate`` keeps the
-least setup slack, 24.9 ps at the slow corner, and ``fxn_cvs`` the least hold
-slack, 8.7 ps at the fast corner.
+The layouts ran with ``JOBS=2``, three at a time on the 8-core machine that other
+work shared, and took from 80 s to 14 minutes each up to the equivalence check.
+``fxn_rate``, ``fxn_walk``, ``fxn_track``, ``fxn_cvs``, ``fxn_dmov_grant``,
+``fxn_dmov_drain``, ``fxn_dmov_wreq`` and ``fxn_dmov_hseg`` ran on their final RTL,
+with the admission window compared as a signed number, the SGL walker's held
+lines, the namespace barrier raised at issue and Read answers that stream through
+the segment rings. ``fxn_dmov_hin``, ``fxn_dmov_mout`` and ``fxn_dmov_buf`` ran
+before the streaming Read answers were merged, which changed only
+``fxn_dmov_pkg`` among their files, in types and functions that they don't use.
+Their netlists synthesized again on the final tree are the same byte for byte.
+Every other unit ran on its final RTL. ``fxn_media`` and ``fxn_regs`` were
+checked again after their layouts with the check script that reports the
+assertion slack. ``fxn_dmov_grant`` keeps the least setup slack of the passing
+layouts, 41.7 ps at the slow corner, and the least hold slack, 7.0 ps at the fast
+corner, ``fxn_regs`` the least recovery slack, 366.8 ps at the slow corner, and
+``fxn_media`` the least removal slack, 68.1 ps at the slow corner.
+
+``fxn_dmov_grant`` and ``fxn_dmov_drain`` keep 70 ps of setup slack in repair, and
+every other unit 20 ps (``syn/config.mk``). With 20 ps, the first layout of
+``fxn_dmov_grant`` met the clock with 38.6 ps on the global routes and ended 13.7
+ps short at the slow corner on the extracted wires, on a path from the input
+``piece`` through two chains of hold buffers into ``pi_lookup_slba`` of its PI
+control, where hold had 130.9 ps to spare at the fast corner. The second, with
+70 ps, passes.
+
+``fxn_dmov_drain`` missed setup at the slow corner in both of its layouts, and
+its best figure stands as a miss:
+
+.. list-table:: Layouts of ``fxn_dmov_drain``, slack in ps
+   :header-rows: 1
+
+   * - Setup margin in repair
+     - Setup, WC
+     - Failing endpoints
+     - Worst path
+     - Equivalence
+   * - 20 ps
+     - -58.7
+     - 5, -142.1 ps in all
+     - from the input ``hin_evt_valid`` through 50 hold buffers into the spare
+       register of the event output skid
+     - inconclusive at the end of its 1,800 s budget, no relation found for
+       1,171 registers
+   * - 70 ps
+     - -18.5
+     - 1
+     - from the read register of the Compare engine's outcome RAM, which sees the
+       clock 620 ps after the port, through about 790 ps of logic to the output
+       ``cmp_go_valid``
+     - inconclusive at the end of its 1,800 s budget, no relation found for
+       1,171 registers
+
+Both equivalence checks named the same three points near ``u_cmp.reader_pop`` as
+differing, and said that they rest on registers without partner and were not
+compared in full, so neither shows a fault or rules one out. The three checks of
+the part's earlier layout were undecided too.
 
 The data mover
 ~~~~~~~~~~~~~~
@@ -648,10 +790,6 @@ between units. The reset net alone has one (see Constraints), and no run checks 
      - 35
      - none of 21
      - none of 20
-   * - ``fxn_hif``, routed
-     - 35
-     - none of 21
-     - none of 20
    * - ``fxn_decode``
      - 10
      - none of 5
@@ -660,28 +798,86 @@ between units. The reset net alone has one (see Constraints), and no run checks 
      - 8
      - none of 2
      - 6 of 6
-   * - ``fxn_rate``
+   * - ``fxn_qctx``
+     - 18
+     - none of 9
+     - 4 of 9
+   * - ``fxn_fetch``
+     - 15
+     - none of 8
+     - 5 of 8
+   * - ``fxn_walk``
      - 5
+     - none of 4
+     - 2 of 2
+   * - ``fxn_track``
+     - 24
+     - none of 21
+     - 8 of 11
+   * - ``fxn_rate``
+     - 6
      - none of 3
-     - 1 of 2
-   * - ``fxn_regs``, with the MSI-X table in RAM
-     - 32
-     - none of 17
-     - 6 of 19
-   * - ``fxn_cpl``, with the write counters in RAM
+     - 2 of 3
+   * - ``fxn_cpl``
      - 20
      - 1 of 13
      - 4 of 11
+   * - ``fxn_regs``
+     - 32
+     - none of 17
+     - 6 of 19
+   * - ``fxn_media``
+     - 22
+     - none of 9
+     - 12 of 13
+   * - ``fxn_cvs``
+     - 19
+     - 1 of 12
+     - 7 of 8
+   * - ``fxn_dmov_grant``
+     - 36
+     - none of 17
+     - 12 of 27
+   * - ``fxn_dmov_buf``
+     - 8
+     - none of 4
+     - 4 of 4
+   * - ``fxn_dmov_mout``
+     - 21
+     - none of 9
+     - 13 of 13
+   * - ``fxn_dmov_drain``
+     - 31
+     - none of 18
+     - 15 of 19
+   * - ``fxn_dmov_hin``
+     - 25
+     - none of 7
+     - 16 of 27
+   * - ``fxn_dmov_min``
+     - 6
+     - none of 2
+     - 4 of 4
+   * - ``fxn_dmov_wreq``
+     - 3
+     - 1 of 3
+     - 1 of 3
+   * - ``fxn_dmov_hseg``
+     - 2
+     - none of 2
+     - 1 of 1
 
-The unknown control output of ``fxn_cpl`` is ``cq_req``, the payload beside
-``cq_req_valid``, which the bench takes for a control output by its name. The
-netlist of ``fxn_cpl`` from before the write counters moved gives the same
-result, so ``make gate-reset UNIT=fxn_cpl`` fails on both.
+Every netlist is the synthesis of the layouts above, or of ``make synth`` for the
+whole block, and the bench asserts ``rst_n`` just after a rising clock edge. The
+unknown control output of ``fxn_cpl`` is ``cq_req``, of ``fxn_cvs`` ``list_req``
+and of ``fxn_dmov_wreq`` ``seg_req``. Each is the payload beside an output whose
+name ends in ``valid``, which the bench takes for a control output by its name,
+and holds unknown bits while that valid is low after reset. ``make gate-reset``
+therefore fails for these three units.
 
 ``smoke`` passes on the whole block's synthesized netlist (``make gate-test
-TEST=smoke``), in 70 s of simulation on the netlist of the current design, and
-that netlist leaves reset as the table gives for ``fxn_top``. The other unit rows
-are from earlier netlists of those units.
+TEST=smoke``), in 73.4 s of simulation on the netlist of the current design, and
+that netlist leaves reset as the table gives for ``fxn_top``.
 
 Registers by unit
 -----------------

@@ -209,29 +209,30 @@ the lists as they are.
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
 | Buffer credit stage (`fxn_dmov_credit`) synthesis alone at the slow corner | 450 MHz | 19,725 cells, 2,820 registers, 2,222 ps met with 17 ps to spare by the synthesis estimate, with the landing counts and a cap of 384 (19,880 cells and 12 ps with a cap of 192, and 12,712 cells, 1,897 registers and 8 ps before the counts). The latest path runs from `copy_room` to `pick_need` in all three | `make synth TOP=fxn_dmov_credit` |
 | Host-in (`fxn_dmov_hin` with its tenant read queues and packing stage) synthesis alone at the slow corner | 450 MHz | 105,267 cells, 23,239 registers, 2,222 ps met with 16 ps to spare by the synthesis estimate, with 512 landing slots and their tables in RAM, split along its stages (106,303 cells and 35 ps as one module, and 214,824 cells, 43,166 registers and 30 ps with 256 slots in registers, see known issue 38) | `make synth TOP=fxn_dmov_hin` |
-| Full design synthesis at the slow corner | 450 MHz | 1,177,937 cells, 248,956 registers, 2,222 ps met with 60 ps to spare by the synthesis estimate (1,355,340 cells and 283,457 registers before the MSI-X table, the completion unit's write counters and the landing slot tables moved into RAM) | `make synth` |
-| `fxn_hif` laid out at 450 MHz: worst setup and hold slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 395.3 and 661.8 ps, hold 65.5 and 19.0 ps, none, none, proved (56,617 cells routed) | `make pnr UNIT=fxn_hif JOBS=2` |
-| `fxn_decode` laid out, the same figures | the same | setup 146.0 and 533.8 ps, hold 62.8 and 14.3 ps, none, none, proved (40,220 cells routed) | `make pnr UNIT=fxn_decode JOBS=2` |
-| `fxn_pi` laid out, the same figures | the same | setup 445.6 and 674.6 ps, hold 64.6 and 19.3 ps, none, none, proved (29,637 cells routed) | `make pnr UNIT=fxn_pi JOBS=2` |
-| `fxn_qctx` laid out, the same figures | the same | setup 250.4 and 724.9 ps, hold 47.0 and 19.4 ps, none, none, proved (46,327 cells routed) | `make pnr UNIT=fxn_qctx JOBS=2` |
-| `fxn_fetch` laid out, the same figures | the same | setup 53.0 and 844.6 ps, hold 67.3 and 16.6 ps, none, none, proved (82,775 cells routed) | `make pnr UNIT=fxn_fetch JOBS=2` |
-| `fxn_walk` laid out, the same figures | the same | setup 196.0 and 916.6 ps, hold 34.2 and 15.4 ps, none, none, proved (147,575 cells routed) | `make pnr UNIT=fxn_walk JOBS=2` |
-| `fxn_track` laid out, the same figures | the same | setup 38.7 and 497.7 ps, hold 32.1 and 12.9 ps, none, none, proved (166,602 cells routed) | `make pnr UNIT=fxn_track JOBS=2` |
-| `fxn_rate` laid out, the same figures | the same | setup 24.9 and 828.3 ps, hold 58.1 and 18.7 ps, none, none, proved (110,917 cells routed) | `make pnr UNIT=fxn_rate JOBS=2` |
-| `fxn_cpl` laid out, the same figures | the same | setup 86.4 and 699.7 ps, hold 40.0 and 19.4 ps, none, none, proved (81,540 cells routed) | `make pnr UNIT=fxn_cpl JOBS=2` |
-| `fxn_regs` laid out, the same figures | the same | setup 88.9 and 510.0 ps, hold 29.8 and 19.1 ps, none, none, proved (134,738 cells routed) | `make pnr UNIT=fxn_regs JOBS=2` |
-| `fxn_media` laid out, the same figures | the same | setup 346.9 and 986.1 ps, hold 32.0 and 13.2 ps, none, none, proved (119,427 cells routed) | `make pnr UNIT=fxn_media JOBS=2` |
-| `fxn_cvs` laid out, the same figures | the same | setup 40.2 and 494.6 ps, hold 34.7 and 8.7 ps, none, none, proved (103,405 cells routed) | `make pnr UNIT=fxn_cvs JOBS=2` |
-| `fxn_dmov_grant` laid out, the same figures | the same | setup 70.6 and 539.0 ps, hold 24.4 and 16.2 ps, none, none, proved (78,604 cells routed) | `make pnr UNIT=fxn_dmov_grant JOBS=2` |
-| `fxn_dmov_buf` laid out, the same figures | the same | setup 242.3 and 870.2 ps, hold 66.9 and 19.1 ps, none, none, proved (106,367 cells routed) | `make pnr UNIT=fxn_dmov_buf JOBS=2` |
-| `fxn_dmov_mout` laid out, the same figures | the same | setup 165.4 and 633.4 ps, hold 23.1 and 16.2 ps, none, none, proved (104,980 cells routed) | `make pnr UNIT=fxn_dmov_mout JOBS=2` |
-| `fxn_dmov_drain` laid out, the same figures | the same | setup 53.8 and 490.0 ps, hold 20.4 and 18.0 ps, none, none, equivalence undecided at the end of its 1,800 s budget, so the part fails (233,596 cells routed) | `make pnr UNIT=fxn_dmov_drain JOBS=2` |
-| `fxn_dmov_hin` laid out, the same figures | the same | setup 32.5 and 477.1 ps, hold 36.1 and 17.3 ps, none, none, proved (180,386 cells routed) | `make pnr UNIT=fxn_dmov_hin JOBS=2` |
-| `fxn_dmov_min` laid out, the same figures | the same | setup 165.7 and 527.1 ps, hold 47.7 and 20.7 ps, none, none, proved (19,284 cells routed) | `make pnr UNIT=fxn_dmov_min JOBS=2` |
-| `fxn_dmov_wreq` laid out, the same figures | the same | setup 43.5 and 542.6 ps, hold 62.7 and 20.1 ps, none, none, proved (8,262 cells routed) | `make pnr UNIT=fxn_dmov_wreq JOBS=2` |
-| `fxn_dmov_hseg` laid out, the same figures | the same | setup 99.6 and 506.7 ps, hold 65.7 and 17.0 ps, none, none, proved (3,749 cells routed) | `make pnr UNIT=fxn_dmov_hseg JOBS=2` |
+| Full design synthesis at the slow corner | 450 MHz | 1,171,100 cells, 247,586 registers, 2,222 ps missed by 15 ps by the synthesis estimate on the reset's release from the synchronizer to the clear of a fetch arbiter flop, which the constraints time since this release, and met with 77 ps to spare with every clear and set pin left out, so missed (1,177,937 cells and 60 ps to spare before the reset was timed, and 1,355,340 cells and 283,457 registers before the MSI-X table, the completion unit's write counters and the landing slot tables moved into RAM) | `make synth` |
+| `fxn_hif` laid out at 450 MHz: worst setup, hold, recovery and removal slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 332.2 and 680.9 ps, hold 60.6 and 19.0 ps, recovery 1,233.2 and 1,404.5 ps, removal 249.1 and 245.2 ps, none, none, proved (55,222 cells routed) | `make pnr UNIT=fxn_hif JOBS=2` |
+| `fxn_decode` laid out, the same figures | the same | setup 95.2 and 517.7 ps, hold 64.4 and 19.0 ps, recovery 1,413.1 and 1,495.8 ps, removal 127.1 and 179.5 ps, none, none, proved (40,532 cells routed) | `make pnr UNIT=fxn_decode JOBS=2` |
+| `fxn_pi` laid out, the same figures | the same | setup 416.1 and 662.5 ps, hold 58.8 and 17.3 ps, recovery 1,619.4 and 1,586.6 ps, removal 139.0 and 194.4 ps, none, none, proved (30,014 cells routed) | `make pnr UNIT=fxn_pi JOBS=2` |
+| `fxn_qctx` laid out, the same figures | the same | setup 247.4 and 655.3 ps, hold 33.6 and 19.2 ps, recovery 959.8 and 1,283.4 ps, removal 130.7 and 174.4 ps, none, none, proved (47,380 cells routed) | `make pnr UNIT=fxn_qctx JOBS=2` |
+| `fxn_fetch` laid out, the same figures | the same | setup 46.1 and 836.1 ps, hold 65.7 and 13.9 ps, recovery 1,067.5 and 1,334.5 ps, removal 163.6 and 194.3 ps, none, none, proved (81,736 cells routed) | `make pnr UNIT=fxn_fetch JOBS=2` |
+| `fxn_walk` laid out, the same figures | the same | setup 185.1 and 914.5 ps, hold 31.4 and 15.4 ps, recovery 1,146.5 and 1,380.6 ps, removal 160.3 and 180.3 ps, none, none, proved (144,471 cells routed) | `make pnr UNIT=fxn_walk JOBS=2` |
+| `fxn_track` laid out, the same figures | the same | setup 121.8 and 540.7 ps, hold 27.0 and 14.9 ps, recovery 688.6 and 1,167.0 ps, removal 171.6 and 185.0 ps, none, none, proved (165,509 cells routed) | `make pnr UNIT=fxn_track JOBS=2` |
+| `fxn_rate` laid out, the same figures | the same | setup 71.6 and 843.4 ps, hold 53.4 and 18.3 ps, recovery 527.6 and 1,067.6 ps, removal 167.5 and 196.0 ps, none, none, proved (111,584 cells routed) | `make pnr UNIT=fxn_rate JOBS=2` |
+| `fxn_cpl` laid out, the same figures | the same | setup 75.0 and 668.3 ps, hold 35.1 and 19.6 ps, recovery 819.6 and 1,230.2 ps, removal 144.2 and 177.7 ps, none, none, proved (78,204 cells routed) | `make pnr UNIT=fxn_cpl JOBS=2` |
+| `fxn_regs` laid out, the same figures | the same | setup 156.2 and 543.4 ps, hold 34.5 and 18.3 ps, recovery 366.8 and 881.9 ps, removal 146.3 and 195.9 ps, reset assertion to the running peer's outputs 300.8 ps at the slow corner, none, none, proved (135,777 cells routed) | `make pnr UNIT=fxn_regs JOBS=2` |
+| `fxn_media` laid out, the same figures | the same | setup 258.5 and 580.2 ps, hold 31.3 and 11.9 ps, recovery 1,139.0 and 1,357.9 ps, removal 68.1 and 143.1 ps, reset assertion to the running peer's outputs 281.3 ps at the slow corner, none, none, proved (120,255 cells routed) | `make pnr UNIT=fxn_media JOBS=2` |
+| `fxn_cvs` laid out, the same figures | the same | setup 59.1 and 489.6 ps, hold 37.5 and 14.3 ps, recovery 1,145.7 and 1,380.8 ps, removal 175.2 and 188.5 ps, none, none, proved (111,122 cells routed) | `make pnr UNIT=fxn_cvs JOBS=2` |
+| `fxn_dmov_grant` laid out, the same figures | the same | setup 41.7 and 543.1 ps, hold 39.1 and 7.0 ps, recovery 882.7 and 1,250.8 ps, removal 184.9 and 184.1 ps, none, none, proved (84,458 cells routed, with 70 ps of setup margin in repair) | `make pnr UNIT=fxn_dmov_grant JOBS=2` |
+| `fxn_dmov_buf` laid out, the same figures | the same | setup 195.5 and 897.6 ps, hold 66.5 and 20.0 ps, recovery 1,037.7 and 1,326.6 ps, removal 156.2 and 174.2 ps, none, none, proved (108,558 cells routed) | `make pnr UNIT=fxn_dmov_buf JOBS=2` |
+| `fxn_dmov_mout` laid out, the same figures | the same | setup 227.2 and 585.8 ps, hold 25.3 and 15.5 ps, recovery 1,209.7 and 1,389.7 ps, removal 129.4 and 179.3 ps, reset assertion to the running peer's outputs 261.2 ps at the slow corner, none, none, proved (103,518 cells routed) | `make pnr UNIT=fxn_dmov_mout JOBS=2` |
+| `fxn_dmov_drain` laid out, the same figures | the same | setup -18.5 and 500.0 ps, hold 19.2 and 18.9 ps, recovery 683.1 and 1,148.9 ps, removal 90.3 and 144.0 ps, none, none, equivalence inconclusive at the end of its 1,800 s budget (253,219 cells routed, with 70 ps of setup margin in repair, and 58.7 ps short with 20 ps), missed | `make pnr UNIT=fxn_dmov_drain JOBS=2` |
+| `fxn_dmov_hin` laid out, the same figures | the same | setup 60.9 and 485.3 ps, hold 32.8 and 18.5 ps, recovery 869.7 and 1,262.2 ps, removal 208.4 and 199.9 ps, none, none, proved (177,679 cells routed) | `make pnr UNIT=fxn_dmov_hin JOBS=2` |
+| `fxn_dmov_min` laid out, the same figures | the same | setup 133.2 and 521.9 ps, hold 68.0 and 20.8 ps, recovery 1,616.9 and 1,586.4 ps, removal 119.2 and 181.3 ps, none, none, proved (17,748 cells routed) | `make pnr UNIT=fxn_dmov_min JOBS=2` |
+| `fxn_dmov_wreq` laid out, the same figures | the same | setup 50.3 and 532.2 ps, hold 63.9 and 20.8 ps, recovery 1,365.0 and 1,459.8 ps, removal 214.1 and 234.9 ps, none, none, proved (9,553 cells routed) | `make pnr UNIT=fxn_dmov_wreq JOBS=2` |
+| `fxn_dmov_hseg` laid out, the same figures | the same | setup 71.9 and 507.9 ps, hold 66.5 and 16.0 ps, recovery 1,461.1 and 1,502.0 ps, removal 128.0 and 192.3 ps, none, none, proved (3,781 cells routed) | `make pnr UNIT=fxn_dmov_hseg JOBS=2` |
 | Whole-block netlist from unknown state, control outputs unknown in the 16 cycles after reset | none | none of 19 (17 of 32 payload outputs hold unknown bits while their valids are low) | `make gate-reset` |
-| `smoke` on the whole block's synthesized netlist | passes | passes, in 70 s | `make gate-test TEST=smoke` |
+| Netlists of the 20 units and parts laid out, control outputs unknown in the 16 cycles after reset | none | none in 17 of them. `fxn_cpl`, `fxn_cvs` and `fxn_dmov_wreq` fail on one payload output each, which the bench takes for a control output by its name (known issue 53) | `make gate-reset UNIT=name` |
+| `smoke` on the whole block's synthesized netlist | passes | passes, in 73.4 s | `make gate-test TEST=smoke` |
 
 The performance runs use a host memory model with 450 cycles (1 µs) of latency
 and a media model with 900 cycles of read and 450 cycles of write latency. The
@@ -378,30 +379,37 @@ reports them apart while they fail that way, and fails them otherwise.
    not mention. `small_limits` reaches the clamp of the byte cost and that of the
    command cost with one piece each (issue 50).
 10. `make pnr` takes the block one unit at a time at its full size, and the data
-    mover by its eight parts (see The data mover in `doc/implementation.rst`). All
-    twelve other units and the eight parts route with every net wired, no router
-    violation and no negative setup or hold slack at either corner, and all but
-    the part `fxn_dmov_drain` are proved equal to their RTL. The equivalence check
-    of `fxn_dmov_drain`, 233,596 cells routed, ended undecided at its budget of
-    1,800 s of wall time, so that part fails `make pnr`. Run again on the same
-    routed netlist, it ended undecided after about 34 minutes with a budget of
-    7,200 s, finding no relation between the registers of 1,287 of them, and with
-    the reset named and held for two cycles it ran out of a budget of 3,600 s. The modules `fxn_dmov` and `fxn_dmov_land`, which only
+    mover by its eight parts (see The data mover in `doc/implementation.rst`). Every
+    unit and part was laid out again with the reset constraints of this release,
+    which time the release of the reset as recovery and removal. All of them route
+    with every net wired and no router violation, and all but the part
+    `fxn_dmov_drain` meet setup, hold, recovery and removal at both corners and are
+    proved equal to their RTL. `fxn_dmov_drain` missed setup at the slow corner in
+    two layouts, by 58.7 ps with the default repair margin and by 18.5 ps with
+    70 ps, on its output `cmp_go_valid`, and the equivalence checks of both
+    layouts ended inconclusive at their budget of 1,800 s, with no relation found
+    for 1,171 registers. The checks of its earlier layout were undecided too, so it
+    fails `make pnr`. The modules `fxn_dmov` and `fxn_dmov_land`, which only
     connect the parts, are not laid out, so `make pnr-report` lists them as not run
     and exits 1. A layout of the whole data mover, at 512,644 cells before its
     landing tables moved into RAM, was stopped in hold repair after the clock tree
     with setup 842.6 ps short at the slow corner. The wires between units and
-    between the data mover's parts are not laid out, so the paths that cross them
-    are timed only by the whole-design synthesis estimate. No timing budget between
-    units is set. Every unit port has 650 ps of input and 650 ps of output delay in
-    the 2,222 ps period, so two units that each meet their constraints may still
-    miss the clock on a path between them. Six parts of the data mover were laid
-    out on the tree before host-in was split and the grant part's inputs were
-    registered, which changed only a type in their package. Hold repair after the
-    clock tree may insert up to 60% of a unit's cells as buffers
-    (`syn/post_cts.tcl`), because the min input delay counts from the ideal clock.
-    The RAM macros are moved onto a fixed offset to the routing tracks after
-    placement (`syn/macro_snap.tcl`), get supply straps of their own
+    between the data mover's parts are not laid out, the reset net from the
+    synchronizer to every unit's `rst_n` among them, so the paths that cross them
+    are timed only by the whole-design synthesis estimate. That estimate misses
+    the clock by 15 ps on the release of the reset to all 247,586 registers (see
+    the issue on the synthesis estimate below). The reset net alone has a budget
+    between units, 300 ps to 650 ps at each unit's `rst_n` (Constraints in
+    `doc/implementation.rst`), and no run checks it. The data ports have none:
+    every unit port has 650 ps of input and 650 ps of output delay in the 2,222 ps
+    period, so two units that each meet their constraints may still miss the clock
+    on a path between them. In a unit, the reset's assertion is timed only to the
+    outputs whose receivers keep running through a reset (the media handshakes and
+    `fw_irq`), and into no flop or RAM input. Hold repair after the clock tree may
+    insert up to 60% of a unit's cells as buffers (`syn/post_cts.tcl`), because
+    the min input delay counts from the ideal clock, and it delays the reset to
+    meet removal. The RAM macros are moved onto a fixed offset to the routing
+    tracks after placement (`syn/macro_snap.tcl`), get supply straps of their own
     (`syn/pdn.tcl`), and M5 is blocked over their edge pins, without which the
     router left violations at the pin edges of the `fakeregfile_128x64` macros.
     The whole block's netlist leaves reset with every control output known and
@@ -531,9 +539,18 @@ reports them apart while they fail that way, and fails them otherwise.
     chunks of its largest piece. No test fills the buffer with lists.
 22. PRINFOW checks of a Copy are made as the sources land and again on the write
     stream, and the second check can't fail for blocks that passed the first.
-23. The full design meets the 2,222 ps clock with 35 ps to spare by the synthesis
-    estimate, and that is the only timing of paths between units. Its latest path
-    runs inside the buffer credit stage of the data mover. Before the MSI-X table
+23. The full design misses the 2,222 ps clock by 15 ps by the synthesis estimate,
+    and that is the only timing of paths between units. Its latest path is the
+    release of the reset from the synchronizer to the clear of `pick_tenant` in the
+    fetch arbiter, over a net to all 247,586 registers that the estimate takes as
+    buffered. The constraints now time that release, which a false path from
+    `rst_n` used to leave untimed. With every clear and set pin left out, the
+    design meets the clock with 77 ps to spare on a path inside the fetch arbiter.
+    A layout of the top would have to bring the reset to every unit within the
+    budget of Constraints in `doc/implementation.rst`, or give the release a
+    register stage on its way to the units. Before the reset was timed, the
+    latest path ran inside the buffer credit stage of the data mover, with 60 ps
+    to spare. Before the MSI-X table
     and the completion unit's write counters moved into RAM it met the clock with
     6 ps to spare, on a path from the host read port's input register to the host
     landing packing stage. The units
@@ -791,9 +808,11 @@ reports them apart while they fail that way, and fails them otherwise.
     ranges, but no Copy starts or completes inside its measured window (0 started
     and 0 completed in 52,172 cycles), so a victim beside a Copy's list fetch or
     its completion is not measured.
-53. `make gate-reset UNIT=fxn_cpl` fails, because its bench takes the payload
-    output `cq_req` for a control output by its name, and that payload holds
-    unknown bits while `cq_req_valid` is low after reset.
+53. `make gate-reset UNIT=fxn_cpl`, `UNIT=fxn_cvs` and `UNIT=fxn_dmov_wreq` fail,
+    because the bench takes the payload outputs `cq_req`, `list_req` and `seg_req`
+    for control outputs by their names, and each holds unknown bits while its
+    valid (`cq_req_valid`, `list_req_valid` and `seg_req_valid`) is low after
+    reset.
 54. A piece held at a namespace barrier keeps its buffer chunks and their
     positions on the ring of virtual chunk positions, so a long deallocation can
     stop the credit grants of every tenant once the ring has wrapped round to the
