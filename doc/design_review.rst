@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed twice and its later changes five times more, each time from the specification and the design guide alone, by working concrete cases through them. The last three reviews cover the stages that tenants share (buffer credit, host-in and media issue), the stop of commands at controller reset, shutdown and SQ deletion, and the raise of the namespace barrier. Each fault found is listed below with its failing case, its severity, the change made to the design, and the test or run that covers it. Where the covering test is not written yet, the table says so. Identifiers such as D1 and R21 are used only to refer to a row, and Q marks a question of a review.
+The architecture was reviewed twice and its later changes seven times more, each time from the specification and the design guide alone, by working concrete cases through them. The review of the reset timing also read the timing constraints, the layout checks and the reset synchronizer. The last five reviews cover the stages that tenants share (buffer credit, host-in and media issue), the stop of commands at controller reset, shutdown and SQ deletion, the raise of the namespace barrier, Read answers that stream through the host-out segment rings, and the timing of the reset. Each fault found is listed below with its failing case, its severity, the change made to the design, and the test or run that covers it. Where the covering test is not written yet, the table says so. Identifiers such as D1 and R21 are used only to refer to a row, and Q marks a question of a review.
 
 First review
 ------------
