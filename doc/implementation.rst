@@ -330,7 +330,11 @@ the clear of ``pick_tenant`` in the fetch arbiter, which no run timed while
 ``rst_n`` had a false path. The estimate counts the reset net to all 247,586
 registers as buffered, and misses the clock on it by 15 ps. A second synthesis
 with a false path to every clear and set pin, run only to see the rest, met the
-clock with 77 ps to spare, on a path inside the fetch arbiter. The design before,
+clock with 77 ps to spare, on a path inside the fetch arbiter. A third, with the
+synchronizer's last flop copied once for each unit (13 copies, each driving one
+unit's reset), missed the clock by 80 ps on the release to a flop of ``fxn_hif``,
+because the estimate does not place the copies near their units, so the design
+keeps one synchronizer. The design before,
 with 60 ps to spare, had its latest path from the register of the Copy engine's
 room in the grant part of ``fxn_dmov`` to the ``fit`` flops of its credit stage.
 

@@ -548,7 +548,9 @@ reports them apart while they fail that way, and fails them otherwise.
     design meets the clock with 77 ps to spare on a path inside the fetch arbiter.
     A layout of the top would have to bring the reset to every unit within the
     budget of Constraints in `doc/implementation.rst`, or give the release a
-    register stage on its way to the units. Before the reset was timed, the
+    register stage on its way to the units. A second synthesis with one copy of
+    the synchronizer's last flop for each unit missed the clock by 80 ps on the
+    release to a flop of `fxn_hif`, so the single synchronizer was kept. Before the reset was timed, the
     latest path ran inside the buffer credit stage of the data mover, with 60 ps
     to spare. Before the MSI-X table
     and the completion unit's write counters moved into RAM it met the clock with
