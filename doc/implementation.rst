@@ -333,8 +333,8 @@ with a false path to every clear and set pin, run only to see the rest, met the
 clock with 77 ps to spare, on a path inside the fetch arbiter. A third, with the
 synchronizer's last flop copied once for each unit (13 copies, each driving one
 unit's reset), missed the clock by 80 ps on the release to a flop of ``fxn_hif``,
-because the estimate does not place the copies near their units, so the design
-keeps one synchronizer. The design before,
+so the design keeps one synchronizer. Why the copies estimated worse was not
+analysed. The design before,
 with 60 ps to spare, had its latest path from the register of the Copy engine's
 room in the grant part of ``fxn_dmov`` to the ``fit`` flops of its credit stage.
 
