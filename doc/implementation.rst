@@ -559,16 +559,16 @@ slow corner.
      - 1,586.4
      - 181.3
    * - ``fxn_dmov_wreq``
-     - 7,609
-     - 9,553
-     - 50.3
-     - 63.9
-     - 1,365.0
-     - 214.1
-     - 532.2
-     - 20.8
-     - 1,459.8
-     - 234.9
+     - 7,584
+     - 9,531
+     - 52.2
+     - 65.9
+     - 1,327.8
+     - 251.3
+     - 518.3
+     - 20.7
+     - 1,446.9
+     - 251.2
    * - ``fxn_dmov_hseg``
      - 2,235
      - 3,781
@@ -591,7 +591,9 @@ the segment rings. ``fxn_dmov_hin``, ``fxn_dmov_mout`` and ``fxn_dmov_buf`` ran
 before the streaming Read answers were merged, which changed only
 ``fxn_dmov_pkg`` among their files, in types and functions that they don't use.
 Their netlists synthesized again on the final tree are the same byte for byte.
-Every other unit ran on its final RTL. ``fxn_media`` and ``fxn_regs`` were
+``fxn_dmov_wreq`` ran again, with ``JOBS=4`` and alone, after a function of its
+part sizes was rewritten to assign its result, which changed no logic. Every other
+unit ran on its final RTL. ``fxn_media`` and ``fxn_regs`` were
 checked again after their layouts with the check script that reports the
 assertion slack. ``fxn_dmov_grant`` keeps the least setup slack of the passing
 layouts, 41.7 ps at the slow corner, and the least hold slack, 7.0 ps at the fast

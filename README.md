@@ -228,7 +228,7 @@ the lists as they are.
 | `fxn_dmov_drain` laid out, the same figures | the same | setup -18.5 and 500.0 ps, hold 19.2 and 18.9 ps, recovery 683.1 and 1,148.9 ps, removal 90.3 and 144.0 ps, none, none, equivalence inconclusive at the end of its 1,800 s budget (253,219 cells routed, with 70 ps of setup margin in repair, and 58.7 ps short with 20 ps), missed | `make pnr UNIT=fxn_dmov_drain JOBS=2` |
 | `fxn_dmov_hin` laid out, the same figures | the same | setup 60.9 and 485.3 ps, hold 32.8 and 18.5 ps, recovery 869.7 and 1,262.2 ps, removal 208.4 and 199.9 ps, none, none, proved (177,679 cells routed) | `make pnr UNIT=fxn_dmov_hin JOBS=2` |
 | `fxn_dmov_min` laid out, the same figures | the same | setup 133.2 and 521.9 ps, hold 68.0 and 20.8 ps, recovery 1,616.9 and 1,586.4 ps, removal 119.2 and 181.3 ps, none, none, proved (17,748 cells routed) | `make pnr UNIT=fxn_dmov_min JOBS=2` |
-| `fxn_dmov_wreq` laid out, the same figures | the same | setup 50.3 and 532.2 ps, hold 63.9 and 20.8 ps, recovery 1,365.0 and 1,459.8 ps, removal 214.1 and 234.9 ps, none, none, proved (9,553 cells routed) | `make pnr UNIT=fxn_dmov_wreq JOBS=2` |
+| `fxn_dmov_wreq` laid out, the same figures | the same | setup 52.2 and 518.3 ps, hold 65.9 and 20.7 ps, recovery 1,327.8 and 1,446.9 ps, removal 251.3 and 251.2 ps, none, none, proved (9,531 cells routed) | `make pnr UNIT=fxn_dmov_wreq JOBS=2` |
 | `fxn_dmov_hseg` laid out, the same figures | the same | setup 71.9 and 507.9 ps, hold 66.5 and 16.0 ps, recovery 1,461.1 and 1,502.0 ps, removal 128.0 and 192.3 ps, none, none, proved (3,781 cells routed) | `make pnr UNIT=fxn_dmov_hseg JOBS=2` |
 | Whole-block netlist from unknown state, control outputs unknown in the 16 cycles after reset | none | none of 19 (17 of 32 payload outputs hold unknown bits while their valids are low) | `make gate-reset` |
 | Netlists of the 20 units and parts laid out, control outputs unknown in the 16 cycles after reset | none | none in 17 of them. `fxn_cpl`, `fxn_cvs` and `fxn_dmov_wreq` fail on one payload output each, which the bench takes for a control output by its name (known issue 53) | `make gate-reset UNIT=name` |
