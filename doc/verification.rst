@@ -1089,17 +1089,17 @@ and, on Verilator only, ``perf_seq_512``.
      - 292 of 299 (97.7%)
      - 98 of 100 (98.0%)
    * - ``rtl/cvs/``
-     - 816 of 819 (99.6%)
-     - 263 of 268 (98.1%)
+     - 843 of 845 (99.8%)
+     - 273 of 274 (99.6%)
    * - ``rtl/decode/``
      - 316 of 316 (100.0%)
      - 79 of 80 (98.8%)
    * - ``rtl/dmov/``
-     - 2,023 of 2,030 (99.7%)
-     - 711 of 714 (99.6%)
+     - 2,476 of 2,486 (99.6%)
+     - 821 of 825 (99.5%)
    * - ``rtl/fetch/``
-     - 458 of 461 (99.3%)
-     - 176 of 180 (97.8%)
+     - 464 of 464 (100.0%)
+     - 182 of 182 (100.0%)
    * - ``rtl/hif/``
      - 203 of 203 (100.0%)
      - 66 of 66 (100.0%)
@@ -1125,8 +1125,8 @@ and, on Verilator only, ``perf_seq_512``.
      - 3 of 3 (100.0%)
      - 6 of 6 (100.0%)
    * - ``rtl/track/``
-     - 1,091 of 1,105 (98.7%)
-     - 356 of 358 (99.4%)
+     - 1,201 of 1,204 (99.8%)
+     - 404 of 406 (99.5%)
    * - ``rtl/walk/``
      - 581 of 587 (99.0%)
      - 170 of 170 (100.0%)
@@ -1341,19 +1341,15 @@ and a command share rounded up is hit by the coverage list.
 Last run of the coverage list
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The last ``make coverage JOBS=2`` ran the 119 tests of the present list and passed
-them all, in 869 s of wall time and 1,632 CPU seconds of tests, and hit every cover
-point. Only the top-level model was out of date, and most of its objects were left
-from a build that had stopped when the disk filled, so the run built it in 41 CPU
-seconds. Against the first run after the merge, the extended tests take about 18
-CPU seconds more on their models (``small_limits``, ``metadata_formats`` and
-``stop_dsm`` about 5 each, ``space_write_contention`` 4, ``registers_readback`` and
-``fused_paths`` 2 each, and ``completion_events`` 4 less). The run left 7 line
-points and 6 branch points unhit, which are exactly those that the sorting above
-leaves unhit: the rows reachable and not traced, and the point of ``media_unit``.
-A run between the two, with an earlier round of ``metadata_formats`` that met the
-wait of the metadata free step only in the simulator, left that point unhit as
-well.
+The last ``make coverage``, in the ``.ci/run`` of the current tree on 8 cores,
+ran the 125 tests of the present list and passed them all, in 311 s of wall time
+and 2,302 CPU seconds with the model builds, and hit every cover point. It left 17
+line points and 9 branch points unhit. Seven line points and five branch points
+are those that the sorting above leaves unhit: the rows reachable and not traced,
+and the point of ``media_unit``. The other 10 line points and 4 branch points were
+left by the namespace barrier's raise at issue and the Read answers that stream
+through the host-out segment rings, and are not sorted. README's known issue on
+coverage names them.
 
 .. list-table:: Coverage of the tests of the coverage list, merged
    :header-rows: 1
@@ -1407,8 +1403,8 @@ well.
      - 585 of 587 (99.7%)
      - 170 of 170 (100.0%)
    * - All
-     - 8,288 of 8,295 (99.9%)
-     - 2,783 of 2,789 (99.8%)
+     - 8,500 of 8,517 (99.8%)
+     - 2,847 of 2,856 (99.7%)
 
 Continuous integration
 ----------------------

@@ -176,7 +176,7 @@ the lists as they are.
 | 128 KiB sequential Reads, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 100.0% | `make test TEST=perf_seq_4k` |
 | 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.7%, 96.9% before the landing cap (96.7% at the lowest of five seeds, 502, 1502, 2502, 3502 and 4502, before the media lists were merged) | `make test TEST=perf_seq_4k` |
 | 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 95.1% | `make test TEST=perf_seq_512` |
-| 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 97.2% with 512 landing slots and the landing cap of 384. 67.6% with 256 slots and the cap of 192, and 96.8% before the cap (94.5% at the lowest of five seeds, 503, 1503, 2503, 3503 and 4503, before the media lists were merged) | `make test TEST=perf_seq_512` |
+| 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 97.3% with 512 landing slots and the landing cap of 384. 67.6% with 256 slots and the cap of 192, and 96.8% before the cap (94.5% at the lowest of five seeds, 503, 1503, 2503, 3503 and 4503, before the media lists were merged) | `make test TEST=perf_seq_512` |
 | Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, 0.17%, -0.12% | `make test TEST=hard_bytes` |
 | Hard command limit, error of the charged commands over 200,000 cycles (1 GB/s 4 KiB mix, 8 GB/s 4 KiB Writes, 8 GB/s 128 KiB Reads, WRIOPSR 2) | within 3% | 0.43%, -0.00%, 0.03% | `make test TEST=hard_commands` |
 | Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.08%, -1.08%, -1.07% | `make test TEST=soft_share_bytes` |
@@ -204,7 +204,7 @@ the lists as they are.
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 2,704 against 2,081 cycles, 1.30 times, with the flood at 58.4 bytes a cycle | `make test TEST=victim_zeroes_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.00%, -0.12% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.8% of branches, every unit at 95.9% or more, every cover point of the corner cases hit, in one run of the whole list (170 passed, 4 known-failing), when the target still took every test | `make coverage` |
-| Line and branch coverage of the tests of the coverage list, merged | 90% | 99.9% of lines and 99.8% of branches, every unit at 99.0% or more, every cover point hit, in the last run of 119 tests | `make coverage` |
+| Line and branch coverage of the tests of the coverage list, merged | 90% | 99.8% of lines and 99.7% of branches, every unit at 99.0% or more, every cover point hit, in the last run of 125 tests | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 90,025 cells, 18,564 registers, 2,222 ps met with 20 ps to spare by the synthesis estimate, with the free admission of stopped commands | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
 | Buffer credit stage (`fxn_dmov_credit`) synthesis alone at the slow corner | 450 MHz | 19,725 cells, 2,820 registers, 2,222 ps met with 17 ps to spare by the synthesis estimate, with the landing counts and a cap of 384 (19,880 cells and 12 ps with a cap of 192, and 12,712 cells, 1,897 registers and 8 ps before the counts). The latest path runs from `copy_room` to `pick_need` in all three | `make synth TOP=fxn_dmov_credit` |
@@ -346,15 +346,16 @@ reports them apart while they fail that way, and fails them otherwise.
    `dv/verilator/coverage.list` rather than the whole list, to save CPU time (see
    Coverage in the verification guide). A run of 152 tests on Verilator models,
    the whole list less 22 long runs, reached 99.0% of the lines and 98.7% of the
-   branches with every cover point hit. The last `make coverage` run, on the 119
-   tests of the coverage list, reached 8,288 of 8,295 lines (99.9%) and 2,783 of
-   2,789 branches (99.8%) with every cover point hit, and left 7 line points and 6
+   branches with every cover point hit, before the barrier raise at issue and the
+   streaming Read answers. The last `make coverage` run, on the 125 tests of the
+   coverage list, reached 8,500 of 8,517 lines (99.8%) and 2,847 of 2,856
+   branches (99.7%) with every cover point hit, and left 17 line points and 9
    branch points unhit (see Sorting of the unhit points in the verification
    guide). 1 branch point is hit by `media_unit`, which stays out of the coverage
    list for the CPU time of its model. For the wait of the host-out gate of
    `fxn_dmov_hout` for the chunk map (1 branch point), the path from the ports was
-   not traced. The other 7 line points and 4 branch points can be reached by the
-   RTL, and no test hits them:
+   not traced. These 7 line points and 4 branch points can be reached by the RTL,
+   and no test hits them:
    - The wait of the Copy engine's list end for the walk or the list port in
      `fxn_cvs`, and a Verify setting written beside a waiting Copy setting in
      `fxn_cvs_space_verify`. The list hit both before the merge of the credit
@@ -369,7 +370,18 @@ reports them apart while they fail that way, and fails them otherwise.
    - A PRP list read and an SGL segment read in the same cycle in `fxn_walk`, which
      a trial stepping the SGL doorbell over 12 cycles did not meet.
 
-   18 line points and 9 branch points are excluded as unreachable, each with its
+   The other 10 line points and 4 branch points were left unhit by the barrier
+   raise at issue and the streaming Read answers, and have not been sorted into
+   reachable and unreachable: the walk of a drained block's metadata lines in a
+   streaming piece in `fxn_dmov_hout` (3 lines), the summary status when a
+   metadata failure is held and the data list did not fail, and the clear of the
+   held failures at a summary, in `fxn_dmov_land` (4 lines, 2 branches), the part
+   size of 56-byte metadata in `fxn_dmov_wreq` (1 line, a format that no Read with
+   separate metadata in the list uses), and the forward of a single replayed
+   acquire in `fxn_track_lock_gate` (2 lines, 1 branch), which the list hit before
+   the barrier moved to the issue stage.
+
+   18 line points and 8 branch points are excluded as unreachable, each with its
    reason in `dv/verilator/coverage_exclusions.txt`, and these reasons rest on
    reading the RTL, not on a proof. The line coverage of Verilator 5.052 does not
    count an arm of a function that ends in `return`, so RTL functions assign their
