@@ -828,13 +828,16 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults drawn at
 random across the units, half of them in control logic, each with the test that
 must catch it. ``make mutants`` applies each one to a copy of the tree and runs its
-test. The table now holds 74 rows, and every unit's rows run in ``make mutants``.
+test. The table now holds 77 rows, and every unit's rows run in ``make mutants``.
 Rows m66 to m75 were drawn by ``dv/mutants/draw.sh`` in the units that the
 per-tenant stages and the controller stop changed, and m79 to m82 in the fetch
 unit, the data mover and the media port after their edge changes, each committed
 before its first run. m80 and m82 are caught by ``dmov_unit``, and m79 and m81
 survived it and are proved equivalent (see their READMEs in
-``formal/mutants/``). m83, which resets the command table's ``forward_valid``
+``formal/mutants/``). Rows m83 to m86 were drawn over the walker, the rate
+limiter, the Copy and space engine, the tracker and the data mover after the SGL
+line, admission window, barrier and streaming ring changes, and committed before
+their first run. ``dmov_unit`` catches m84 and m85. m83, which resets the command table's ``forward_valid``
 to 1, survived ``track_unit`` and is proved equivalent, because the flag is read
 only behind ``work_valid``, which is low in the first cycle after reset. m86,
 which resets the allocator's ``push_detach`` to 1, survived ``dmov_unit`` and is
@@ -849,9 +852,10 @@ ceiling is checked on that bucket. Rows were dropped only where their lines were
 Rows m56 and m60 were placed by hand on new lines rather than drawn. Row m60's
 line, the kept-list rule of the allocator, went when the credit stage moved to
 lists by tenant, and m76 was placed by hand on the same rule in its new place.
-Row m76 was run alone by hand on a copy of the tree, and ``dmov_unit`` caught it
-(a capped tenant granted over its cap). The last full run's figures cover the 60
-rows before it.
+Row m76 was caught by ``dmov_unit`` (a capped tenant granted over its cap), and
+left the table when the landing cap rewrote that line. In the last ``.ci/run``,
+on all 77 rows, 62 were caught, 13 proved equivalent and 2 waived, and none
+survived.
 
 Each row runs with a limit of twenty times its test's recorded seconds in
 ``dv/test_times.list``, and at least 900 CPU seconds, with ten times as long in
@@ -1431,36 +1435,38 @@ which runs they come from.
      - Wall time
      - Result
    * - ``lint``
-     - 41 s
-     - 40 s
+     - 44 s
+     - 42 s
      - passed
    * - ``test``
-     - 7,048 s
-     - 976 s
-     - 212 passed, 2 known-failing
+     - 6,936 s
+     - 884 s
+     - 228 passed, 2 known-failing
    * - ``elab``
-     - 3 s
-     - 3 s
+     - 2 s
+     - 2 s
      - passed
    * - ``coverage``
-     - 2,293 s
-     - 356 s
-     - 99.9% of lines, 99.8% of branches, every cover point hit
+     - 2,302 s
+     - 311 s
+     - 99.8% of lines, 99.7% of branches, every cover point hit
    * - ``formal``
-     - 250 s
      - 244 s
+     - 233 s
      - 12 tasks passed
    * - ``mutants``
-     - 716 s
-     - 143 s
-     - 60 caught, 11 proved equivalent, 2 waived, 1 gone
+     - 755 s
+     - 105 s
+     - 62 caught, 13 proved equivalent, 2 waived
 
 The figures are from the ``.ci/run`` of the current tree in a fresh clone with an
-empty HOME, on the 8-core machine with no other job but one equivalence proof of a
-layout on two cores, which passed in 1,765 s of wall time and 10,354 s of CPU time
-(173 minutes), just inside the aim of about three hours. A run of the tree before
-the last four mutant rows, beside the same kind of job, passed in 1,541 s and
-9,090 s, with ``make test`` at 801 s and 5,982 CPU seconds. An earlier run on a
+empty HOME, on the 8-core machine with no other job but one layout of a small unit
+on four cores for two minutes, which passed in 1,581 s of wall time and 10,286 s
+of CPU time (171 minutes), just inside the aim of about three hours. The run
+before it, on the tree before the last coverage and layout records and with
+layouts and an equivalence check on up to six cores beside it, passed in 2,059 s
+and 9,943 s, with ``make test`` at 1,159 s and 6,490 CPU seconds. Earlier runs took
+1,765 s and 10,354 s, and 1,541 s and 9,090 s. An earlier run on a
 machine that was not quiet took 12,981 s of CPU time, 9,697 of them in ``make
 test``, so CPU time grows with the load of the machine: in runs at load averages of 75 to 100, ``wz_pract`` took 45.5 and 139.1
 CPU seconds and ``verify_big_shortage`` about five times its figure at a load of

@@ -202,7 +202,7 @@ the lists as they are.
 | The same with the media model serving ready reads oldest first, as the wait bound of Media issue assumes, 100 samples alone and beside the flood | under 2 times | 7,130 against 4,473 cycles, 1.59 times | `make test TEST=victim_64k_beside_4k_oldest` |
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 2,704 against 2,081 cycles, 1.30 times, with the flood at 58.4 bytes a cycle | `make test TEST=victim_zeroes_flood` |
-| Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.00%, -0.12% | `make test TEST=hard_caw` |
+| Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.12% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.8% of branches, every unit at 95.9% or more, every cover point of the corner cases hit, in one run of the whole list (170 passed, 4 known-failing), when the target still took every test | `make coverage` |
 | Line and branch coverage of the tests of the coverage list, merged | 90% | 99.8% of lines and 99.7% of branches, every unit at 99.0% or more, every cover point hit, in the last run of 125 tests | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 90,025 cells, 18,564 registers, 2,222 ps met with 20 ps to spare by the synthesis estimate, with the free admission of stopped commands | `make synth TOP=fxn_rate` |
@@ -492,7 +492,7 @@ reports them apart while they fail that way, and fails them otherwise.
 17. The lock table's testbench does not see when a two-bucket piece's second
     request reaches its bucket, so it does not check FIFO order for that request
     except in `track_second_bucket_order`.
-18. `make mutants` runs all 74 rows of `dv/mutants/mutants.tsv`, m66 to m74 drawn
+18. `make mutants` runs all 77 rows of `dv/mutants/mutants.tsv`, m66 to m74 drawn
     by `dv/mutants/draw.sh` in the units that the per-tenant stages and the
     controller stop changed, and m79 to m82 in the fetch unit, the data mover and
     the media port after their edge changes. In a `.ci/run` on the 70 rows before
@@ -501,8 +501,12 @@ reports them apart while they fail that way, and fails them otherwise.
     `dmov_unit`, and m79 and m81 survived it and are proved equivalent
     (`formal/mutants/prove.sh m79`, a miter under the tracker's reset value of the
     piece input, and `m81`, whose extra end queue connects only past the end of
-    its arrays). The last `.ci/run`, with all 74 rows, gave 60 caught, 11 proved
-    equivalent, 2 waived and 1 gone. Row m45 weakens one of the output room checks of the Copy
+    its arrays). Rows m83 to m86 were drawn over the units that the SGL line,
+    admission window, barrier and streaming ring changes touched. m84 and m85 are
+    caught by `dmov_unit`, and m83 and m86, each the reset value of a flag read
+    only behind a valid that is low in the first cycle after reset, are proved
+    equivalent (`formal/mutants/prove.sh m83` and `m86`). The last `.ci/run`,
+    with all 77 rows, gave 62 caught, 13 proved equivalent and 2 waived. Row m45 weakens one of the output room checks of the Copy
     engine's event stage (`&&` to `||`). `copy_read_backlog` caught it by stopping
     the media command queue until the walk's output queue overflowed, but the media
     port now takes every command into its tenant lists at once, so that queue
@@ -519,7 +523,7 @@ reports them apart while they fail that way, and fails them otherwise.
     proofs of the equivalent rows run by hand, not in `make mutants`, which only
     checks that each proof's script is there. Rows m56, m76, m77 and m78 were
     placed by hand on new lines, in the table's format, rather than drawn, and m9,
-    m44, m60 and m75 left the table with their lines. Row m77 puts the fault of
+    m44, m60, m75 and m76 left the table with their lines. Row m77 puts the fault of
     m9 on the write enable of the MSI-X table RAM, and m78 weakens the forwarding
     of the issued count in the completion unit's write counters. Each was caught
     by its unit test when run alone.
@@ -745,17 +749,15 @@ reports them apart while they fail that way, and fails them otherwise.
     passes in the simulator, and the Verilator run has not been repeated.
 44. CI's figures depend on the load of the machine, and its CPU time is close to
     its aim. The `.ci/run` of the current tree in a fresh clone on the 8-core
-    machine, beside one equivalence proof of a layout on two cores, passed in
-    1,765 s of wall time and 10,354 s of CPU time (173 minutes), against aims of
-    half an hour and about three hours. `make test` took 976 s and 7,048 CPU
-    seconds, `make coverage` 356 s and 2,293, `make mutants` 143 s and 716,
-    `make formal` 244 s and 250, and `make lint` 40 s. The run just before the
-    last four mutant rows took 1,541 s and 9,090 s, with `make test` at 5,982 CPU
-    seconds, and an earlier run on a machine that was not quiet took 12,981 s of
-    CPU time. How a two-core machine compares was not measured. The four-instance
-    tests end the traffic beside their resets once the reset instances have
-    recovered, and `victim_copy_flood` drains its Copies at short latencies
-    (268,033 cycles down to 166,777).
+    machine, beside one two-minute layout of a small unit, passed in 1,581 s of
+    wall time and 10,286 s of CPU time (171 minutes), against aims of half an
+    hour and about three hours. `make test` took 884 s and 6,936 CPU seconds,
+    `make coverage` 311 s and 2,302, `make mutants` 105 s and 755, `make formal`
+    233 s and 244, and `make lint` 42 s. An earlier run on a machine that was not
+    quiet took 12,981 s of CPU time. How a two-core machine compares was not
+    measured. The four-instance tests end the traffic beside their resets once
+    the reset instances have recovered, and `victim_copy_flood` drains its Copies
+    at short latencies (268,033 cycles down to 166,777).
 45. `track_unit` fails on its Verilator model (`make test-verilator
     TEST=track_unit`), though it passes in the simulator, because the testbench
     draws other random commands and namespace settings there. In the first phase
