@@ -173,7 +173,6 @@ module fxn_dmov_land
   status_t data_held_status;
   logic meta_held_err;
   status_t meta_held_status;
-  logic [1:0] list_failed;
   logic read_drop;
   summary_t summary_in;
   logic write_seg_valid;
@@ -184,7 +183,7 @@ module fxn_dmov_land
   assign summary_push = seg_take && !route.is_write && route.final_seg && seg.last;
 
   // Drop the later parts of a read list once one of its parts has failed
-  assign read_drop = route.is_meta ? list_failed[1] : list_failed[0];
+  assign read_drop = route.is_meta ? meta_held_err : data_held_err;
 
   always_comb begin
     if (route.is_write) begin
@@ -216,14 +215,12 @@ module fxn_dmov_land
       data_held_status <= STATUS_SUCCESS;
       meta_held_err <= 1'b0;
       meta_held_status <= STATUS_SUCCESS;
-      list_failed <= '0;
     end else if (seg_take && !route.is_write) begin
       if (summary_push) begin
         data_held_err <= 1'b0;
         data_held_status <= STATUS_SUCCESS;
         meta_held_err <= 1'b0;
         meta_held_status <= STATUS_SUCCESS;
-        list_failed <= '0;
       end else if (seg.err) begin
         if (route.is_meta && !meta_held_err) begin
           meta_held_err <= 1'b1;
@@ -233,7 +230,6 @@ module fxn_dmov_land
           data_held_err <= 1'b1;
           data_held_status <= seg.status;
         end
-        list_failed[route.is_meta] <= 1'b1;
       end
     end
   end
