@@ -81,6 +81,7 @@ module fxn_dmov_wreq
   bytes_t rest_meta;
   bytes_t next_data;
   bytes_t next_meta;
+  bytes_t form_part_blocks;
   bytes_t first_chunk_data;
   bytes_t first_chunk_meta;
 
@@ -167,12 +168,9 @@ module fxn_dmov_wreq
   endfunction
 
   assign form_split = !form_job.is_write && form_job.has_meta;
-  assign first_chunk_data = form_job.lba_4k ? (bytes_t'(part_blocks(
-      form_job.md8
-  )) << 12) : (bytes_t'(part_blocks(
-      form_job.md8
-  )) << 9);
-  assign first_chunk_meta = (bytes_t'(part_blocks(form_job.md8)) * bytes_t'(form_job.md8)) << 3;
+  assign form_part_blocks = bytes_t'(part_blocks(form_job.md8));
+  assign first_chunk_data = form_job.lba_4k ? (form_part_blocks << 12) : (form_part_blocks << 9);
+  assign first_chunk_meta = (form_part_blocks * bytes_t'(form_job.md8)) << 3;
 
   // Ask for data then metadata of each host region, the write region of a CAW from its second slot
   assign request = seg_req_valid && seg_req_ready;
