@@ -591,8 +591,9 @@ the segment rings. ``fxn_dmov_hin``, ``fxn_dmov_mout`` and ``fxn_dmov_buf`` ran
 before the streaming Read answers were merged, which changed only
 ``fxn_dmov_pkg`` among their files, in types and functions that they don't use.
 Their netlists synthesized again on the final tree are the same byte for byte.
-``fxn_dmov_wreq`` ran again, with ``JOBS=4`` and alone, after a function of its
-part sizes was rewritten to assign its result, which changed no logic. Every other
+``fxn_dmov_wreq`` ran again after a function of its part sizes was rewritten to
+assign its result, and once more after the function's three calls became one,
+neither of which changed its logic. Both runs gave the figures in the table. Every other
 unit ran on its final RTL. ``fxn_media`` and ``fxn_regs`` were
 checked again after their layouts with the check script that reports the
 assertion slack. ``fxn_dmov_grant`` keeps the least setup slack of the passing

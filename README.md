@@ -373,9 +373,9 @@ reports them apart while they fail that way, and fails them otherwise.
    The other 10 line points and 4 branch points were left unhit by the barrier
    raise at issue and the streaming Read answers, and have not been sorted into
    reachable and unreachable: the walk of a drained block's metadata lines in a
-   streaming piece in `fxn_dmov_hout` (3 lines), the summary status when a
-   metadata failure is held and the data list did not fail, and the clear of the
-   held failures at a summary, in `fxn_dmov_land` (4 lines, 2 branches), the part
+   streaming piece in `fxn_dmov_hout` (3 lines), the hold of a list failure met
+   before the last part of a Read answer asked for in parts, and its status in the
+   summary, in `fxn_dmov_land` (4 lines, 2 branches), the part
    size of 56-byte metadata in `fxn_dmov_wreq` (1 line, a format that no Read with
    separate metadata in the list uses), and the forward of a single replayed
    acquire in `fxn_track_lock_gate` (2 lines, 1 branch), which the list hit before
