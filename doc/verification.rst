@@ -1099,7 +1099,7 @@ and, on Verilator only, ``perf_seq_512``.
      - 316 of 316 (100.0%)
      - 79 of 80 (98.8%)
    * - ``rtl/dmov/``
-     - 2,476 of 2,486 (99.6%)
+     - 2,469 of 2,479 (99.6%)
      - 821 of 825 (99.5%)
    * - ``rtl/fetch/``
      - 464 of 464 (100.0%)
@@ -1345,9 +1345,12 @@ and a command share rounded up is hit by the coverage list.
 Last run of the coverage list
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The last ``make coverage``, in the ``.ci/run`` of the current tree on 8 cores,
-ran the 125 tests of the present list and passed them all, in 311 s of wall time
-and 2,302 CPU seconds with the model builds, and hit every cover point. It left 17
+The last ``make coverage``, in the ``.ci/run`` of the tree before two rewrites of
+the data mover that change no logic, ran the 125 tests of the present list and
+passed them all, in 311 s of wall time and 2,302 CPU seconds with the model
+builds, and hit every cover point. A ``make coverage JOBS=8`` on the current tree
+gave the same result and the figures in the table below, three line points fewer
+in ``rtl/dmov/`` because a copy of two flags left ``fxn_dmov_land``. Both left 17
 line points and 9 branch points unhit. Seven line points and five branch points
 are those that the sorting above leaves unhit: the rows reachable and not traced,
 and the point of ``media_unit``. The other 10 line points and 4 branch points were
@@ -1407,7 +1410,7 @@ coverage names them.
      - 585 of 587 (99.7%)
      - 170 of 170 (100.0%)
    * - All
-     - 8,500 of 8,517 (99.8%)
+     - 8,493 of 8,510 (99.8%)
      - 2,847 of 2,856 (99.7%)
 
 Continuous integration

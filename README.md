@@ -348,7 +348,7 @@ reports them apart while they fail that way, and fails them otherwise.
    the whole list less 22 long runs, reached 99.0% of the lines and 98.7% of the
    branches with every cover point hit, before the barrier raise at issue and the
    streaming Read answers. The last `make coverage` run, on the 125 tests of the
-   coverage list, reached 8,500 of 8,517 lines (99.8%) and 2,847 of 2,856
+   coverage list, reached 8,493 of 8,510 lines (99.8%) and 2,847 of 2,856
    branches (99.7%) with every cover point hit, and left 17 line points and 9
    branch points unhit (see Sorting of the unhit points in the verification
    guide). 1 branch point is hit by `media_unit`, which stays out of the coverage
