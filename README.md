@@ -238,7 +238,10 @@ The performance runs use a host memory model with 450 cycles (1 µs) of latency
 and a media model with 900 cycles of read and 450 cycles of write latency. The
 sequential runs check Type 1 protection information on every block (PRCHK 111b),
 on a namespace with one-block lock granules that holds all 1024 lock buckets
-(BUCKET_SHIFT 10), as firmware would set it for a tenant alone on the block. Each
+(BUCKET_SHIFT 10), as firmware would set it for a tenant alone on the block. They
+set the tenant's READ_CAP and the global READ_CAP to 512 KiB, CREDIT_CAP to 1023
+chunks and ADMIT_WINDOW to 16 MiB. At the reset READ_CAP, ten 4 KiB reads in
+flight don't cover the host latency, and sequential Writes fall below 90%. Each
 sequential figure counts host beats between the completions of the second and the
 eleventh of twelve commands, so it moves by a few points with how much landed
 data the buffer holds when that window opens. The figures of the simulation runs
