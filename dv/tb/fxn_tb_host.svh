@@ -15,6 +15,7 @@
       env.host_read_latency = value;
       env.host_write_latency = value;
     end
+    if ($value$plusargs("host_read_jitter=%d", value)) env.host_read_jitter = value;
     if ($value$plusargs("media_read_latency=%d", value)) env.media_read_latency = value;
     if ($value$plusargs("media_write_latency=%d", value)) env.media_write_latency = value;
     if ($value$plusargs("host_ready=%d", value)) env.host_ready_percent = value;

@@ -318,7 +318,9 @@ module fxn_tb_host_mem
         read_addr[id].push_back(araddr);
         reads_open++;
         read_len[id].push_back(arlen);
-        read_ready_at[id].push_back(env.cycle + env.host_read_latency);
+        // Draw the extra latency only when asked, so that other runs keep their random sequence
+        read_ready_at[id].push_back(env.cycle + env.host_read_latency +
+                                    ((env.host_read_jitter > 0) ? $urandom_range(0, env.host_read_jitter) : 0));
         read_error_beats[id].push_back(error_beats);
       end
 

@@ -100,10 +100,12 @@ module fxn_tb_media
   // With +media_order=oldest the read stream starts the packets of the earliest accepted read
   // whose data is ready, the order that the wait bound of media issue assumes. Otherwise it picks
   // among the ready reads at random, which the port allows but the bound does not cover. The
-  // blocks of one read go in any order in both cases.
+  // blocks of one read go in any order in both cases. Each read's ready time and each write's
+  // response time can take a draw of extra cycles of its own.
   bit order_known;
   bit oldest_first;
   int read_jitter;
+  int write_jitter;
 
   // A test may hold the request port low in stretches of 5 to request_stall_max cycles
   int request_stall_max;
@@ -120,12 +122,13 @@ module fxn_tb_media
     order_known = 1;
     void'($value$plusargs("media_order=%s", order));
     if (!$value$plusargs("media_read_jitter=%d", read_jitter)) read_jitter = 0;
+    if (!$value$plusargs("media_write_jitter=%d", write_jitter)) write_jitter = 0;
     oldest_first = (order == "oldest") || (order == "seed" && $urandom_range(0, 1) == 1);
     if (order != "free" && order != "oldest" && order != "seed")
       env.fail($sformatf("media_order=%s is not free, oldest or seed", order));
-    if (order != "free" || read_jitter > 0)
-      $display("media model: ready reads served %s, read ready time jitter up to %0d cycles",
-               oldest_first ? "oldest accepted first" : "in random order", read_jitter);
+    if (order != "free" || read_jitter > 0 || write_jitter > 0)
+      $display("media model: ready reads served %s, read ready time jitter up to %0d cycles, write response jitter up to %0d cycles",
+               oldest_first ? "oldest accepted first" : "in random order", read_jitter, write_jitter);
   endfunction
 
   // Counters
@@ -272,7 +275,8 @@ module fxn_tb_media
             env.media_uncorr.delete(env.block_key(ns[tag], slba[tag] + b));
         end
       end
-      respond(tag, status, env.cycle + env.media_write_latency + env.media_ns_latency[ns[tag]]);
+      respond(tag, status, env.cycle + env.media_write_latency + env.media_ns_latency[ns[tag]] +
+                           ((write_jitter > 0) ? $urandom_range(0, write_jitter) : 0));
       write_images.delete();
       write_order.pop_front();
       write_beat = 0;

@@ -486,6 +486,7 @@ package fxn_tb_pkg;
     fxn_tb_range allowed_reads[$];
     int host_read_latency;
     int host_write_latency;
+    int host_read_jitter;
     int host_ready_percent;
     bit check_host_access;
     bit release_buffers;
