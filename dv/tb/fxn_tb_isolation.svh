@@ -14,7 +14,7 @@
       "victim_write_beside_sgl_blocks": budget = 1200000;
       "victim_write_beside_three_floods": budget = 1200000;
       "victim_write_beside_packing": budget = 1200000;
-      default: return 0;
+      default: return budget_sgl_beside(name, budget);
     endcase
     return 1;
   endfunction
@@ -53,7 +53,7 @@
       "victim_write_beside_packing": fork
         test_victim_write_beside_packing();
       join
-      default: found = 0;
+      default: run_test_sgl_beside(name, found);
     endcase
   endtask
 

@@ -569,3 +569,4 @@
 `include "fxn_tb_window.svh"
 `include "fxn_tb_victim_turns.svh"
 `include "fxn_tb_isolation.svh"
+`include "fxn_tb_sgl_beside.svh"
