@@ -37,7 +37,9 @@ serves ready reads in that order, and with ``+media_order=seed`` it draws one of
 the two orders from the test's seed. In both orders the blocks of one read come in
 an order drawn from the seed, and ``+media_read_jitter=N`` adds to each read's
 ready time a draw of 0 to N cycles that does not depend on any other request,
-which the assumed order also allows. The runs that measure the media bound use
+which the assumed order also allows. ``+media_write_jitter=N`` adds such a draw to
+each write response, and ``+host_read_jitter=N`` adds one of 0 to N cycles to the
+latency of each host read. The runs that measure the media bound use
 ``+media_order=oldest``, and every other run keeps the random order, so that the
 block sees packets of several reads interleaved.
 
@@ -366,6 +368,10 @@ the drain, because each running Copy reads its ranges one after another.
      - The victim's 4 KiB Writes beside aligned one-block 512-byte PRP Writes of tenants 1, 2 and 3, each on a namespace of its own, with the 64 flood SQs dealt out among them in turn (22, 21 and 21) and four Writes waiting in each. Each flood tenant has 160 slots, the reset CREDIT_CAP and READ_CAP 4 KiB. The test fails unless the four tenants' slot quotas, with one reserve slot each, fit in the 512 command slots (500 here). Same figures and target, 30 samples beside the flood.
    * - ``victim_write_beside_packing``
      - The victim's 4 KiB Writes beside tenant 1's one-block 512-byte Writes at the reset caps, four waiting in each of the 64 SQs. Each flood Write's data is one Data Block in SGL1 that starts 4 bytes into a 64-byte host line, so every flood read is a packed read that takes three of the 15 packing entries. Same figures and target, 30 samples beside the flood.
+   * - ``sgl_walk_beside_read``, ``sgl_walk_beside_write``
+     - Tenant 0 reads LBA 0 to 127 of a namespace of 512-byte blocks at GRANULE_SHIFT 7 (one 64 KiB piece) through an SGL of 8,192 Data Blocks of 8 bytes, each in its own host line at a random offset, in 33 segments chained by Segment descriptors and ended by a Last Segment descriptor. At cycle 3,000 tenant 1 sends a one-block PRP Read (or Write) of its own namespace. Host reads take 20 to 120 cycles (``+host_read_jitter=100``) at 80% ready, and media accesses 30 to 200 cycles. The figure is tenant 1's latency beside the walk over its mean of five runs alone, under 2. Both commands' data are checked.
+   * - ``sgl_walk_zero_blocks``
+     - As ``sgl_walk_beside_read``, with tenant 0's 64 KiB in eight Data Blocks of 8 KiB, each behind 4,096 Data Blocks of length zero, in 129 segments. The zero-length blocks point into a page that no command owns, so a host write there fails the test.
    * - ``victim_64k_beside_4k_oldest``
      - ``victim_64k_beside_4k_flood`` with the media model serving ready reads oldest first (``+media_order=oldest``), the order that the media issue bound assumes, with 100 samples alone and beside the flood.
    * - ``verify_big_shortage``, ``copy_big_shortage``

@@ -855,6 +855,10 @@ reports them apart while they fail that way, and fails them otherwise.
     run measures that wait. `sgl_long_read`, `sgl_long_read_16` and
     `sgl_long_meta` complete a one-block Read of another tenant 5,110 to 12,866
     cycles after its doorbell, behind a Read of 1,024 or 2,048 Data Blocks.
+    `sgl_walk_beside_read`, `sgl_walk_beside_write` and `sgl_walk_zero_blocks`
+    fail on it: another tenant's one-block PRP Read or Write takes 121 to 523
+    times its latency alone behind a 64 KiB Read of 8,192 Data Blocks of 8 bytes,
+    or of eight 8 KiB Data Blocks behind 32,768 zero-length ones.
 57. The stop bound of 2^21 cycles holds only while no issued piece needs more host
     reads or writes than its derivation counts, which SGLs of many small Data
     Blocks break (review row R61). No test stops the controller behind such
