@@ -1446,7 +1446,26 @@ A context keeps its place in the list per slot and list (data or metadata) in a
 cursor table, and resumes there when the next request starts where the last one
 ended. Any other request walks the list again from SGL1. Two requests of one list
 run one after the other, and an order queue returns every answer, PRP or SGL, in
-request order. The data mover asks for a read piece with separate metadata in
+request order.
+
+A context also keeps its lines and its place from one request of a list to the
+next, because otherwise every piece of a list would wait a host round trip before
+its first descriptor, and a list of page-sized Data Blocks would walk one 4 KiB
+piece per host latency. A request whose list is held by exactly one context, and
+which no other context waits for, is queued in that context's next-request
+register while the context is busy. When the context ends a request, it writes its
+place to the cursor table as before. If the queued request starts where the last
+one ended, the context goes on with it at once from the lines and place that it
+holds. Otherwise it starts the queued request as a new one. An idle context stays
+on its list, with its lines, until it takes a request of another list, and a
+request of that list that starts where the context ended is given to it, so it
+too goes on without a read. A free context that holds no list is taken before an
+idle one that holds a list. A request that finds its list held by a busy context
+whose register is full, or by more than one context, takes a free context and
+waits until every context of its list has ended all the requests it holds, as
+before. A new command in a slot drops both of the slot's lists from every context
+that holds them. The lines a context keeps are those of one command, whose
+descriptors the host must not change while it runs. The data mover asks for a read piece with separate metadata in
 parts, metadata first, and each part resumes where the last part of its list ended
 (see Answers longer than a ring). The host write builder cuts its byte stream at
 every segment end, so host writes take SGL segments of any size, and it consumes
