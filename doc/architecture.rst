@@ -1448,24 +1448,35 @@ ended. Any other request walks the list again from SGL1. Two requests of one lis
 run one after the other, and an order queue returns every answer, PRP or SGL, in
 request order.
 
-A context also keeps its lines and its place from one request of a list to the
-next, because otherwise every piece of a list would wait a host round trip before
-its first descriptor, and a list of page-sized Data Blocks would walk one 4 KiB
-piece per host latency. A request whose list is held by exactly one context, and
-which no other context waits for, is queued in that context's next-request
-register while the context is busy. When the context ends a request, it writes its
-place to the cursor table as before. If the queued request starts where the last
-one ended, the context goes on with it at once from the lines and place that it
-holds. Otherwise it starts the queued request as a new one. An idle context stays
-on its list, with its lines, until it takes a request of another list, and a
-request of that list that starts where the context ended is given to it, so it
-too goes on without a read. A free context that holds no list is taken before an
-idle one that holds a list. A request that finds its list held by a busy context
-whose register is full, or by more than one context, takes a free context and
-waits until every context of its list has ended all the requests it holds, as
-before. A new command in a slot drops both of the slot's lists from every context
-that holds them. The lines a context keeps are those of one command, whose
-descriptors the host must not change while it runs. The data mover asks for a read piece with separate metadata in
+A context holds one list (a slot's data or metadata list) from the request it
+takes until it takes a request of another list, and keeps that list's lines and
+place between requests, because otherwise every piece of a list would wait a host
+round trip before its first descriptor, and a list of page-sized Data Blocks would
+walk one piece per host latency. No two contexts hold one list. A context is busy
+while it walks a request, idle while it holds a list and has no request, and free
+while it holds none.
+
+A request of a list that an idle context holds goes to that context. If the
+request starts where the context's last request ended, and that request did not
+fail, the context goes on from its lines and place without a read. Otherwise it
+starts the request as a new one, from the cursor table or from SGL1. A request of a
+list that a busy context holds waits in that context's next-request register, and
+the context takes it in the same way when it ends its request. While that register
+is full, the next request of the list waits at the walker's input, and the requests
+behind it wait too. Their answers come after its own in any case, so only their
+walks start later. A request of a list that no context holds takes a free context, or else an
+idle one, which drops its list. It waits at the input while every context is busy.
+
+A context still writes its place to the cursor table at the end of every request,
+so a list that is dropped loses only its lines. A request that fails drops its list,
+so the next request of the list starts again from SGL1. A context takes a burst's
+lines only once all of them have arrived, so no line is in flight when it becomes
+idle. A new command in a slot drops both of the slot's lists from every context that
+holds them, before any request of the command reaches the walker. An instance reset
+clears every context. A controller reset and an SQ deletion drop nothing, and the
+next command in each slot drops the old lists.
+
+The data mover asks for a read piece with separate metadata in
 parts, metadata first, and each part resumes where the last part of its list ended
 (see Answers longer than a ring). The host write builder cuts its byte stream at
 every segment end, so host writes take SGL segments of any size, and it consumes

@@ -1531,11 +1531,11 @@ its first half (at the fourth line or at a 4 KiB boundary), the walker keeps tha
 half and the next read starts at the following line. A line may hold bytes outside
 the segment, which are read and ignored. An error response on a line is reported
 only when the walker reaches a descriptor with bytes in that line. The
-walker keeps its place in each list between the pieces of a command. Where the
-pieces of a list are walked one after the other, it also keeps the lines it has
-read and goes on from them. Otherwise it reads the lines again from the next
-descriptor on when a piece starts, so a descriptor line may be read more than once
-per command. The order of descriptor reads among
+walker keeps its place in each list between the pieces of a command, and may keep
+the lines it has read. Whether it reads a line again when a piece starts is free, so
+a descriptor line may be read more than once per command, and where a line is read
+more than once, the read from which the walker takes a descriptor decides whether
+that descriptor meets an error response. The order of descriptor reads among
 commands is free. A Read piece with separate metadata is walked in parts, each the
 metadata of as many whole blocks as fit in 512 bytes (512 / MD_BYTES blocks,
 rounded down) followed by the data of the same blocks, so the descriptor reads of
