@@ -56,49 +56,73 @@ module fxn_walk_sgl
 
   // Context state seen by the dispatcher
   logic [NUM_CTX-1:0] busy;
-  logic [NUM_CTX-1:0] start;
-  logic [NUM_CTX-1:0] dep[NUM_CTX];
+  logic [NUM_CTX-1:0] next_full;
+  logic [NUM_CTX-1:0] held;
   key_t ctx_key[NUM_CTX];
   key_t in_key;
-  logic [NUM_CTX-1:0] free;
-  logic [NUM_CTX-1:0] same_key;
-  logic [NUM_CTX-1:0] done;
+  logic [NUM_CTX-1:0] drop;
+  logic [NUM_CTX-1:0] own;
+  logic [NUM_CTX-1:0] open;
+  logic [NUM_CTX-1:0] parked;
+  logic [NUM_CTX-1:0] start;
+  logic [NUM_CTX-1:0] queue;
+  logic own_any;
+  logic [CTX_W-1:0] own_index;
+  logic [CTX_W-1:0] free_index;
+  logic take;
+  logic [NUM_CTX-1:0] older[NUM_CTX];
+  logic [NUM_CTX-1:0] oldest;
 
   assign in_key = {SLOT_AW'(in_req.slot), in_req.is_meta};
-  assign free = ~busy;
-  assign in_ready = (free != '0);
 
-  // Take the lowest free context
+  // Find the context that holds the list, and a free one, empty ones first, then the parked one
+  // used least recently
   always_comb begin
-    in_index = '0;
+    for (int index = 0; index < NUM_CTX; index++) begin
+      drop[index] = ctx_valid && (ctx_key[index][KEY_W-1:1] == SLOT_AW'(ctx_slot));
+      own[index] = held[index] && !drop[index] && (ctx_key[index] == in_key);
+      open[index] = !busy[index] && !held[index];
+      parked[index] = !busy[index] && held[index];
+    end
+    for (int index = 0; index < NUM_CTX; index++) begin
+      oldest[index] = parked[index] && ((older[index] | ~parked | (NUM_CTX'(1) << index)) == '1);
+    end
+    own_any = (own != '0);
+    own_index = '0;
+    free_index = '0;
     for (int index = NUM_CTX - 1; index >= 0; index--) begin
-      if (free[index]) begin
-        in_index = CTX_W'(index);
+      if (own[index]) begin
+        own_index = CTX_W'(index);
+      end
+      if (oldest[index]) begin
+        free_index = CTX_W'(index);
+      end
+    end
+    for (int index = NUM_CTX - 1; index >= 0; index--) begin
+      if (open[index]) begin
+        free_index = CTX_W'(index);
       end
     end
   end
+
+  // A request of a list held by a busy context waits for its next register, so that a list
+  // lives in one context and keeps its lines. Taking a second context would read them again.
+  always_comb begin
+    if (own_any) begin
+      in_index = own_index;
+      in_ready = !busy[own_index] || !next_full[own_index];
+    end else begin
+      in_index = free_index;
+      in_ready = (busy != '1);
+    end
+  end
+
+  assign take = in_valid && in_ready;
 
   always_comb begin
     for (int index = 0; index < NUM_CTX; index++) begin
-      start[index] = in_valid && in_ready && (in_index == CTX_W'(index));
-      same_key[index] = busy[index] && (ctx_key[index] == in_key);
-    end
-  end
-
-  // Order contexts of one list by the requests they hold
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int index = 0; index < NUM_CTX; index++) begin
-        dep[index] <= '0;
-      end
-    end else begin
-      for (int index = 0; index < NUM_CTX; index++) begin
-        if (start[index]) begin
-          dep[index] <= same_key & ~done;
-        end else begin
-          dep[index] <= dep[index] & ~done;
-        end
-      end
+      start[index] = take && (in_index == CTX_W'(index)) && !busy[index];
+      queue[index] = take && (in_index == CTX_W'(index)) && busy[index];
     end
   end
 
@@ -106,6 +130,23 @@ module fxn_walk_sgl
     for (int index = 0; index < NUM_CTX; index++) begin
       if (start[index]) begin
         ctx_key[index] <= in_key;
+      end
+    end
+  end
+
+  // Order the contexts by their last request, older[a][b] set while a was used before b
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < NUM_CTX; index++) begin
+        older[index] <= '0;
+      end
+    end else if (take) begin
+      for (int index = 0; index < NUM_CTX; index++) begin
+        if (in_index == CTX_W'(index)) begin
+          older[index] <= '0;
+        end else begin
+          older[index][in_index] <= 1'b1;
+        end
       end
     end
   end
@@ -149,7 +190,29 @@ module fxn_walk_sgl
       .grant_valid(write_any)
   );
 
-  assign done = write_grant;
+  // Bind each context to the list of its last request. Drop a slot's lists on a new command, and
+  // the list of a failed request unless its next request is queued.
+  logic [NUM_CTX-1:0] failed;
+
+  always_comb begin
+    for (int index = 0; index < NUM_CTX; index++) begin
+      failed[index] = write_grant[index] && !write_keep[index] && !next_full[index] && !queue[index];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      for (int index = 0; index < NUM_CTX; index++) begin
+        if (start[index]) begin
+          held[index] <= 1'b1;
+        end else if (drop[index] || failed[index]) begin
+          held[index] <= 1'b0;
+        end
+      end
+    end
+  end
 
   fxn_lib_ram_1r1w #(
       .DEPTH(NUM_KEY),
@@ -246,9 +309,11 @@ module fxn_walk_sgl
         .clk(clk),
         .rst_n(rst_n),
         .start(start[index]),
+        .start_own(own[index]),
+        .queue(queue[index]),
         .start_req(in_req),
         .busy(busy[index]),
-        .dep_clear(dep[index] == '0),
+        .next_full(next_full[index]),
         .cursor_read_req(read_req[index]),
         .cursor_read_grant(read_grant[index]),
         .cursor_hit(read_hit),
@@ -292,10 +357,82 @@ module fxn_walk_sgl
   else $error("fxn_walk_sgl: descriptor read changed under backpressure");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_grant))
   else $error("fxn_walk_sgl: two cursor writes at once");
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_ready |-> !busy[in_index])
-  else $error("fxn_walk_sgl: request given to a busy context");
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_ready && busy[in_index] |->
+      held[in_index] && ctx_key[in_index] == in_key && !next_full[in_index])
+  else $error("fxn_walk_sgl: request queued behind another list or a full next register");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(own))
+  else $error("fxn_walk_sgl: a list held by two contexts");
+  assert property (@(posedge clk) disable iff (!rst_n) parked != '0 |-> $onehot(oldest))
+  else $error("fxn_walk_sgl: no single parked context used least recently");
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_ready && !own_any |-> !busy[in_index])
+  else $error("fxn_walk_sgl: new list given to a busy context");
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_valid |-> (busy & drop) == '0)
+  else $error("fxn_walk_sgl: new command in a slot whose requests are still walked");
   assert property (@(posedge clk) disable iff (!rst_n) r_here |-> fetch_req[r_index] == 1'b0)
   else $error("fxn_walk_sgl: descriptor line before its read");
+
+  // Count the commands of each slot, so that a list held is seen to belong to the current one
+  int unsigned slot_command[CFG.num_slot];
+  int unsigned ctx_command[NUM_CTX];
+
+  always_ff @(posedge clk) begin
+    if (ctx_valid) begin
+      slot_command[SLOT_AW'(ctx_slot)] <= slot_command[SLOT_AW'(ctx_slot)] + 1;
+    end
+    for (int index = 0; index < NUM_CTX; index++) begin
+      if (start[index] && !own[index]) begin
+        ctx_command[index] <= slot_command[SLOT_AW'(in_req.slot)];
+      end
+    end
+  end
+
+  // Keep the tags of the requests each context holds, in the order its answers must come
+  localparam int unsigned TRACK_DEPTH = 8;
+  localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH);
+  tag_t track_tag[NUM_CTX][TRACK_DEPTH];
+  logic [TRACK_W-1:0] track_in[NUM_CTX];
+  logic [TRACK_W-1:0] track_out[NUM_CTX];
+  logic [TRACK_W:0] track_count[NUM_CTX];
+  logic [NUM_CTX-1:0] answer_end;
+
+  always_comb begin
+    for (int index = 0; index < NUM_CTX; index++) begin
+      answer_end[index] = out_valid[index] && out_ready[index] && out_seg[index].last;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < NUM_CTX; index++) begin
+        track_in[index] <= '0;
+        track_out[index] <= '0;
+        track_count[index] <= '0;
+      end
+    end else begin
+      for (int index = 0; index < NUM_CTX; index++) begin
+        if (start[index] || queue[index]) begin
+          track_tag[index][track_in[index]] <= in_req.tag;
+          track_in[index] <= track_in[index] + 1'b1;
+        end
+        if (answer_end[index]) begin
+          track_out[index] <= track_out[index] + 1'b1;
+        end
+        track_count[index] <= track_count[index] + (start[index] || queue[index]) - answer_end[index];
+      end
+    end
+  end
+
+  for (genvar index = 0; index < NUM_CTX; index++) begin : g_check
+    assert property (@(posedge clk) disable iff (!rst_n) (start[index] && own[index]) || queue[index] |->
+        ctx_command[index] == slot_command[SLOT_AW'(in_req.slot)])
+    else $error("fxn_walk_sgl: context %0d goes on with a list of an earlier command", index);
+    assert property (@(posedge clk) disable iff (!rst_n) answer_end[index] |->
+        track_count[index] != '0 && out_seg[index].tag == track_tag[index][track_out[index]])
+    else $error("fxn_walk_sgl: context %0d answers other than the requests given to it", index);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        track_count[index] <= (TRACK_W + 1)'(OUT_DEPTH + 2))
+    else $error("fxn_walk_sgl: context %0d holds more requests than it can", index);
+  end
 `endif
 
 endmodule

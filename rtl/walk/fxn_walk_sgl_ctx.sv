@@ -9,11 +9,13 @@ module fxn_walk_sgl_ctx
 ) (
     input  logic               clk,
     input  logic               rst_n,
-    // Request
+    // Request, new or of the list held, and the next request of the list held
     input  logic               start,
+    input  logic               start_own,
+    input  logic               queue,
     input  REQ_T               start_req,
     output logic               busy,
-    input  logic               dep_clear,
+    output logic               next_full,
     // Cursor table
     output logic               cursor_read_req,
     input  logic               cursor_read_grant,
@@ -58,8 +60,19 @@ module fxn_walk_sgl_ctx
     ST_WRITE
   } state_e;
 
+  // Next request of the list held, whose command fields are those of the current one
+  typedef struct packed {
+    tag_t   tag;
+    bytes_t offset;
+    bytes_t length;
+  } next_t;
+
   state_e state;
   REQ_T req;
+  logic next_valid;
+  next_t next_req;
+  logic go_on;
+  logic from_cursor;
   CURSOR_T cur;
   bytes_t to_start;
   bytes_t to_end;
@@ -245,7 +258,8 @@ module fxn_walk_sgl_ctx
   assign advance = (step != STEP_CUT) || skipping || seg_ready;
 
   assign busy = (state != ST_IDLE);
-  assign cursor_read_req = (state == ST_CURSOR) && dep_clear;
+  assign next_full = next_valid;
+  assign cursor_read_req = (state == ST_CURSOR);
   assign cursor_write_req = (state == ST_WRITE);
   assign cursor_write_keep = keep;
   assign ar_req = (state == ST_FETCH);
@@ -288,6 +302,39 @@ module fxn_walk_sgl_ctx
     restart.next_addr = req.mptr;
   end
 
+  // Take a request of the list held, from the next register or the input
+  logic   ending;
+  logic   take;
+  tag_t   take_tag;
+  bytes_t take_offset;
+  bytes_t take_length;
+  bytes_t end_pos;
+
+  assign ending = (state == ST_WRITE) && cursor_write_grant;
+  assign take = (state == ST_IDLE && start && start_own) || (ending && (next_valid || queue));
+  assign take_tag = next_valid ? next_req.tag : start_req.tag;
+  assign take_offset = next_valid ? next_req.offset : start_req.offset;
+  assign take_length = next_valid ? next_req.length : start_req.length;
+  assign end_pos = req.offset + req.length;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid <= 1'b0;
+    end else if (ending && next_valid) begin
+      next_valid <= 1'b0;
+    end else if (queue && !ending) begin
+      next_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue) begin
+      next_req.tag <= start_req.tag;
+      next_req.offset <= start_req.offset;
+      next_req.length <= start_req.length;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;
@@ -299,7 +346,9 @@ module fxn_walk_sgl_ctx
       end
       case (state)
         ST_IDLE: begin
-          if (start) begin
+          if (take) begin
+            state <= ST_RESUME;
+          end else if (start) begin
             state    <= ST_CURSOR;
             line_ok  <= 1'b0;
             carry_ok <= 1'b0;
@@ -339,8 +388,15 @@ module fxn_walk_sgl_ctx
           end
         end
         default: begin
-          if (cursor_write_grant) begin
+          if (take) begin
+            state <= ST_RESUME;
+          end else if (cursor_write_grant) begin
             state <= ST_IDLE;
+          end
+          // Drop the lines of a failed request, so that its list is read again
+          if (ending && !keep) begin
+            line_ok  <= 1'b0;
+            carry_ok <= 1'b0;
           end
         end
       endcase
@@ -351,11 +407,24 @@ module fxn_walk_sgl_ctx
     if (state == ST_IDLE && start) begin
       req <= start_req;
       keep <= 1'b0;
+      from_cursor <= !start_own;
+    end
+
+    // Go on from the place held when the request starts where the last one ended
+    if (take) begin
+      req.tag <= take_tag;
+      req.offset <= take_offset;
+      req.length <= take_length;
+      keep <= 1'b0;
+      go_on <= keep && (take_offset == end_pos);
+      from_cursor <= 1'b0;
     end
 
     if (state == ST_RESUME) begin
       to_end <= req.length;
-      if (cursor_hit && cursor_read_data.pos == req.offset) begin
+      if (!from_cursor && go_on) begin
+        to_start <= '0;
+      end else if (from_cursor && cursor_hit && cursor_read_data.pos == req.offset) begin
         cur <= cursor_read_data;
         to_start <= '0;
       end else begin
@@ -443,6 +512,38 @@ module fxn_walk_sgl_ctx
   else $error("fxn_walk_sgl_ctx: segment longer than a page");
   assert property (@(posedge clk) disable iff (!rst_n) line_valid |-> state == ST_WAIT)
   else $error("fxn_walk_sgl_ctx: descriptor line without a read");
+
+  // Next register
+  assert property (@(posedge clk) disable iff (!rst_n) queue |-> busy && !next_valid)
+  else $error("fxn_walk_sgl_ctx: request queued in an idle context or a full register");
+  assert property (@(posedge clk) disable iff (!rst_n) queue |-> start_req.length != '0)
+  else $error("fxn_walk_sgl_ctx: empty request queued");
+  assert property (@(posedge clk) disable iff (!rst_n) queue |->
+      start_req.slot == req.slot && start_req.is_meta == req.is_meta &&
+      start_req.sgl1_addr == req.sgl1_addr && start_req.sgl1_len == req.sgl1_len &&
+      start_req.sgl1_id == req.sgl1_id && start_req.mptr == req.mptr &&
+      start_req.bucket_ok == req.bucket_ok)
+  else $error("fxn_walk_sgl_ctx: request of another list queued");
+  assert property (@(posedge clk) disable iff (!rst_n) start && start_own |->
+      start_req.slot == req.slot && start_req.is_meta == req.is_meta)
+  else $error("fxn_walk_sgl_ctx: request of another list given as the list held");
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE |-> !next_valid)
+  else $error("fxn_walk_sgl_ctx: idle with a request queued");
+
+  // Lines are used only by the list that read them
+  slot_t fill_slot;
+  logic  fill_meta;
+
+  always_ff @(posedge clk) begin
+    if (state == ST_FETCH && ar_grant) begin
+      fill_slot <= req.slot;
+      fill_meta <= req.is_meta;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_RUN && !cur.in_sqe && desc_here |->
+      req.slot == fill_slot && req.is_meta == fill_meta)
+  else $error("fxn_walk_sgl_ctx: descriptor taken from lines of another list");
 
   // Lines of the descriptor taken at the cursor
   logic [LINE_HI_W-1:0] desc_low_line;

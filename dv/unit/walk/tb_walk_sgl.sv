@@ -286,6 +286,7 @@ module tb_walk_sgl;
   int segments;
   int errors_seen;
   int line_reads;
+  int page_reads[logic [51:0]];
 
   task automatic broadcast(input int slot, input command_t cmd);
     @(posedge clk);
@@ -379,6 +380,8 @@ module tb_walk_sgl;
         if (ar.addr[11:6] + ar.len > 63) fail("descriptor read crosses a 4 KiB page");
         pending.push_back(item);
         line_reads++;
+        if (!page_reads.exists(ar.addr[63:12])) page_reads[ar.addr[63:12]] = 0;
+        page_reads[ar.addr[63:12]]++;
       end
       ar_ready <= ($urandom_range(0, 4) != 0);
       for (int i = 0; i < pending.size(); i++) begin
@@ -528,6 +531,94 @@ module tb_walk_sgl;
     end
   endtask
 
+  // List of one segment at a given place, reached from SGL1 or from MPTR
+  function automatic list_t one_segment(input logic [127:0] flat[$], input logic [63:0] where,
+                                        input bit at_mptr);
+    list_t list;
+    foreach (flat[i]) host_desc[where+64'(16*i)] = flat[i];
+    list.sgl1 = make_desc(SGL_TYPE_LAST, where, 16 * flat.size());
+    list.mptr = '0;
+    if (at_mptr) begin
+      list.mptr = new_area(32) & ~64'hF;
+      host_desc[list.mptr] = list.sgl1;
+    end
+    return list;
+  endfunction
+
+  // Segment in a page of its own, at its start or 8 bytes in
+  function automatic logic [63:0] segment_page(input bit skew);
+    return ((new_area(8192) + 64'hFFF) & ~64'hFFF) + (skew ? 64'd8 : 64'd0);
+  endfunction
+
+  // Page-aligned 4 KiB Data Blocks, or 8-byte ones for metadata
+  function automatic void block_flat(input int unsigned count, input int unsigned length,
+                                     ref logic [127:0] flat[$]);
+    logic [63:0] base;
+    flat = {};
+    base = (new_area(4096 * (count + 1)) + 64'hFFF) & ~64'hFFF;
+    for (int i = 0; i < count; i++) begin
+      logic [63:0] addr;
+      addr = (length >= 4096) ? base + 64'(4096 * i) : new_area(64) + 64'($urandom_range(0, 7) * 8);
+      flat.push_back(make_desc(SGL_TYPE_DATA, addr, length));
+    end
+  endfunction
+
+  // Reads of four lines that cover a segment within one page
+  function automatic int unsigned bursts_of(input logic [63:0] where, input int unsigned count);
+    logic [63:0] first_line;
+    logic [63:0] last_line;
+    first_line = where >> 6;
+    last_line  = (where + 64'(16 * count) - 64'd1) >> 6;
+    return int'(last_line - first_line) / 4 + 1;
+  endfunction
+
+  function automatic int reads_in(input logic [63:0] where);
+    return page_reads.exists(where[63:12]) ? page_reads[where[63:12]] : 0;
+  endfunction
+
+  // Check that a list's segment was read once per burst
+  task automatic check_bursts(input string name, input logic [63:0] where, input int unsigned count,
+                              input int earlier);
+    int got;
+    int want;
+    got  = reads_in(where) - earlier;
+    want = int'(bursts_of(where, count));
+    $display("[%0t] %s: %0d descriptor reads of its segment, %0d bursts", $time, name, got, want);
+    if (got != want) fail($sformatf("%s: %0d descriptor reads, expected %0d", name, got, want));
+  endtask
+
+  // Command whose data list, and metadata list for PSDT 10b, are segments of 32 blocks
+  typedef struct {
+    int slot;
+    bit with_meta;
+    logic [63:0] data_at;
+    logic [63:0] meta_at;
+    int data_before;
+    int meta_before;
+  } held_list_t;
+
+  task automatic block_command(input int slot, input bit with_meta, input bit skew,
+                               output held_list_t held);
+    command_t cmd;
+    logic [127:0] flat[$];
+    held.slot = slot;
+    held.with_meta = with_meta;
+    held.data_at = segment_page(skew);
+    held.meta_at = segment_page(!skew);
+    cmd.is_read = 1'b1;
+    cmd.psdt = with_meta ? PSDT_SGL_META : PSDT_SGL;
+    block_flat(32, 4096, flat);
+    cmd.data = one_segment(flat, held.data_at, 1'b0);
+    cmd.meta = cmd.data;
+    if (with_meta) begin
+      block_flat(32, 8, flat);
+      cmd.meta = one_segment(flat, held.meta_at, 1'b1);
+    end
+    broadcast(slot, cmd);
+    held.data_before = reads_in(held.data_at);
+    held.meta_before = reads_in(held.meta_at);
+  endtask
+
   // Break one descriptor of a list in one of the ways the checks name
   function automatic void corrupt(input int slot, input int kind);
     command_t cmd;
@@ -666,6 +757,73 @@ module tb_walk_sgl;
       queue_pieces(400 + i, 8192 * 4, 64 * 16, 3);
     end
     drain("short lists");
+
+    $display("[%0t] pieces of four lists in turn, one context each", $time);
+    begin
+      held_list_t lists[3];
+      for (int i = 0; i < 3; i++) block_command(440 + i, i == 0, i == 2, lists[i]);
+      for (int piece = 0; piece < 32; piece++) begin
+        for (int i = 0; i < 3; i++) begin
+          queue_request(lists[i].slot, 1'b0, 4096 * piece, 4096);
+          if (lists[i].with_meta) queue_request(lists[i].slot, 1'b1, 8 * piece, 8);
+        end
+      end
+      drain("four lists");
+      for (int i = 0; i < 3; i++) begin
+        string name;
+        name = $sformatf("slot %0d", lists[i].slot);
+        check_bursts({name, " data"}, lists[i].data_at, 32, lists[i].data_before);
+        if (lists[i].with_meta) begin
+          check_bursts({name, " metadata"}, lists[i].meta_at, 32, lists[i].meta_before);
+        end
+      end
+    end
+
+    $display("[%0t] pieces of six lists in turn, more than the contexts", $time);
+    begin
+      held_list_t lists[3];
+      for (int i = 0; i < 3; i++) block_command(443 + i, 1'b1, i == 1, lists[i]);
+      for (int piece = 0; piece < 16; piece++) begin
+        for (int i = 0; i < 3; i++) begin
+          queue_request(lists[i].slot, 1'b1, 16 * piece, 16);
+          queue_request(lists[i].slot, 1'b0, 8192 * piece, 8192);
+        end
+      end
+      drain("six lists");
+    end
+
+    $display("[%0t] pieces asked for one at a time go on in their parked contexts", $time);
+    begin
+      held_list_t lists[2];
+      command_t cmd;
+      logic [127:0] flat[$];
+      int earlier;
+      block_command(446, 1'b0, 1'b1, lists[0]);
+      block_command(447, 1'b1, 1'b0, lists[1]);
+      for (int piece = 0; piece < 16; piece++) begin
+        queue_request(446, 1'b0, 4096 * piece, 4096);
+        drain($sformatf("slot 446 piece %0d", piece));
+        queue_request(447, 1'b1, 8 * piece, 8);
+        drain($sformatf("slot 447 piece %0d", piece));
+      end
+      check_bursts("slot 446 data, first half", lists[0].data_at, 16, lists[0].data_before);
+      check_bursts("slot 447 metadata, first half", lists[1].meta_at, 16, lists[1].meta_before);
+
+      // Give slot 446 a new command whose list lies where the old one did, and ask first for
+      // the piece at which the old list stopped
+      $display("[%0t] a new command in the slot ends the parked list", $time);
+      earlier = reads_in(lists[0].data_at);
+      block_flat(32, 4096, flat);
+      cmd.is_read = 1'b0;
+      cmd.psdt = PSDT_SGL;
+      cmd.data = one_segment(flat, lists[0].data_at, 1'b0);
+      cmd.meta = cmd.data;
+      broadcast(446, cmd);
+      queue_request(446, 1'b0, 4096 * 16, 4096);
+      queue_request(446, 1'b0, 4096 * 17, 4096 * 15);
+      drain("slot 446 after a new command");
+      if (reads_in(lists[0].data_at) == earlier) fail("slot 446: new list walked without a read");
+    end
 
     if (mismatches == 0 && errors_seen > 0) begin
       $display("TEST PASSED");
