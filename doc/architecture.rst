@@ -1456,28 +1456,57 @@ walk one piece per host latency. No two contexts hold one list. A context is bus
 while it walks a request, idle while it holds a list and has no request, and free
 while it holds none.
 
+.. list-table:: Context state for a list held
+   :header-rows: 1
+
+   * - Register
+     - Contents
+   * - List
+     - Slot and list of the last request taken, and whether the context still
+       holds it
+   * - Next request
+     - Tag, offset and length of one request of the list held. The command fields
+       are those of the request being walked.
+   * - Lines and place
+     - Up to four descriptor lines with their responses, the upper half of a line
+       that a descriptor straddles, and the place in the list
+   * - Use order
+     - For each pair of contexts, which one was given a request last
+
 A request of a list that an idle context holds goes to that context. If the
 request starts where the context's last request ended, and that request did not
 fail, the context goes on from its lines and place without a read. Otherwise it
-starts the request as a new one, from the cursor table or from SGL1. A request of a
-list that a busy context holds waits in that context's next-request register, and
-the context takes it in the same way when it ends its request. While that register
-is full, the next request of the list waits at the walker's input, and the requests
-behind it wait too. Their answers come after its own in any case, so only their
-walks start later. A request of a list that no context holds takes a free context, or else an
-idle one, which drops its list. It waits at the input while every context is busy.
+walks the request from SGL1 (or MPTR) without a cursor read, because the cursor
+table holds the same place as the context, and it still takes descriptors from the
+lines it holds, which belong to the same command. A request of a list that a busy
+context holds waits in that context's next-request register, and the context takes
+it in the same way when it ends its request. While that register is full, the next
+request of the list waits at the walker's input, and the requests behind it wait
+too. Their answers come after its own in any case, so only their walks start later.
+A request of a list that no context holds takes a free context, or else the idle
+context that was given a request least recently, which drops its list. It reads the
+cursor table, and waits at the input while every context is busy. A context answers
+its requests in the order it takes them, through one output queue, so the order
+queue names the same context for a request that waits in a next-request register.
 
 A context still writes its place to the cursor table at the end of every request,
-so a list that is dropped loses only its lines. A request that fails drops its list,
-so the next request of the list starts again from SGL1. A context takes a burst's
-lines only once all of them have arrived, so no line is in flight when it becomes
-idle. A new command in a slot drops both of the slot's lists from every context that
-holds them, before any request of the command reaches the walker. An instance reset
-clears every context. A controller reset and an SQ deletion drop nothing, and the
-next command in each slot drops the old lists.
+so a list that is dropped loses only its lines. A request that fails drops its
+lines, and also its list unless the next request of the list is already queued, so
+the next request of the list starts again from SGL1 and reads its lines again. A
+context takes a burst's lines only once all of them have arrived, so no line is in
+flight when it becomes idle. A new command in a slot drops both of the slot's lists
+from every context that holds them, before any request of the command reaches the
+walker. An instance reset clears every context. A controller reset and an SQ
+deletion drop nothing, and the next command in each slot drops the old lists.
 
-The data mover asks for a read piece with separate metadata in
-parts, metadata first, and each part resumes where the last part of its list ended
-(see Answers longer than a ring). The host write builder cuts its byte stream at
+As long as no more than four lists are walked at a time, the pieces of a list
+asked for in order read each burst of a segment once. A context reads no lines
+ahead, so the piece that needs the next burst waits one host round trip. With 4 KiB
+Data Blocks that is one wait per 16 pieces, which the pieces before it cover. A list
+of smaller Data Blocks waits more often and can hold back a sequential transfer.
+
+The data mover asks for a read piece with separate metadata in parts, metadata
+first, and each part resumes where the last part of its list ended (see Answers
+longer than a ring). The host write builder cuts its byte stream at
 every segment end, so host writes take SGL segments of any size, and it consumes
 bit bucket bytes without a write.
