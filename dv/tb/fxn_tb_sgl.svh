@@ -177,6 +177,56 @@
     return cmd;
   endfunction
 
+  // Make a Read or Write on a PI namespace with separate metadata whose data list is one Data Block
+  // a page, with the Type 1 tag at SLBA and the Application Tag compared in full. The data length
+  // must be whole pages. With PSDT 10b the metadata has a list of its own, one Data Block a block.
+  function automatic fxn_tb_cmd page_sgl_io(bit [7:0] opcode, int unsigned nsid, longint unsigned slba,
+                                            int unsigned nlb, bit [1:0] psdt, bit [3:0] prinfo);
+    /*verilator no_inline_task*/
+    fxn_tb_cmd cmd = new();
+    fxn_tb_namespace space = env.namespaces[nsid-1];
+    fxn_tb_sgl_pkg::sgl_desc_t descs[$];
+    longint unsigned length;
+    longint unsigned md_length;
+    cmd.sqid = 1;
+    cmd.opcode = opcode;
+    cmd.nsid = nsid;
+    cmd.slba = slba;
+    cmd.nlb = nlb;
+    cmd.prinfo = prinfo;
+    cmd.psdt = psdt;
+    cmd.block_bytes = space.block_bytes();
+    cmd.md_bytes = env.host_md_bytes(space, cmd);
+    cmd.extended = 0;
+    length = longint'(nlb + 1) * cmd.block_bytes;
+    md_length = longint'(nlb + 1) * cmd.md_bytes;
+
+    // Build the metadata list first, so that the data list is the one built last
+    if (md_length > 0 && psdt == 2'b10) begin
+      sgl_cut(md_length, '{cmd.md_bytes}, 0, 8, descs);
+      cmd.meta_sgl = sgl_map_of(descs);
+      cmd.mptr = sgl_place(fxn_tb_sgl_pkg::SglDescBytes, 16);
+      sgl_write_desc(cmd.mptr, sgl_chain(descs, descs.size()));
+      descs.delete();
+    end else if (md_length > 0) begin
+      cmd.mptr = sgl_place(md_length, 8);
+      for (longint unsigned i = 0; i < md_length; i += 4) env.host_write_dword(cmd.mptr + i, $urandom);
+    end
+
+    // Fill one page of its own for each Data Block
+    for (longint unsigned offset = 0; offset < length; offset += PageBytes) begin
+      addr_t page = env.alloc_pages(1);
+      for (int unsigned i = 0; i < PageBytes; i += 4) env.host_write_dword(page + i, $urandom);
+      descs.push_back(fxn_tb_sgl_pkg::sgl_pack(fxn_tb_sgl_pkg::SglDataBlock, page, PageBytes));
+    end
+    sgl_set_first(cmd, sgl_chain(descs, descs.size()));
+    cmd.data_sgl = sgl_map_of(descs);
+
+    env.set_initial_ref(space, cmd, 80'(slba));
+    cmd.cdw15 = {16'hFFFF, 16'h5A3C};
+    return cmd;
+  endfunction
+
   // Replace descriptor index of the data list built last, before the command is submitted
   function automatic void sgl_replace(fxn_tb_cmd cmd, int unsigned index, fxn_tb_sgl_pkg::sgl_desc_t desc);
     if (sgl_desc_where[index] == 0) sgl_set_first(cmd, desc);

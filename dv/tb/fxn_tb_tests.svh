@@ -170,6 +170,15 @@
       "perf_seq_512": fork
         test_perf_sequential(0);
       join
+      "perf_seq_sgl_read": fork
+        test_perf_seq_sgl(0, 0);
+      join
+      "perf_seq_sgl_write": fork
+        test_perf_seq_sgl(1, 0);
+      join
+      "perf_seq_sgl_meta": fork
+        test_perf_seq_sgl(0, 1);
+      join
       "hard_bytes": fork
         test_hard_bytes();
       join
@@ -1523,6 +1532,37 @@
     figure("random_read_512_cycles_per_completion", rate, "cycles", "<=24", rate <= 24.0);
   endtask
 
+  // One tenant and one namespace with Type 1 PI for the sequential runs, and one queue pair
+  task automatic perf_seq_setup(bit lba4k, int unsigned md_bytes);
+    /*verilator no_inline_task*/
+    set_vector(0, 64'hFEE0_0000, 32'h100);
+    set_vector(1, 64'hFEE0_1000, 32'h101);
+    host_enable();
+    set_tenant(0, 64, 1023, 1 << 19);
+    lite_write(FwReadCap, 1 << 19);
+    lite_write(FwAdmitWindow, 32'h0100_0000);
+    set_namespace(0, lba4k, md_bytes, 0, 0, 1 << 16);
+    set_protection(0, 1);
+    // Give the only namespace every lock bucket, as firmware would for one tenant
+    set_buckets(0, 0, 10);
+    create_cq(1, 64, 1, 1);
+    create_sq(1, 64, 1, 0);
+  endtask
+
+  // Host port beats from the second completion of a batch to its last but one, per cycle
+  task automatic seq_port_utilization(fxn_tb_cmd batch[$], bit host_reads, output real utilization);
+    /*verilator no_inline_task*/
+    longint unsigned beats_before;
+    longint unsigned cycle_before;
+    longint unsigned beats;
+    while (!batch[1].done) @(posedge clk);
+    beats_before = host_reads ? host.read_beats : host.write_beats;
+    cycle_before = env.cycle;
+    while (!batch[batch.size()-2].done) @(posedge clk);
+    beats = (host_reads ? host.read_beats : host.write_beats) - beats_before;
+    utilization = 100.0 * real'(beats) / real'(env.cycle - cycle_before);
+  endtask
+
   task automatic test_perf_sequential(bit lba4k);
     /*verilator no_inline_task*/
     fxn_tb_cmd cmd;
@@ -1531,24 +1571,10 @@
     string format = lba4k ? "4k" : "512";
     int md_bytes;
     env.verbosity = 0;
-    set_vector(0, 64'hFEE0_0000, 32'h100);
-    set_vector(1, 64'hFEE0_1000, 32'h101);
-    host_enable();
-    set_tenant(0, 64, 1023, 1 << 19);
-    lite_write(FwReadCap, 1 << 19);
-    lite_write(FwAdmitWindow, 32'h0100_0000);
     if (!$value$plusargs("md_bytes=%d", md_bytes)) md_bytes = 8;
-    set_namespace(0, lba4k, md_bytes, 0, 0, 1 << 16);
-    set_protection(0, 1);
-    // Give the only namespace every lock bucket, as firmware would for one tenant
-    set_buckets(0, 0, 10);
-    create_cq(1, 64, 1, 1);
-    create_sq(1, 64, 1, 0);
+    perf_seq_setup(lba4k, md_bytes);
     env.preload_pi_blocks(0, 0, blocks * count);
     for (int direction = 0; direction < 2; direction++) begin
-      longint unsigned beats_before;
-      longint unsigned cycle_before;
-      longint unsigned beats;
       fxn_tb_cmd batch[$];
       real utilization;
       string name = $sformatf("seq_%s_%s_128k_port_utilization", direction ? string'("write") : string'("read"),
@@ -1561,15 +1587,44 @@
         batch.push_back(cmd);
       end
       ring_sq(1);
-      while (!batch[1].done) @(posedge clk);
-      beats_before = direction ? host.read_beats : host.write_beats;
-      cycle_before = env.cycle;
-      while (!batch[count-2].done) @(posedge clk);
-      beats = (direction ? host.read_beats : host.write_beats) - beats_before;
-      utilization = 100.0 * real'(beats) / real'(env.cycle - cycle_before);
+      seq_port_utilization(batch, direction, utilization);
       figure(name, utilization, "percent", ">=90", utilization >= 90.0);
       wait_idle();
     end
+  endtask
+
+  // Five sequential 128 KiB Reads or Writes whose data lists are 32 Data Blocks of one page each,
+  // with the metadata at MPTR or, with meta_list set, behind a list of one Data Block per block
+  task automatic test_perf_seq_sgl(bit write, bit meta_list);
+    /*verilator no_inline_task*/
+    fxn_tb_cmd batch[$];
+    int count = 5;
+    int blocks = 32;
+    real utilization;
+    string name = $sformatf("seq_sgl_%s%s_4k_128k_port_utilization", meta_list ? string'("meta_") : string'(""),
+                            write ? string'("write") : string'("read"));
+    env.verbosity = 0;
+    perf_seq_setup(1, 8);
+    env.preload_pi_blocks(0, 0, blocks * count);
+
+    // Queue the batch behind one doorbell
+    $display("%0d sequential 128 KiB %s with Type 1 PI checked, data in SGLs of %0d pages, metadata %s",
+             count, write ? string'("Writes") : string'("Reads"), blocks,
+             meta_list ? string'("in SGLs of one Data Block a block") : string'("contiguous at MPTR"));
+    for (int i = 0; i < count; i++) begin
+      fxn_tb_cmd cmd = page_sgl_io(write ? OpWrite : OpRead, 1, blocks * i, blocks - 1,
+                                   meta_list ? 2'b10 : 2'b01, 4'b0111);
+      if (write) env.host_valid_pi(cmd);
+      submit(cmd, 0);
+      batch.push_back(cmd);
+    end
+    ring_sq(1);
+
+    // Measure the port from the second completion to the fourth
+    seq_port_utilization(batch, write, utilization);
+    figure(name, utilization, "percent", ">=90", utilization >= 90.0);
+    wait_idle();
+    foreach (batch[i]) $display("%s completed at cycle %0d", batch[i].describe(), batch[i].done_cycle);
   endtask
 
   // Overlapping Reads and Writes on a few granules of one namespace
