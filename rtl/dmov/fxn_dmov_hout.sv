@@ -181,6 +181,10 @@ module fxn_dmov_hout
   logic [DMOV_LIST_BYTES_W-1:0] block_data_bytes;
   logic [DMOV_LIST_BYTES_W-1:0] block_meta_bytes;
   logic next_covered;
+  logic [DMOV_LIST_BYTES_W-1:0] next_data_end;
+  logic [DMOV_LIST_BYTES_W-1:0] next_meta_end;
+  logic next_data_covered;
+  logic next_meta_covered;
   logic starve_pause;
   logic [DMOV_NBLK_W-1:0] gate_block;
   logic [DMOV_NBLK_W-1:0] gate_next_block;
@@ -218,14 +222,18 @@ module fxn_dmov_hout
       (gate_piece.extended ? DMOV_LIST_BYTES_W'({gate_piece.md8, 3'b000}) : '0);
   assign block_meta_bytes = DMOV_LIST_BYTES_W'({gate_piece.md8, 3'b000});
 
+  assign next_data_end = gate_data_end + block_data_bytes;
+  assign next_meta_end = gate_meta_end + block_meta_bytes;
+  assign next_data_covered = dmov_list_covers(stream_data_bytes, next_data_end, stream_data_open);
+  assign next_meta_covered = !gate_piece.has_meta || dmov_list_covers(
+      stream_meta_bytes, next_meta_end, stream_meta_open
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_covered <= 1'b1;
     end else begin
-      next_covered <= !gate_pending || stream_full ||
-          (((gate_data_end + block_data_bytes) <= stream_data_bytes || !stream_data_open) &&
-           (!gate_piece.has_meta || (gate_meta_end + block_meta_bytes) <= stream_meta_bytes ||
-            !stream_meta_open));
+      next_covered <= !gate_pending || stream_full || (next_data_covered && next_meta_covered);
     end
   end
 

@@ -186,7 +186,10 @@ module fxn_dmov_hsched
   dmov_piece_t pending_piece;
   logic [DMOV_LIST_BYTES_W-1:0] pending_need_data;
   logic [DMOV_LIST_BYTES_W-1:0] pending_need_meta;
+  logic data_covered;
+  logic meta_covered;
   logic stream_covered;
+  logic stream_paused;
   logic stream_wait;
   logic late_take;
   logic entry_write;
@@ -260,14 +263,20 @@ module fxn_dmov_hsched
   assign stream_meta_bytes = meta_last_bytes;
   assign stream_meta_open = meta_last_open;
   assign stream_full = data_full || meta_full;
-  assign stream_covered = ((data_last_bytes >= pending_need_data) || !data_last_open) &&
-      (!pending_piece.has_meta || (meta_last_bytes >= pending_need_meta) || !meta_last_open);
+  assign data_covered = dmov_list_covers(data_last_bytes, pending_need_data, data_last_open);
+  assign meta_covered = !pending_piece.has_meta || dmov_list_covers(
+      meta_last_bytes, pending_need_meta, meta_last_open
+  );
+  assign stream_covered = data_covered && meta_covered;
+
+  // A turn of the piece taken early ended before a block whose segments are not in
+  assign stream_paused = report_pause && report_tenant == pending_piece.tenant[TENANT_AW-1:0] &&
+      list_head[report_tenant] == pending_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stream_wait <= 1'b0;
-    end else if (report_pause && report_tenant == pending_piece.tenant[TENANT_AW-1:0] &&
-                 list_head[report_tenant] == pending_tag) begin
+    end else if (stream_paused) begin
       stream_wait <= pending_active;
     end else begin
       stream_wait <= pending_active && !stream_covered && !stream_full;
@@ -280,8 +289,7 @@ module fxn_dmov_hsched
       pending_piece <= piece;
       pending_need_data <= '0;
       pending_need_meta <= '0;
-    end else if (report_pause && report_tenant == pending_piece.tenant[TENANT_AW-1:0] &&
-                 list_head[report_tenant] == pending_tag) begin
+    end else if (stream_paused) begin
       pending_need_data <= turn_need_data;
       pending_need_meta <= turn_need_meta;
     end

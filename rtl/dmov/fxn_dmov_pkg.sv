@@ -292,6 +292,13 @@ package fxn_dmov_pkg;
   // Bytes of one list of a piece, up to 64 KiB of data and 8 KiB of metadata
   localparam int unsigned DMOV_LIST_BYTES_W = 18;
 
+  // A list's segments are in for a block when its ring holds the block's end, or its answer ended
+  function automatic logic dmov_list_covers(logic [DMOV_LIST_BYTES_W-1:0] ring_bytes,
+                                            logic [DMOV_LIST_BYTES_W-1:0] block_end,
+                                            logic answer_open);
+    return (block_end <= ring_bytes) || !answer_open;
+  endfunction
+
   // Host write burst, or the end of a piece
   typedef struct packed {
     addr_t addr;
