@@ -13,8 +13,9 @@
   function automatic addr_t sgl_place(longint unsigned length, int unsigned align = 4);
     /*verilator no_inline_task*/
     addr_t address;
-    if (sgl_cursor == 0 || sgl_cursor + length + 256 > sgl_limit) begin
-      longint unsigned pages = (length + 256 + PageBytes - 1) / PageBytes;
+    // Leave room for the rounding up to the alignment too
+    if (sgl_cursor == 0 || sgl_cursor + length + 256 + align > sgl_limit) begin
+      longint unsigned pages = (length + 256 + align + PageBytes - 1) / PageBytes;
       if (pages < 16) pages = 16;
       sgl_cursor = env.alloc_pages(pages);
       sgl_limit = sgl_cursor + pages * PageBytes;
