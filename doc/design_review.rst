@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed twice and its later changes seven times more, each time from the specification and the design guide alone, by working concrete cases through them. The review of the reset timing also read the timing constraints, the layout checks and the reset synchronizer. The last five reviews cover the stages that tenants share (buffer credit, host-in and media issue), the stop of commands at controller reset, shutdown and SQ deletion, the raise of the namespace barrier, Read answers that stream through the host-out segment rings, and the timing of the reset. Each fault found is listed below with its failing case, its severity, the change made to the design, and the test or run that covers it. Where the covering test is not written yet, the table says so. Identifiers such as D1 and R21 are used only to refer to a row, and Q marks a question of a review.
+The architecture was reviewed twice and its later changes eight times more, each time from the specification and the design guide alone, by working concrete cases through them. The review of the reset timing also read the timing constraints, the layout checks and the reset synchronizer. The last six reviews cover the stages that tenants share (buffer credit, host-in and media issue), the stop of commands at controller reset, shutdown and SQ deletion, the raise of the namespace barrier, Read answers that stream through the host-out segment rings, the timing of the reset, and the SGL walker's lines kept between the requests of a list. Each fault found is listed below with its failing case, its severity, the change made to the design, and the test or run that covers it. Where the covering test is not written yet, the table says so. Identifiers such as D1 and R21 are used only to refer to a row, and Q marks a question of a review.
 
 First review
 ------------
@@ -482,3 +482,64 @@ This review took the change that requires ``rst_n`` to fall on a clock edge and 
      - low
      - It now says that every valid and ready output, ``med_drain_req`` and ``fw_irq`` fall, and that payload outputs are not defined while their valid is low.
      - ``make gate-reset``: none of the 19 control outputs is unknown after reset, and 17 of 32 payload outputs hold unknown bits.
+
+Review of the kept walker lines
+-------------------------------
+
+This review took the change that lets an SGL walker context keep a list's lines and place from one request to the next, in its first form, with one next-request register per context and the dependence between contexts kept. It confirmed that answers keep their request order, that a new command in a slot finds no context still walking its old list, and that a reset clears every held list, and found the faults below. The design was changed before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R65
+     - A 128 KiB Read of page-sized Data Blocks in 4 KiB pieces, granted a few cycles apart. The first request takes context A, the second waits in A's register, the third finds it full and takes B, and the fourth and fifth take C and D, each waiting for the context before. Every later request reads its lines again, so the command still walks one piece per host latency.
+     - high
+     - No two contexts hold one list. Every request of a list goes to the context that holds it, and while that context's register is full the request waits at the walker's input. The dependence between contexts is gone.
+     - Unit test ``walk_sgl_unit``: four lists asked for in turn read each burst of a segment once (2 or 3 reads for 32 descriptors, against 32 before), with an assertion that no list is held twice. Top-level runs ``perf_seq_sgl_read``, ``perf_seq_sgl_write`` and ``perf_seq_sgl_meta``.
+   * - R66
+     - Two idle contexts hold one list, one of them where the next request starts. One rule gives the request to that context, another sends a request of a list held by more than one context to a free context with a new read, and nothing says which wins, nor what happens to a request whose only holder ended elsewhere.
+     - medium
+     - The design guide defines busy, idle and free contexts, keeps each list in at most one, and gives a request whose holder ended elsewhere to that holder, which walks it again from SGL1 from the lines it holds.
+     - Unit test ``walk_sgl_unit``: two lists asked for one piece at a time go on in their parked contexts. No test aims at a request that starts elsewhere than its holder ended.
+   * - R67
+     - With the dependence kept, a request waiting in B for every context of its list, and a later one in C waiting for A and B, can wait for each other once C also holds the list.
+     - medium
+     - The dependence is gone with R65.
+     - Assertions in ``fxn_walk_sgl`` that a request queued in a busy context is of its list and that no list is held twice, in every run.
+   * - R68
+     - A metadata part fails while the next part of its list waits in the same context. Read one way, the context goes on from the failing descriptor, while the specification says that later parts are walked again from SGL1.
+     - medium
+     - A request that fails drops its lines, and its list unless the next request of the list is already queued. The next request walks the list again from SGL1 and reads its lines again.
+     - Top-level test ``sgl_errors`` ends lists on each check of the specification. No test aims a failure at a request with the next one queued.
+   * - R69
+     - The new sentence of the specification made kept lines depend on whether pieces were walked one after the other, which a testbench can't see, and a line read twice with an error response once and OKAY once could end the piece with either status.
+     - low
+     - The specification says that whether a line is read again is free, and that the read from which the walker takes a descriptor decides whether it meets an error response.
+     - None.
+   * - R70
+     - A request that ends on the first line of a four-line burst could leave the other three lines in flight after its context went idle, and hand them to the next command's walk.
+     - low
+     - No design change. A context takes a burst's lines only once all of them have arrived, which the design guide now says.
+     - Assertion in ``fxn_walk_sgl_ctx`` that a descriptor line arrives only while its context waits for it.
+   * - R71
+     - The design guide did not say when a new command's drop takes effect, nor what the resets do to held lists and next-request registers.
+     - low
+     - The drop happens at the new command, before any of its requests reaches the walker. An instance reset clears every context, and a controller reset or an SQ deletion drops nothing, since the next command in each slot drops the old lists.
+     - Assertions in ``fxn_walk_sgl`` that a context goes on only with its slot's current command and that no request of a slot is still walked when the slot takes a new command, in every run. No test combines an SQ deletion with SGL traffic.
+   * - R72
+     - The design guide said that a list of page-sized Data Blocks walked one 4 KiB piece per host latency, which holds only for one-block granules of 4 KiB blocks.
+     - low
+     - It now says one piece per host latency.
+     - None.
+   * - R73
+     - The old paragraph's last sentences were joined to the new paragraph on one line.
+     - low
+     - They have a paragraph of their own.
+     - None.
+

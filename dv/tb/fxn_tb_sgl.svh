@@ -179,10 +179,12 @@
   endfunction
 
   // Make a Read or Write on a PI namespace with separate metadata whose data list is one Data Block
-  // a page, with the Type 1 tag at SLBA and the Application Tag compared in full. The data length
-  // must be whole pages. With PSDT 10b the metadata has a list of its own, one Data Block a block.
+  // a page, or Data Blocks of block_bytes that follow each other in their page, with the Type 1
+  // tag at SLBA and the Application Tag compared in full. The data length must be whole pages.
+  // With PSDT 10b the metadata has a list of its own, one Data Block a block.
   function automatic fxn_tb_cmd page_sgl_io(bit [7:0] opcode, int unsigned nsid, longint unsigned slba,
-                                            int unsigned nlb, bit [1:0] psdt, bit [3:0] prinfo);
+                                            int unsigned nlb, bit [1:0] psdt, bit [3:0] prinfo,
+                                            int unsigned block_bytes = PageBytes);
     /*verilator no_inline_task*/
     fxn_tb_cmd cmd = new();
     fxn_tb_namespace space = env.namespaces[nsid-1];
@@ -214,11 +216,12 @@
       for (longint unsigned i = 0; i < md_length; i += 4) env.host_write_dword(cmd.mptr + i, $urandom);
     end
 
-    // Fill one page of its own for each Data Block
+    // Fill a page of its own for each page of data, and cut it into Data Blocks
     for (longint unsigned offset = 0; offset < length; offset += PageBytes) begin
       addr_t page = env.alloc_pages(1);
       for (int unsigned i = 0; i < PageBytes; i += 4) env.host_write_dword(page + i, $urandom);
-      descs.push_back(fxn_tb_sgl_pkg::sgl_pack(fxn_tb_sgl_pkg::SglDataBlock, page, PageBytes));
+      for (int unsigned part = 0; part < PageBytes; part += block_bytes)
+        descs.push_back(fxn_tb_sgl_pkg::sgl_pack(fxn_tb_sgl_pkg::SglDataBlock, page + part, block_bytes));
     end
     sgl_set_first(cmd, sgl_chain(descs, descs.size()));
     cmd.data_sgl = sgl_map_of(descs);

@@ -179,6 +179,12 @@
       "perf_seq_sgl_meta": fork
         test_perf_seq_sgl(0, 1);
       join
+      "perf_seq_sgl_small_read": fork
+        test_perf_seq_sgl(0, 0, 512);
+      join
+      "perf_seq_sgl_small_write": fork
+        test_perf_seq_sgl(1, 0, 512);
+      join
       "hard_bytes": fork
         test_hard_bytes();
       join
@@ -1594,26 +1600,28 @@
   endtask
 
   // Five sequential 128 KiB Reads or Writes whose data lists are 32 Data Blocks of one page each,
-  // with the metadata at MPTR or, with meta_list set, behind a list of one Data Block per block
-  task automatic test_perf_seq_sgl(bit write, bit meta_list);
+  // or Data Blocks of block_bytes, with the metadata at MPTR or, with meta_list set, behind a list
+  // of one Data Block per block
+  task automatic test_perf_seq_sgl(bit write, bit meta_list, int unsigned block_bytes = PageBytes);
     /*verilator no_inline_task*/
     fxn_tb_cmd batch[$];
     int count = 5;
     int blocks = 32;
     real utilization;
-    string name = $sformatf("seq_sgl_%s%s_4k_128k_port_utilization", meta_list ? string'("meta_") : string'(""),
-                            write ? string'("write") : string'("read"));
+    string name = $sformatf("seq_sgl_%s%s%s_4k_128k_port_utilization",
+                            block_bytes < PageBytes ? $sformatf("%0db_", block_bytes) : "",
+                            meta_list ? string'("meta_") : string'(""), write ? string'("write") : string'("read"));
     env.verbosity = 0;
     perf_seq_setup(1, 8);
     env.preload_pi_blocks(0, 0, blocks * count);
 
     // Queue the batch behind one doorbell
-    $display("%0d sequential 128 KiB %s with Type 1 PI checked, data in SGLs of %0d pages, metadata %s",
-             count, write ? string'("Writes") : string'("Reads"), blocks,
+    $display("%0d sequential 128 KiB %s with Type 1 PI checked, data in SGLs of %0d-byte Data Blocks, metadata %s",
+             count, write ? string'("Writes") : string'("Reads"), block_bytes,
              meta_list ? string'("in SGLs of one Data Block a block") : string'("contiguous at MPTR"));
     for (int i = 0; i < count; i++) begin
       fxn_tb_cmd cmd = page_sgl_io(write ? OpWrite : OpRead, 1, blocks * i, blocks - 1,
-                                   meta_list ? 2'b10 : 2'b01, 4'b0111);
+                                   meta_list ? 2'b10 : 2'b01, 4'b0111, block_bytes);
       if (write) env.host_valid_pi(cmd);
       submit(cmd, 0);
       batch.push_back(cmd);

@@ -177,6 +177,10 @@ the lists as they are.
 | 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.7%, 96.9% before the landing cap (96.7% at the lowest of five seeds, 502, 1502, 2502, 3502 and 4502, before the media lists were merged) | `make test TEST=perf_seq_4k` |
 | 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 95.1% | `make test TEST=perf_seq_512` |
 | 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 97.3% with 512 landing slots and the landing cap of 384. 67.6% with 256 slots and the cap of 192, and 96.8% before the cap (94.5% at the lowest of five seeds, 503, 1503, 2503, 3503 and 4503, before the media lists were merged) | `make test TEST=perf_seq_512` |
+| 128 KiB sequential Reads, 4 KiB + 8 B, data in SGLs of 32 page-aligned 4 KiB Data Blocks, metadata at MPTR | 90% | 100.0% (15.5% before the walker kept its lines) | `make test TEST=perf_seq_sgl_read` |
+| 128 KiB sequential Writes, 4 KiB + 8 B, data in SGLs of 32 page-aligned 4 KiB Data Blocks, metadata at MPTR | 90% | 97.0% (16.2% before) | `make test TEST=perf_seq_sgl_write` |
+| 128 KiB sequential Reads, 4 KiB + 8 B, data as above, metadata in SGLs of one 8-byte Data Block a block | 90% | 100.0% (14.3% before) | `make test TEST=perf_seq_sgl_meta` |
+| 128 KiB sequential Reads and Writes, 4 KiB + 8 B, data in SGLs of 256 Data Blocks of 512 bytes | 90% | 25.5% and 26.0%, missed (known issue 59) | `make test TEST="perf_seq_sgl_small_read perf_seq_sgl_small_write"` |
 | Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, 0.17%, -0.12% | `make test TEST=hard_bytes` |
 | Hard command limit, error of the charged commands over 200,000 cycles (1 GB/s 4 KiB mix, 8 GB/s 4 KiB Writes, 8 GB/s 128 KiB Reads, WRIOPSR 2) | within 3% | 0.43%, -0.00%, 0.03% | `make test TEST=hard_commands` |
 | Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.08%, -1.08%, -1.07% | `make test TEST=soft_share_bytes` |
@@ -866,5 +870,13 @@ reports them apart while they fail that way, and fails them otherwise.
 58. A Read with separate metadata is asked of the walker in parts, the metadata of
     at most 512 bytes of blocks first and then their data, so a 64 KiB Read of
     512-byte blocks with 64-byte metadata makes 32 walker requests. The sequential
-    Read figures with PRP are unchanged (`perf_seq_512` and `perf_seq_4k`), but no
-    run measures the rate of SGL Reads with separate metadata.
+    Read figures with PRP are unchanged (`perf_seq_512` and `perf_seq_4k`), and
+    SGL Reads of 4 KiB blocks with separate metadata reach their target
+    (`perf_seq_sgl_read`, `perf_seq_sgl_meta`), but no run measures SGL Reads of
+    512-byte blocks with separate metadata.
+59. A walker context reads no descriptor lines ahead. It holds one burst of four
+    lines (16 descriptors), and the piece that needs the next burst waits one host
+    round trip. With page-sized Data Blocks the pieces before it cover that wait,
+    but sequential 128 KiB Reads and Writes whose SGLs hold 512-byte Data Blocks
+    use 25.5% and 26.0% of the host port (`perf_seq_sgl_small_read` and
+    `perf_seq_sgl_small_write`, listed as failing), against the target of 90%.
