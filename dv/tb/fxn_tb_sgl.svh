@@ -53,9 +53,10 @@
   endfunction
 
   // Write descriptors into chained segments and return the descriptor that starts the list
-  // Each segment holds at most per_segment descriptors, the link to the next one included.
+  // Each segment holds at most per_segment descriptors, the link to the next one included. A
+  // nonzero first_at puts the first segment there instead of at a place of its own.
   function automatic fxn_tb_sgl_pkg::sgl_desc_t sgl_chain(fxn_tb_sgl_pkg::sgl_desc_t descs[$],
-                                                          int unsigned per_segment);
+                                                          int unsigned per_segment, addr_t first_at = 0);
     /*verilator no_inline_task*/
     int unsigned groups[$];
     int unsigned left = descs.size();
@@ -78,7 +79,8 @@
     groups.push_back(left);
     foreach (groups[g]) begin
       int unsigned entries = groups[g] + ((g + 1 < groups.size()) ? 1 : 0);
-      segment_at.push_back(sgl_place(fxn_tb_sgl_pkg::SglDescBytes * entries, 16));
+      if (g == 0 && first_at != 0) segment_at.push_back(first_at);
+      else segment_at.push_back(sgl_place(fxn_tb_sgl_pkg::SglDescBytes * entries, 16));
     end
     sgl_segments = segment_at;
 
@@ -181,16 +183,18 @@
   // Make a Read or Write on a PI namespace with separate metadata whose data list is one Data Block
   // a page, or Data Blocks of block_bytes that follow each other in their page, with the Type 1
   // tag at SLBA and the Application Tag compared in full. The data length must be whole pages.
-  // With PSDT 10b the metadata has a list of its own, one Data Block a block.
+  // With PSDT 10b the metadata has a list of its own, one Data Block a block. A segment_offset of
+  // 0 or more starts the data list's one segment at that byte of a fresh page.
   function automatic fxn_tb_cmd page_sgl_io(bit [7:0] opcode, int unsigned nsid, longint unsigned slba,
                                             int unsigned nlb, bit [1:0] psdt, bit [3:0] prinfo,
-                                            int unsigned block_bytes = PageBytes);
+                                            int unsigned block_bytes = PageBytes, int segment_offset = -1);
     /*verilator no_inline_task*/
     fxn_tb_cmd cmd = new();
     fxn_tb_namespace space = env.namespaces[nsid-1];
     fxn_tb_sgl_pkg::sgl_desc_t descs[$];
     longint unsigned length;
     longint unsigned md_length;
+    addr_t segment = 0;
     cmd.sqid = 1;
     cmd.opcode = opcode;
     cmd.nsid = nsid;
@@ -223,7 +227,10 @@
       for (int unsigned part = 0; part < PageBytes; part += block_bytes)
         descs.push_back(fxn_tb_sgl_pkg::sgl_pack(fxn_tb_sgl_pkg::SglDataBlock, page + part, block_bytes));
     end
-    sgl_set_first(cmd, sgl_chain(descs, descs.size()));
+
+    // Place the segment, at the asked page offset if there is one
+    if (segment_offset >= 0) segment = env.alloc_pages(2) + addr_t'(segment_offset);
+    sgl_set_first(cmd, sgl_chain(descs, descs.size(), segment));
     cmd.data_sgl = sgl_map_of(descs);
 
     env.set_initial_ref(space, cmd, 80'(slba));

@@ -185,6 +185,12 @@
       "perf_seq_sgl_small_write": fork
         test_perf_seq_sgl(1, 0, 512);
       join
+      "perf_seq_sgl_edge_read": fork
+        test_perf_seq_sgl(0, 0, 512, 4, 'hFC0);
+      join
+      "perf_seq_sgl_edge_write": fork
+        test_perf_seq_sgl(1, 0, 512, 4, 'hFC0);
+      join
       "hard_bytes": fork
         test_hard_bytes();
       join
@@ -1601,27 +1607,33 @@
 
   // Five sequential 128 KiB Reads or Writes whose data lists are 32 Data Blocks of one page each,
   // or Data Blocks of block_bytes, with the metadata at MPTR or, with meta_list set, behind a list
-  // of one Data Block per block
-  task automatic test_perf_seq_sgl(bit write, bit meta_list, int unsigned block_bytes = PageBytes);
+  // of one Data Block per block. The namespace has lock granules of 2^granule_shift blocks, and a
+  // segment_offset of 0 or more starts each data segment at that byte of its page.
+  task automatic test_perf_seq_sgl(bit write, bit meta_list, int unsigned block_bytes = PageBytes,
+                                   int unsigned granule_shift = 0, int segment_offset = -1);
     /*verilator no_inline_task*/
     fxn_tb_cmd batch[$];
     int count = 5;
     int blocks = 32;
     real utilization;
-    string name = $sformatf("seq_sgl_%s%s%s_4k_128k_port_utilization",
+    string name = $sformatf("seq_sgl_%s%s%s%s_4k_128k_port_utilization",
                             block_bytes < PageBytes ? $sformatf("%0db_", block_bytes) : "",
+                            segment_offset >= 0 ? string'("edge_") : string'(""),
                             meta_list ? string'("meta_") : string'(""), write ? string'("write") : string'("read"));
     env.verbosity = 0;
     perf_seq_setup(1, 8);
+    if (granule_shift != 0) set_atomicity(0, granule_shift, 0);
     env.preload_pi_blocks(0, 0, blocks * count);
 
     // Queue the batch behind one doorbell
     $display("%0d sequential 128 KiB %s with Type 1 PI checked, data in SGLs of %0d-byte Data Blocks, metadata %s",
              count, write ? string'("Writes") : string'("Reads"), block_bytes,
              meta_list ? string'("in SGLs of one Data Block a block") : string'("contiguous at MPTR"));
+    $display("Lock granules of %0d blocks, data segments at %s", 1 << granule_shift,
+             segment_offset >= 0 ? $sformatf("page offset %0h", segment_offset) : "random places");
     for (int i = 0; i < count; i++) begin
       fxn_tb_cmd cmd = page_sgl_io(write ? OpWrite : OpRead, 1, blocks * i, blocks - 1,
-                                   meta_list ? 2'b10 : 2'b01, 4'b0111, block_bytes);
+                                   meta_list ? 2'b10 : 2'b01, 4'b0111, block_bytes, segment_offset);
       if (write) env.host_valid_pi(cmd);
       submit(cmd, 0);
       batch.push_back(cmd);

@@ -181,6 +181,7 @@ the lists as they are.
 | 128 KiB sequential Writes, 4 KiB + 8 B, data in SGLs of 32 page-aligned 4 KiB Data Blocks, metadata at MPTR | 90% | 97.0% (16.2% before) | `make test TEST=perf_seq_sgl_write` |
 | 128 KiB sequential Reads, 4 KiB + 8 B, data as above, metadata in SGLs of one 8-byte Data Block a block | 90% | 100.0% (14.3% before) | `make test TEST=perf_seq_sgl_meta` |
 | 128 KiB sequential Reads and Writes, 4 KiB + 8 B, data in SGLs of 256 Data Blocks of 512 bytes | 90% | 25.5% and 26.0%, missed (known issue 59) | `make test TEST="perf_seq_sgl_small_read perf_seq_sgl_small_write"` |
+| 128 KiB sequential Reads and Writes, 4 KiB + 8 B, 64 KiB pieces, data as above in one segment at page offset FC0h | 90% | 26.9% and 27.3%, missed (known issue 59) | `make test TEST="perf_seq_sgl_edge_read perf_seq_sgl_edge_write"` |
 | Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, 0.17%, -0.12% | `make test TEST=hard_bytes` |
 | Hard command limit, error of the charged commands over 200,000 cycles (1 GB/s 4 KiB mix, 8 GB/s 4 KiB Writes, 8 GB/s 128 KiB Reads, WRIOPSR 2) | within 3% | 0.43%, -0.00%, 0.03% | `make test TEST=hard_commands` |
 | Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.08%, -1.08%, -1.07% | `make test TEST=soft_share_bytes` |
@@ -880,3 +881,8 @@ reports them apart while they fail that way, and fails them otherwise.
     but sequential 128 KiB Reads and Writes whose SGLs hold 512-byte Data Blocks
     use 25.5% and 26.0% of the host port (`perf_seq_sgl_small_read` and
     `perf_seq_sgl_small_write`, listed as failing), against the target of 90%.
+    In 64 KiB pieces, with each data segment placed 64 bytes before the end of a
+    page, the walker reads the one line in that page and then the rest in bursts
+    of four lines, one host round trip for every 8 KiB of data, and the same Reads
+    and Writes use 26.9% and 27.3% (`perf_seq_sgl_edge_read` and
+    `perf_seq_sgl_edge_write`, listed as failing).
