@@ -643,8 +643,9 @@ provided that:
 - no SQ tail doorbell is written after SHN (for a shutdown),
 - no issued piece needs more host reads or writes than the derivation below counts
   for it. A Read or Write whose SGL has many small Data Blocks breaks this: a Read
-  piece of 8,192 Data Blocks of 8 bytes takes 512 descriptor reads one after
-  another and 8,192 host writes, and such pieces are walked one after another.
+  piece of 8,192 Data Blocks of 8 bytes takes at least 32 descriptor reads one
+  after another and 8,192 host writes, and such pieces are walked one after
+  another.
 
 The bound follows from the work that can be left when the stop starts. At most
 512 pieces are issued. Even when all of them take one lock bucket in turn, each
@@ -1427,9 +1428,10 @@ the bytes of the transfer in order, from SGL1 (or the descriptor at MPTR) throug
 each segment in turn. SGL1 and the descriptor at MPTR may be of any of the four
 types. A Data Block or Bit Bucket of length zero describes no bytes and is skipped.
 
-The walker reads descriptors only as far as the transfer needs them. An SGL that
-describes more bytes than the transfer is accepted, and the bytes and descriptors
-past the end of the transfer are never used, so a fault in them is never reported.
+The walker uses descriptors only as far as the transfer needs them, although it
+may read further within a segment (see Host transfers). An SGL that describes
+more bytes than the transfer is accepted, and the bytes and descriptors past the
+end of the transfer are never used, so a fault in them is never reported.
 An SGL that describes fewer bytes than the transfer is an error.
 
 Checks
@@ -1523,19 +1525,44 @@ have in flight. The metadata SGL is packed in the same way.
 
 Descriptors are fetched with IDs 20 to 23, one read per ID, so up to four SGLs
 are walked at once and a segment fetch of one command does not hold back the
-descriptors of another. Each read is a burst of one to four whole 64-byte lines
-that starts at the line holding the next descriptor, ends no later than the line
-holding the segment's last byte, and never crosses a 4 KiB boundary. A descriptor
-that crosses a line is read in one burst where it can be. Where a burst ended at
-its first half (at the fourth line or at a 4 KiB boundary), the walker keeps that
-half and the next read starts at the following line. A line may hold bytes outside
-the segment, which are read and ignored. An error response on a line is reported
-only when the walker reaches a descriptor with bytes in that line. The
-walker keeps its place in each list between the pieces of a command, and may keep
-the lines it has read. Whether it reads a line again when a piece starts is free, so
-a descriptor line may be read more than once per command, and where a line is read
-more than once, the read from which the walker takes a descriptor decides whether
-that descriptor meets an error response. The order of descriptor reads among
+descriptors of another. Each read is a burst of 1 to 64 whole 64-byte lines that
+ends at the line holding the segment's last byte or at the last line of its
+4 KiB page, whichever comes first, so no read runs past its segment. The first
+read in a segment starts at the line holding the next descriptor that the walker
+needs, and each later read in the segment starts at the line after the last line
+of the read before. The walker reads ahead in this way while it holds the list,
+also between pieces, until the segment ends, with the last line asked for never
+more than 64 lines past the line holding its next descriptor. It reads a segment
+only after it has taken the Segment or Last Segment descriptor that points to it.
+A segment walked from its first descriptor is therefore read in one read per 4 KiB
+page that it touches, unless the walker goes back in the list or drops it.
+
+.. list-table:: Descriptor reads of one segment walked from its first descriptor
+   :header-rows: 1
+
+   * - Segment
+     - Reads
+   * - 4 KiB at the start of a page
+     - one read of 64 lines
+   * - 4 KiB starting at byte FC8h of a page
+     - one read of 1 line, then one read of 64 lines
+   * - One descriptor at byte 38h of a page
+     - one read of 2 lines
+   * - One descriptor at byte FF8h of a page
+     - one read of 1 line, then one read of 1 line
+   * - 32 descriptors at byte 800h of a page, of which the transfer uses the first
+     - one read of 8 lines
+
+A descriptor that crosses a 4 KiB boundary is read in two reads, and the walker
+keeps its lower half. A line may hold bytes outside the segment, which are read
+and ignored. Lines read past the last descriptor that the transfer uses are never
+used. An error response on a line is reported only when the walker reaches a
+descriptor with bytes in that line. The walker keeps its place in each list
+between the pieces of a command, and may keep the lines it has read. Whether it
+reads a line again when a piece starts is free, so a descriptor line may be read
+more than once per command, and where a line is read more than once, the read from
+which the walker takes a descriptor decides whether that descriptor meets an error
+response. The order of descriptor reads among
 commands is free. A Read piece with separate metadata is walked in parts, each the
 metadata of as many whole blocks as fit in 512 bytes (512 / MD_BYTES blocks,
 rounded down) followed by the data of the same blocks, so the descriptor reads of
