@@ -246,13 +246,15 @@ module fxn_walk_sgl
     end
   end
 
-  // Descriptor reads of up to four lines, one per context
+  // Descriptor reads of 1 to 64 lines, one per context
+  localparam int unsigned PAGE_LINE_W = $clog2(HOST_PAGE_BYTES / 64);
+
   logic [NUM_CTX-1:0] fetch_req;
   logic [NUM_CTX-1:0] fetch_grant;
   logic [CTX_W-1:0] fetch_index;
   logic fetch_any;
   addr_t fetch_addr[NUM_CTX];
-  logic [1:0] fetch_len[NUM_CTX];
+  logic [PAGE_LINE_W-1:0] fetch_len[NUM_CTX];
   logic r_here;
   logic [CTX_W-1:0] r_index;
 
@@ -294,6 +296,33 @@ module fxn_walk_sgl
       (r_id < AXI_ID_W'(AXI_ID_SGL_BASE + NUM_CTX));
   assign r_index = CTX_W'(r_id - AXI_ID_W'(AXI_ID_SGL_BASE));
 
+  // Line store shared by the contexts
+  logic [PAGE_LINE_W-1:0] beat_line[NUM_CTX];
+  logic [NUM_CTX-1:0] beat_written;
+  logic [NUM_CTX-1:0] view_req;
+  logic [PAGE_LINE_W-1:0] view_line[NUM_CTX];
+  logic [NUM_CTX-1:0] view_grant;
+  logic [HDATA_W-1:0] store_data;
+  logic store_err;
+
+  fxn_walk_sgl_store #(
+      .NUM_CTX(NUM_CTX)
+  ) u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .beat_valid(r_here),
+      .beat_index(r_index),
+      .beat_line(beat_line[r_index]),
+      .beat_data(r_data),
+      .beat_err(r_resp != AXI_RESP_OKAY),
+      .beat_written(beat_written),
+      .read_req(view_req),
+      .read_line(view_line),
+      .read_grant(view_grant),
+      .read_data(store_data),
+      .read_err(store_err)
+  );
+
   // Contexts and their answer queues
   for (genvar index = 0; index < NUM_CTX; index++) begin : g_ctx
     logic seg_valid;
@@ -326,9 +355,14 @@ module fxn_walk_sgl
         .ar_grant(fetch_grant[index] && fetch_ready),
         .ar_addr(fetch_addr[index]),
         .ar_len(fetch_len[index]),
-        .line_valid(r_here && r_index == CTX_W'(index)),
-        .line_data(r_data),
-        .line_err(r_resp != AXI_RESP_OKAY),
+        .beat_valid(r_here && r_index == CTX_W'(index)),
+        .beat_line(beat_line[index]),
+        .beat_written(beat_written[index]),
+        .view_req(view_req[index]),
+        .view_line(view_line[index]),
+        .view_grant(view_grant[index]),
+        .store_data(store_data),
+        .store_err(store_err),
         .seg_valid(seg_valid),
         .seg_ready(seg_ready),
         .seg(seg)

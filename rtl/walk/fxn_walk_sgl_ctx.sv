@@ -5,46 +5,54 @@ module fxn_walk_sgl_ctx
 #(
     parameter type REQ_T = logic,
     parameter type CURSOR_T = logic,
-    parameter type SEG_T = seg_t
+    parameter type SEG_T = seg_t,
+    localparam int unsigned PAGE_LINE_W = $clog2(HOST_PAGE_BYTES / 64)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
+    input  logic                      clk,
+    input  logic                      rst_n,
     // Request, new or of the list held, and the next request of the list held
-    input  logic               start,
-    input  logic               start_own,
-    input  logic               queue,
-    input  REQ_T               start_req,
-    output logic               busy,
-    output logic               next_full,
+    input  logic                      start,
+    input  logic                      start_own,
+    input  logic                      queue,
+    input  REQ_T                      start_req,
+    output logic                      busy,
+    output logic                      next_full,
     // Cursor table
-    output logic               cursor_read_req,
-    input  logic               cursor_read_grant,
-    input  logic               cursor_hit,
-    input  CURSOR_T            cursor_read_data,
-    output logic               cursor_write_req,
-    input  logic               cursor_write_grant,
-    output logic               cursor_write_keep,
-    output CURSOR_T            cursor_write_data,
-    // Descriptor line reads
-    output logic               ar_req,
-    input  logic               ar_grant,
-    output addr_t              ar_addr,
-    output logic [        1:0] ar_len,
-    input  logic               line_valid,
-    input  logic [HDATA_W-1:0] line_data,
-    input  logic               line_err,
+    output logic                      cursor_read_req,
+    input  logic                      cursor_read_grant,
+    input  logic                      cursor_hit,
+    input  CURSOR_T                   cursor_read_data,
+    output logic                      cursor_write_req,
+    input  logic                      cursor_write_grant,
+    output logic                      cursor_write_keep,
+    output CURSOR_T                   cursor_write_data,
+    // Descriptor reads, whose beats go to the line store
+    output logic                      ar_req,
+    input  logic                      ar_grant,
+    output addr_t                     ar_addr,
+    output logic    [PAGE_LINE_W-1:0] ar_len,
+    input  logic                      beat_valid,
+    output logic    [PAGE_LINE_W-1:0] beat_line,
+    input  logic                      beat_written,
+    // Line store reads into the view
+    output logic                      view_req,
+    output logic    [PAGE_LINE_W-1:0] view_line,
+    input  logic                      view_grant,
+    input  logic    [    HDATA_W-1:0] store_data,
+    input  logic                      store_err,
     // Segments in walk order
-    output logic               seg_valid,
-    input  logic               seg_ready,
-    output SEG_T               seg
+    output logic                      seg_valid,
+    input  logic                      seg_ready,
+    output SEG_T                      seg
 );
 
   localparam int unsigned DESC_W = 128;
   localparam int unsigned LINE_HI_W = ADDR_W - 6;
   localparam int unsigned PAGE_OFF_W = 12;
+  localparam int unsigned PAGE_LINES = HOST_PAGE_BYTES / 64;
+  localparam int unsigned COUNT_W = PAGE_LINE_W + 1;
+  localparam int unsigned RETAKE_LINES = 4;
   localparam int unsigned CUT_W = SEG_LEN_W;
-  localparam int unsigned BURST_LINES = 4;
-  localparam int unsigned FILL_W = $clog2(BURST_LINES);
   localparam logic [1:0] LEVEL_FIRST = 2'd0;
   localparam logic [1:0] LEVEL_MIDDLE = 2'd1;
   localparam logic [1:0] LEVEL_LAST = 2'd2;
@@ -59,6 +67,8 @@ module fxn_walk_sgl_ctx
     ST_ERROR,
     ST_WRITE
   } state_e;
+
+  typedef logic [LINE_HI_W-1:0] line_t;
 
   // Next request of the list held, whose command fields are those of the current one
   typedef struct packed {
@@ -79,24 +89,34 @@ module fxn_walk_sgl_ctx
   logic keep;
   status_t error_status;
 
-  logic [LINE_HI_W-1:0] line_addr;
-  logic [HDATA_W-1:0] line_buf[BURST_LINES];
-  logic [BURST_LINES-1:0] line_bad;
-  logic [FILL_W:0] line_count;
-  logic [FILL_W-1:0] line_fill;
-  logic line_ok;
-  logic [LINE_HI_W-1:0] line_offset;
-  logic [FILL_W-1:0] line_pick;
-  logic [FILL_W-1:0] line_next;
-  logic [63:0] carry_data;
-  logic [LINE_HI_W-1:0] carry_addr;
-  logic carry_ok;
-  logic carry_bad;
+  // Window: the lines of the last burst, usable once every beat is in the store
+  logic window_ok;
+  line_t window_first;
+  logic [COUNT_W-1:0] window_count;
+  logic [COUNT_W-1:0] beat_count;
+  logic retake;
+  logic window_taken;
+  logic empty_window;
+
+  // View: two lines, each in the register picked by its address bit 0
+  logic [1:0] view_ok;
+  line_t view_addr[2];
+  logic [HDATA_W-1:0] view_data[2];
+  logic [1:0] view_bad;
+  logic view_wait;
+  logic view_slot;
+
+  line_t here_line;
+  line_t after_line;
+  logic here_slot;
+  logic after_slot;
   logic straddle;
-  logic both_held;
-  logic carry_held;
-  logic last_held;
-  logic [LINE_HI_W-1:0] fetch_line;
+  logic hold_here;
+  logic hold_after;
+  logic store_here;
+  logic store_after;
+  line_t wanted_line;
+  logic need_fetch;
 
   // Descriptor at the cursor
   logic [DESC_W-1:0] raw;
@@ -110,54 +130,50 @@ module fxn_walk_sgl_ctx
   logic load_bad;
   status_t load_status;
 
-  // A descriptor at byte 56 of a line takes its upper half from the next line, which is
-  // either held in the same burst or was read after this line's last 8 bytes were kept
-  assign line_offset = cur.next_addr[ADDR_W-1:6] - line_addr;
-  assign line_pick = line_offset[FILL_W-1:0];
-  assign line_next = line_pick + 1'b1;
+  assign here_line = cur.next_addr[ADDR_W-1:6];
+  assign after_line = here_line + 1'b1;
+  assign here_slot = here_line[0];
+  assign after_slot = ~here_line[0];
   assign straddle = !cur.in_sqe && (cur.next_addr[5:3] == 3'b111);
-  assign both_held = line_ok && ({1'b0, line_offset} + 1'b1 < (LINE_HI_W + 1)'(line_count));
-  assign carry_held = line_ok && carry_ok && (line_offset == '1) &&
-      (carry_addr == cur.next_addr[ADDR_W-1:6]);
-  assign last_held = line_ok && (line_offset + 1'b1 == LINE_HI_W'(line_count));
+  assign hold_here = view_ok[here_slot] && (view_addr[here_slot] == here_line);
+  assign hold_after = view_ok[after_slot] && (view_addr[after_slot] == after_line);
+  assign store_here = window_ok && (line_t'(here_line - window_first) < line_t'(window_count));
+  assign store_after = window_ok && (line_t'(after_line - window_first) < line_t'(window_count));
 
-  logic [HDATA_W+63:0] window;
-  assign window = {line_buf[line_next][63:0], line_buf[line_pick]};
+  // Fill the view from the window, the line of the next descriptor first
+  assign wanted_line = hold_here ? after_line : here_line;
+  assign view_req = (state == ST_RUN) && !cur.in_sqe && !view_wait &&
+      ((!hold_here && store_here) || (hold_here && !hold_after && store_after));
+  assign view_line = wanted_line[PAGE_LINE_W-1:0];
+
+  // Read a burst for a line that neither the view nor the window holds
+  assign need_fetch = !cur.in_sqe && !view_wait &&
+      ((!hold_here && !store_here) || (hold_here && straddle && !hold_after && !store_after));
+
+  logic [HDATA_W+63:0] pair;
+  assign pair = {view_data[after_slot][63:0], view_data[here_slot]};
 
   always_comb begin
     if (cur.in_sqe) begin
       raw = {req.sgl1_id, 24'b0, req.sgl1_len, req.sgl1_addr};
-    end else if (straddle && carry_held) begin
-      raw = {line_buf[0][63:0], carry_data};
     end else begin
-      raw = window[cur.next_addr[5:3]*64+:DESC_W];
+      raw = pair[cur.next_addr[5:3]*64+:DESC_W];
     end
   end
   assign desc_addr = raw[ADDR_W-1:0];
   assign desc_len = raw[95:64];
   assign desc_type = raw[127:124];
   assign desc_sub = raw[123:120];
-  always_comb begin
-    if (cur.in_sqe) begin
-      desc_here = 1'b1;
-    end else if (straddle) begin
-      desc_here = both_held || carry_held;
-    end else begin
-      desc_here = line_ok && (line_offset < LINE_HI_W'(line_count));
-    end
-  end
+  assign desc_here = cur.in_sqe || (hold_here && (!straddle || hold_after));
   assign desc_last = (cur.seg_left == 28'd1);
   assign desc_pointer = (desc_type == SGL_TYPE_SEGMENT) || (desc_type == SGL_TYPE_LAST);
 
-  // Check the descriptor in the specified order
+  // Check the descriptor in the specified order. A descriptor that crosses a page takes the error
+  // bit of its lower line from the view, because the next page's burst has rewritten the store's.
   always_comb begin
     load_bad = 1'b1;
     load_status = make_status(SCT_GENERIC, SC_INVALID_SGL_SEG, 1'b1);
-    if (straddle && carry_held && (carry_bad || line_bad[0])) begin
-      load_status = make_status(SCT_GENERIC, SC_DATA_XFER_ERROR, 1'b0);
-    end else if (straddle && !carry_held && (line_bad[line_pick] || line_bad[line_next])) begin
-      load_status = make_status(SCT_GENERIC, SC_DATA_XFER_ERROR, 1'b0);
-    end else if (!cur.in_sqe && !straddle && line_bad[line_pick]) begin
+    if (!cur.in_sqe && (view_bad[here_slot] || (straddle && view_bad[after_slot]))) begin
       load_status = make_status(SCT_GENERIC, SC_DATA_XFER_ERROR, 1'b0);
     end else if (desc_type > SGL_TYPE_LAST || desc_sub > SGL_SUBTYPE_OFFSET) begin
       load_status = make_status(SCT_GENERIC, SC_SGL_TYPE, 1'b1);
@@ -186,6 +202,7 @@ module fxn_walk_sgl_ctx
   logic [PAGE_OFF_W:0] page_room;
   bytes_t chunk;
   logic chunk_last;
+  logic chunk_all;
 
   assign skipping = (to_start != '0);
   assign is_bucket = (cur.desc_type == SGL_TYPE_BUCKET);
@@ -202,6 +219,9 @@ module fxn_walk_sgl_ctx
   end
 
   assign chunk_last = !skipping && (chunk == to_end);
+
+  // Drop the descriptor with the cut that uses it up, so that a Data Block takes two cycles
+  assign chunk_all = (cur.desc_left <= limit) && (skipping || cur.desc_left <= bytes_t'(page_room));
 
   // Pick this cycle's step
   typedef enum logic [2:0] {
@@ -229,7 +249,7 @@ module fxn_walk_sgl_ctx
         step = STEP_BAD;
       end else if (desc_here) begin
         step = STEP_LOAD;
-      end else begin
+      end else if (need_fetch) begin
         step = STEP_FETCH;
       end
     end
@@ -245,9 +265,9 @@ module fxn_walk_sgl_ctx
       seg.last = 1'b1;
       seg.status = error_status;
     end else begin
-      seg.addr = is_bucket ? '0 : cur.desc_addr;
+      seg.addr   = is_bucket ? '0 : cur.desc_addr;
       seg.length = CUT_W'(chunk);
-      seg.last = chunk_last;
+      seg.last   = chunk_last;
       seg.bucket = is_bucket;
     end
   end
@@ -263,26 +283,26 @@ module fxn_walk_sgl_ctx
   assign cursor_write_req = (state == ST_WRITE);
   assign cursor_write_keep = keep;
   assign ar_req = (state == ST_FETCH);
-  // Read on from the next line when this one is held and only its upper half is missing
-  assign fetch_line = cur.next_addr[ADDR_W-1:6] + LINE_HI_W'(straddle && last_held);
-  assign ar_addr = {fetch_line, 6'b0};
+  assign ar_addr = {wanted_line, 6'b0};
+  assign beat_line = window_first[PAGE_LINE_W-1:0] + beat_count[PAGE_LINE_W-1:0];
 
-  // Read up to four lines of the segment in one burst, within its 4 KiB page
-  logic [LINE_HI_W-1:0] seg_last_line;
-  logic [LINE_HI_W-1:0] seg_lines;
-  logic [6:0] page_lines;
+  // Read to the segment's last line or the page's, whichever comes first, and at most four lines
+  // in the first burst after a retake or restart
+  line_t seg_last_line;
+  line_t seg_lines;
+  logic [PAGE_LINE_W-1:0] page_lines;
 
   assign seg_last_line = LINE_HI_W'((cur.next_addr + addr_t'({cur.seg_left, 4'b0}) - 1'b1) >> 6);
-  assign seg_lines = seg_last_line - fetch_line;
-  assign page_lines = 7'd63 - {1'b0, fetch_line[5:0]};
+  assign seg_lines = seg_last_line - wanted_line;
+  assign page_lines = PAGE_LINE_W'(PAGE_LINES - 1) - wanted_line[PAGE_LINE_W-1:0];
 
   always_comb begin
-    ar_len = 2'(BURST_LINES - 1);
-    if (seg_lines < LINE_HI_W'(ar_len)) begin
-      ar_len = seg_lines[1:0];
+    ar_len = page_lines;
+    if (seg_lines < line_t'(page_lines)) begin
+      ar_len = seg_lines[PAGE_LINE_W-1:0];
     end
-    if (page_lines < 7'(ar_len)) begin
-      ar_len = page_lines[1:0];
+    if (retake && ar_len > PAGE_LINE_W'(RETAKE_LINES - 1)) begin
+      ar_len = PAGE_LINE_W'(RETAKE_LINES - 1);
     end
   end
 
@@ -317,6 +337,14 @@ module fxn_walk_sgl_ctx
   assign take_length = next_valid ? next_req.length : start_req.length;
   assign end_pos = req.offset + req.length;
 
+  // Take a burst's lines once the last beat is written, since a store read in the cycle of
+  // that write would return the entry's old word
+  assign window_taken = (state == ST_WAIT) && beat_written && (beat_count == window_count);
+
+  // Empty the window on a jump to a segment, a failed request, and any start other than going on
+  assign empty_window = (state == ST_RESUME && (from_cursor || !go_on)) ||
+      (state == ST_RUN && step == STEP_LOAD && desc_pointer) || (ending && !keep);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_valid <= 1'b0;
@@ -338,20 +366,13 @@ module fxn_walk_sgl_ctx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;
-      line_ok <= 1'b0;
-      carry_ok <= 1'b0;
     end else begin
-      if (state == ST_FETCH && ar_grant && straddle && last_held) begin
-        carry_ok <= 1'b1;
-      end
       case (state)
         ST_IDLE: begin
           if (take) begin
             state <= ST_RESUME;
           end else if (start) begin
-            state    <= ST_CURSOR;
-            line_ok  <= 1'b0;
-            carry_ok <= 1'b0;
+            state <= ST_CURSOR;
           end
         end
         ST_CURSOR: begin
@@ -377,9 +398,8 @@ module fxn_walk_sgl_ctx
           end
         end
         ST_WAIT: begin
-          if (line_valid && line_fill == line_count[FILL_W-1:0] - 1'b1) begin
-            state   <= ST_RUN;
-            line_ok <= 1'b1;
+          if (window_taken) begin
+            state <= ST_RUN;
           end
         end
         ST_ERROR: begin
@@ -393,13 +413,74 @@ module fxn_walk_sgl_ctx
           end else if (cursor_write_grant) begin
             state <= ST_IDLE;
           end
-          // Drop the lines of a failed request, so that its list is read again
-          if (ending && !keep) begin
-            line_ok  <= 1'b0;
-            carry_ok <= 1'b0;
-          end
         end
       endcase
+    end
+  end
+
+  // Window and burst
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_ok <= 1'b0;
+      window_count <= '0;
+      beat_count <= '0;
+      retake <= 1'b0;
+    end else begin
+      if (state == ST_FETCH && ar_grant) begin
+        window_count <= COUNT_W'(ar_len) + 1'b1;
+        beat_count <= '0;
+        retake <= 1'b0;
+      end else if (beat_valid) begin
+        beat_count <= beat_count + 1'b1;
+      end
+
+      // Read at most four lines first after a retake or restart, and to the page end after a
+      // cursor miss
+      if (state == ST_RESUME && (from_cursor || !go_on)) begin
+        retake <= !(from_cursor && !cursor_hit);
+      end
+
+      if (empty_window || (state == ST_FETCH && ar_grant)) begin
+        window_ok <= 1'b0;
+      end else if (window_taken) begin
+        window_ok <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_FETCH && ar_grant) begin
+      window_first <= wanted_line;
+    end
+  end
+
+  // View registers, filled one store read at a time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      view_ok   <= '0;
+      view_wait <= 1'b0;
+    end else if (empty_window) begin
+      view_ok   <= '0;
+      view_wait <= 1'b0;
+    end else begin
+      view_wait <= view_grant;
+      if (view_grant) begin
+        view_ok[view_line[0]] <= 1'b0;
+      end
+      if (view_wait) begin
+        view_ok[view_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (view_grant) begin
+      view_slot <= view_line[0];
+      view_addr[view_line[0]] <= wanted_line;
+    end
+    if (view_wait) begin
+      view_data[view_slot] <= store_data;
+      view_bad[view_slot]  <= store_err;
     end
   end
 
@@ -433,23 +514,6 @@ module fxn_walk_sgl_ctx
       end
     end
 
-    if (state == ST_FETCH && ar_grant) begin
-      line_addr <= fetch_line;
-      line_count <= (FILL_W + 1)'(ar_len) + 1'b1;
-      if (straddle && last_held) begin
-        carry_data <= line_buf[line_pick][HDATA_W-1-:64];
-        carry_addr <= cur.next_addr[ADDR_W-1:6];
-        carry_bad <= line_bad[line_pick];
-      end
-      line_fill <= '0;
-    end
-
-    if (state == ST_WAIT && line_valid) begin
-      line_buf[line_fill] <= line_data;
-      line_bad[line_fill] <= line_err;
-      line_fill <= line_fill + 1'b1;
-    end
-
     if (state == ST_RUN && advance) begin
       case (step)
         STEP_DROP: begin
@@ -458,6 +522,9 @@ module fxn_walk_sgl_ctx
         STEP_CUT: begin
           cur.desc_addr <= cur.desc_addr + addr_t'(chunk);
           cur.desc_left <= cur.desc_left - chunk;
+          if (chunk_all) begin
+            cur.have_desc <= 1'b0;
+          end
           if (skipping) begin
             to_start <= to_start - chunk;
           end else begin
@@ -477,15 +544,15 @@ module fxn_walk_sgl_ctx
             cur.desc_addr <= desc_addr;
             cur.desc_left <= desc_len;
             cur.next_addr <= cur.next_addr + addr_t'(16);
-            cur.seg_left <= cur.seg_left - 1'b1;
+            cur.seg_left  <= cur.seg_left - 1'b1;
           end
         end
         STEP_BAD: begin
           error_status <= load_status;
         end
         STEP_END: begin
-          error_status <= make_status(SCT_GENERIC, req.is_meta ? SC_SGL_MD_LEN : SC_SGL_DATA_LEN,
-                                      1'b1);
+          error_status <=
+              make_status(SCT_GENERIC, req.is_meta ? SC_SGL_MD_LEN : SC_SGL_DATA_LEN, 1'b1);
         end
         default: begin
         end
@@ -507,11 +574,16 @@ module fxn_walk_sgl_ctx
   else $error("fxn_walk_sgl_ctx: segment changed under backpressure");
   assert property (@(posedge clk) disable iff (!rst_n) step == STEP_CUT |-> chunk != '0)
   else $error("fxn_walk_sgl_ctx: empty cut");
+  assert property (@(posedge clk) disable iff (!rst_n) step == STEP_CUT |->
+      chunk_all == (chunk == cur.desc_left))
+  else $error("fxn_walk_sgl_ctx: descriptor dropped other than by the cut that uses it up");
   assert property (@(posedge clk) disable iff (!rst_n) seg_valid && !seg.err |->
       seg.length <= CUT_W'(HOST_PAGE_BYTES))
   else $error("fxn_walk_sgl_ctx: segment longer than a page");
-  assert property (@(posedge clk) disable iff (!rst_n) line_valid |-> state == ST_WAIT)
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> state == ST_WAIT)
   else $error("fxn_walk_sgl_ctx: descriptor line without a read");
+  assert property (@(posedge clk) disable iff (!rst_n) beat_written |-> state == ST_WAIT)
+  else $error("fxn_walk_sgl_ctx: descriptor line written to the store without a read");
 
   // Next register
   assert property (@(posedge clk) disable iff (!rst_n) queue |-> busy && !next_valid)
@@ -530,6 +602,21 @@ module fxn_walk_sgl_ctx
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE |-> !next_valid)
   else $error("fxn_walk_sgl_ctx: idle with a request queued");
 
+  // Bursts
+  assert property (@(posedge clk) disable iff (!rst_n) ar_req |->
+      {1'b0, wanted_line[PAGE_LINE_W-1:0]} + COUNT_W'(ar_len) < COUNT_W'(PAGE_LINES))
+  else $error("fxn_walk_sgl_ctx: descriptor read crosses a page");
+  assert property (@(posedge clk) disable iff (!rst_n) ar_req |->
+      wanted_line + line_t'(ar_len) <= seg_last_line)
+  else $error("fxn_walk_sgl_ctx: descriptor read past the segment");
+  assert property (@(posedge clk) disable iff (!rst_n) ar_req && retake |->
+      ar_len < PAGE_LINE_W'(RETAKE_LINES))
+  else $error("fxn_walk_sgl_ctx: first read after a retake longer than four lines");
+  assert property (@(posedge clk) disable iff (!rst_n) state != ST_WAIT |-> beat_count == window_count)
+  else $error("fxn_walk_sgl_ctx: descriptor read in flight outside a wait");
+  assert property (@(posedge clk) disable iff (!rst_n) view_req |-> state == ST_RUN && window_ok)
+  else $error("fxn_walk_sgl_ctx: store read outside the window");
+
   // Lines are used only by the list that read them
   slot_t fill_slot;
   logic  fill_meta;
@@ -545,22 +632,11 @@ module fxn_walk_sgl_ctx
       req.slot == fill_slot && req.is_meta == fill_meta)
   else $error("fxn_walk_sgl_ctx: descriptor taken from lines of another list");
 
-  // Lines of the descriptor taken at the cursor
-  logic [LINE_HI_W-1:0] desc_low_line;
-  logic [LINE_HI_W-1:0] desc_high_line;
-  logic desc_in_lines;
-  logic desc_in_carry;
-
-  assign desc_low_line = cur.next_addr[ADDR_W-1:6];
-  assign desc_high_line = LINE_HI_W'((cur.next_addr + addr_t'(15)) >> 6);
-  assign desc_in_lines = line_ok && (desc_low_line - line_addr < LINE_HI_W'(line_count)) &&
-      (desc_high_line - line_addr < LINE_HI_W'(line_count));
-  assign desc_in_carry = line_ok && carry_ok && (carry_addr == desc_low_line) &&
-      (desc_high_line == line_addr);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_RUN && !cur.in_sqe && desc_here |-> desc_in_lines || desc_in_carry)
-  else $error("fxn_walk_sgl_ctx: descriptor taken from lines not read for it");
+  // Each view register holds a line of its own parity
+  for (genvar slot = 0; slot < 2; slot++) begin : g_view_check
+    assert property (@(posedge clk) disable iff (!rst_n) view_ok[slot] |-> view_addr[slot][0] == 1'(slot))
+    else $error("fxn_walk_sgl_ctx: view register %0d holds a line of the other parity", slot);
+  end
 `endif
 
 endmodule

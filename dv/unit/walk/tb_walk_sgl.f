@@ -7,6 +7,7 @@ rtl/walk/fxn_walk_iter.sv
 rtl/walk/fxn_walk_emit.sv
 rtl/lib/fxn_lib_rr_arb.sv
 rtl/walk/fxn_walk_sgl_ctx.sv
+rtl/walk/fxn_walk_sgl_store.sv
 rtl/walk/fxn_walk_sgl.sv
 rtl/walk/fxn_walk.sv
 dv/tb/fxn_tb_watchdog.sv
