@@ -142,8 +142,8 @@ module fxn_tb_host_mem
       if (id >= 16) env.fail($sformatf("SQ fetch at %0h uses ID %0d", address, id));
       check_fetch(address, len);
     end else if (id < 16) env.fail($sformatf("read at %0h outside every SQ uses ID %0d", address, id));
-    if (id >= 20 && id < 24 && (len > 3 || address[5:0] != 0))
-      env.fail($sformatf("SGL descriptor read at %0h with ID %0d is not 1 to 4 whole 64-byte lines",
+    if (id >= 20 && id < 24 && (len > 63 || address[5:0] != 0))
+      env.fail($sformatf("SGL descriptor read at %0h with ID %0d is not 1 to 64 whole 64-byte lines",
                          address, id));
     if (env.check_host_access && !is_sq_address(address) && !read_covered(first, last_excl)) begin
       for (addr_t beat = first; beat < last_excl; beat += 64) begin

@@ -469,9 +469,8 @@
     basic_setup();
     env.preload_blocks(0, 0, 64);
 
-    // The walker reads four lines of a segment in one burst. Start the segment at the top of a
-    // page, so that descriptor 12 takes its lower half from the last line of the first burst and
-    // its upper half from the first line of the next, which fails.
+    // Start the segment 56 bytes into a page, so that descriptor 12 takes its lower half from
+    // line 3 and its upper half from line 4, which fails
     for (int i = 0; i < 2; i++) begin
       bit [7:0] opcode = i ? OpWrite : OpRead;
       env.note($sformatf("%s with a read error on the line that ends a carried descriptor",

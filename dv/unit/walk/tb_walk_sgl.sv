@@ -211,7 +211,8 @@ module tb_walk_sgl;
       if (in_sqe) begin
         desc = list.sgl1;
       end else begin
-        if (bad_line.exists({next_addr[63:6], 6'b0})) begin
+        if (bad_line.exists({next_addr[63:6], 6'b0}) ||
+            bad_line.exists({next_addr[63:6] + ((next_addr[5:0] > 6'd48) ? 58'd1 : 58'd0), 6'b0})) begin
           status = sgl_status(SC_DATA_XFER_ERROR, 1'b0);
           return;
         end
@@ -287,6 +288,11 @@ module tb_walk_sgl;
   int errors_seen;
   int line_reads;
   int page_reads[logic [51:0]];
+  typedef struct {
+    logic [63:0] addr;
+    int unsigned lines;
+  } read_t;
+  read_t read_log[$];
 
   task automatic broadcast(input int slot, input command_t cmd);
     @(posedge clk);
@@ -333,7 +339,8 @@ module tb_walk_sgl;
     end
   end
 
-  // Host: reads of up to four lines, answered after a random delay, IDs interleaved
+  // Host: reads of 1 to 64 whole lines within a page, answered after a random delay, IDs
+  // interleaved
   typedef struct {
     logic [AXI_ID_W-1:0] id;
     logic [63:0] addr;
@@ -376,10 +383,12 @@ module tb_walk_sgl;
         item.addr = ar.addr;
         item.beats_left = int'(ar.len) + 1;
         item.due = cycle + $urandom_range(2, MAX_LATENCY);
-        if (ar.len > 3) fail($sformatf("descriptor read of %0d lines", ar.len + 1));
-        if (ar.addr[11:6] + ar.len > 63) fail("descriptor read crosses a 4 KiB page");
+        if (ar.len > 63) fail($sformatf("descriptor read of %0d lines", ar.len + 1));
+        if (ar.addr[5:0] != 0) fail($sformatf("descriptor read at %h is not line aligned", ar.addr));
+        if (7'(ar.addr[11:6]) + 7'(ar.len) > 7'd63) fail("descriptor read crosses a 4 KiB page");
         pending.push_back(item);
         line_reads++;
+        read_log.push_back('{ar.addr, int'(ar.len) + 1});
         if (!page_reads.exists(ar.addr[63:12])) page_reads[ar.addr[63:12]] = 0;
         page_reads[ar.addr[63:12]]++;
       end
@@ -563,13 +572,13 @@ module tb_walk_sgl;
     end
   endfunction
 
-  // Reads of four lines that cover a segment within one page
+  // A segment walked once in order is read in one burst per page it touches
   function automatic int unsigned bursts_of(input logic [63:0] where, input int unsigned count);
-    logic [63:0] first_line;
-    logic [63:0] last_line;
-    first_line = where >> 6;
-    last_line  = (where + 64'(16 * count) - 64'd1) >> 6;
-    return int'(last_line - first_line) / 4 + 1;
+    logic [63:0] first_page;
+    logic [63:0] last_page;
+    first_page = where >> 12;
+    last_page  = (where + 64'(16 * count) - 64'd1) >> 12;
+    return int'(last_page - first_page) + 1;
   endfunction
 
   function automatic int reads_in(input logic [63:0] where);
@@ -585,6 +594,70 @@ module tb_walk_sgl;
     want = int'(bursts_of(where, count));
     $display("[%0t] %s: %0d descriptor reads of its segment, %0d bursts", $time, name, got, want);
     if (got != want) fail($sformatf("%s: %0d descriptor reads, expected %0d", name, got, want));
+  endtask
+
+  // Compare the reads of one page since a point in the read log with the expected ones
+  read_t want[$];
+
+  function automatic void want_read(input logic [63:0] addr, input int unsigned lines);
+    read_t item;
+    item.addr  = addr;
+    item.lines = lines;
+    want.push_back(item);
+  endfunction
+
+  task automatic expect_reads(input string name, input logic [63:0] page, input int from);
+    read_t found[$];
+    for (int i = from; i < read_log.size(); i++) begin
+      if (read_log[i].addr[63:12] == page[63:12]) found.push_back(read_log[i]);
+    end
+    $display("[%0t] %s: %0d descriptor reads in page %h, %0d expected", $time, name, found.size(),
+             page[63:12], want.size());
+    if (found.size() != want.size()) begin
+      fail($sformatf("%s: %0d descriptor reads in page %h, expected %0d", name, found.size(),
+                     page[63:12], want.size()));
+      want = {};
+      return;
+    end
+    foreach (found[i]) begin
+      if (found[i].addr != want[i].addr || found[i].lines != want[i].lines) begin
+        fail($sformatf("%s: read %0d of %0d lines at %h, expected %0d lines at %h", name, i,
+                       found[i].lines, found[i].addr, want[i].lines, want[i].addr));
+      end
+    end
+    want = {};
+  endtask
+
+  // A segment walked once from its first descriptor is read once per page, from its first line
+  // in the page to its last
+  task automatic expect_walk_reads(input string name, input logic [63:0] where,
+                                   input int unsigned count, input int from);
+    logic [63:0] first_line;
+    logic [63:0] last_line;
+    first_line = where >> 6;
+    last_line  = (where + 64'(16 * count) - 64'd1) >> 6;
+    for (logic [63:0] page = first_line >> 6; page <= last_line >> 6; page++) begin
+      logic [63:0] low;
+      logic [63:0] high;
+      low  = (first_line > page << 6) ? first_line : page << 6;
+      high = (last_line < (page << 6) + 63) ? last_line : (page << 6) + 63;
+      want_read(low << 6, int'(high - low) + 1);
+      expect_reads(name, page << 12, from);
+    end
+  endtask
+
+  // Command with one data list of 4 KiB Data Blocks in one segment at a page start or 8 bytes in
+  task automatic page_command(input int slot, input int unsigned count, input bit skew,
+                              output logic [63:0] at);
+    command_t cmd;
+    logic [127:0] flat[$];
+    at = segment_page(skew);
+    cmd.is_read = 1'b1;
+    cmd.psdt = PSDT_SGL;
+    block_flat(count, 4096, flat);
+    cmd.data = one_segment(flat, at, 1'b0);
+    cmd.meta = cmd.data;
+    broadcast(slot, cmd);
   endtask
 
   // Command whose data list, and metadata list for PSDT 10b, are segments of 32 blocks
@@ -823,6 +896,127 @@ module tb_walk_sgl;
       queue_request(446, 1'b0, 4096 * 17, 4096 * 15);
       drain("slot 446 after a new command");
       if (reads_in(lists[0].data_at) == earlier) fail("slot 446: new list walked without a read");
+    end
+
+    $display("[%0t] a descriptor that crosses a page, with an error on either side", $time);
+    for (int i = 0; i < 8; i++) begin
+      command_t cmd;
+      logic [127:0] flat[$];
+      logic [63:0] page;
+      int slot_index;
+      slot_index = 460 + i;
+      page = (new_area(3 * 4096) + 64'hFFF) & ~64'hFFF;
+      flat = {};
+      for (int d = 0; d < 256; d++) flat.push_back(make_desc(SGL_TYPE_DATA, new_area(512), 512));
+      cmd.is_read = 1'b1;
+      cmd.psdt = PSDT_SGL;
+      cmd.data = one_segment(flat, page + 64'hFF8, 1'b0);
+      cmd.meta = cmd.data;
+      // Fail the lower half's line, the upper half's line, or the line that the next page's burst
+      // writes to the lower half's entry
+      case (i % 4)
+        0: bad_line[page+64'hFC0] = 1'b1;
+        1: bad_line[page+64'h1000] = 1'b1;
+        2: bad_line[page+64'h1FC0] = 1'b1;
+        default: ;
+      endcase
+      broadcast(slot_index, cmd);
+      if (i < 4) queue_pieces(slot_index, 512 * 256, 0, 16);
+      else queue_request(slot_index, 1'b0, 0, 512 * 8);
+    end
+    drain("page crossing");
+
+    $display("[%0t] one-line bursts taken at once", $time);
+    for (int i = 0; i < 24; i++) begin
+      command_t cmd;
+      logic [127:0] flat[$];
+      logic [63:0] page;
+      int unsigned length;
+      length = 1024 + 64 * i;
+      page = (new_area(8192) + 64'hFFF) & ~64'hFFF;
+      flat = {make_desc(SGL_TYPE_DATA, new_area(4096) + 64'(8 * i), length)};
+      cmd.is_read = (i % 2 == 0);
+      cmd.psdt = PSDT_SGL;
+      cmd.data = one_segment(flat, page + 64'h50, 1'b0);
+      cmd.meta = cmd.data;
+      broadcast(470 + i, cmd);
+      queue_pieces(470 + i, length, 0, 1);
+    end
+    drain("one-line bursts");
+
+    // Evict the list by walking four others one after another, each into the context used
+    // least recently. With the segment 8 bytes into its page, descriptor 15 crosses the last
+    // line of the four-line read, so the next read starts at the line after it.
+    for (int skew = 0; skew < 2; skew++) begin
+      logic [63:0] at;
+      logic [63:0] page;
+      logic [63:0] other_at;
+      int base;
+      int from;
+      base = 500 + 5 * skew;
+      $display("[%0t] a list retaken from the cursor table reads four lines first, skew %0d", $time,
+               skew);
+      page_command(base, 64, skew, at);
+      page = at & ~64'h3F;
+      for (int i = 1; i < 5; i++) page_command(base + i, 64, 1'b0, other_at);
+      from = read_log.size();
+      queue_request(base, 1'b0, 0, 4096);
+      drain("retake, first piece");
+      want_read(page, skew ? 17 : 16);
+      expect_reads("first piece after a cursor miss", page, from);
+
+      for (int i = 1; i < 5; i++) begin
+        queue_request(base + i, 1'b0, 0, 4096);
+        drain($sformatf("retake, slot %0d", base + i));
+      end
+      from = read_log.size();
+      queue_request(base, 1'b0, 4096, 59 * 4096);
+      drain("retake, second piece");
+      want_read(page, 4);
+      want_read(page + 64'h100, skew ? 13 : 12);
+      expect_reads("piece retaken from the cursor table", page, from);
+
+      for (int i = 1; i < 5; i++) begin
+        queue_request(base + i, 1'b0, 4096, 4096);
+        drain($sformatf("retake, slot %0d", base + i));
+      end
+      from = read_log.size();
+      queue_request(base, 1'b0, 60 * 4096, 4 * 4096);
+      drain("retake at the segment end");
+      want_read(page + 64'h3C0, skew ? 2 : 1);
+      expect_reads("piece retaken at the segment end", page, from);
+
+      from = read_log.size();
+      queue_request(base, 1'b0, 0, 4096);
+      drain("restart");
+      want_read(page, 4);
+      expect_reads("piece restarted from SGL1", page, from);
+    end
+
+    $display("[%0t] segments of 64 lines and more", $time);
+    begin
+      logic [63:0] where[4];
+      int unsigned count[4];
+      int from;
+      from = read_log.size();
+      for (int i = 0; i < 4; i++) begin
+        command_t cmd;
+        logic [127:0] flat[$];
+        count[i] = (i < 2) ? 512 : 300;
+        where[i] = ((new_area(4 * 4096) + 64'hFFF) & ~64'hFFF) + ((i % 2 == 0) ? 64'h0 : 64'h408);
+        if (i == 2) where[i] += 64'h400;
+        block_flat(count[i], 64, flat);
+        cmd.is_read = 1'b1;
+        cmd.psdt = PSDT_SGL;
+        cmd.data = one_segment(flat, where[i], 1'b0);
+        cmd.meta = cmd.data;
+        broadcast(200 + i, cmd);
+        queue_pieces(200 + i, 64 * count[i], 0, 4);
+      end
+      drain("long segments");
+      for (int i = 0; i < 4; i++) begin
+        expect_walk_reads($sformatf("slot %0d", 200 + i), where[i], count[i], from);
+      end
     end
 
     if (mismatches == 0 && errors_seen > 0) begin
