@@ -1439,16 +1439,16 @@ SGL walker
 
 The walker sends each SGL request to one of four contexts, each with its own
 descriptor read ID, so a segment fetch of one command does not hold back another.
-A context reads a segment in bursts of up to 64 lines, each running to the end of
-the segment or of its 4 KiB page, keeps the lines in a line store, and asks for
-the next burst while the walk uses the lines it holds. A line of four descriptors
-describes only 2 KiB of 512-byte Data Blocks, so with one read per ID a list of
-such blocks would otherwise wait a host round trip for every few KiB of data.
-A context keeps its place in the list per slot and list (data or metadata) in a
-cursor table, and resumes there when the next request starts where the last one
-ended. Any other request walks the list again from SGL1. Two requests of one list
-run one after the other, and an order queue returns every answer, PRP or SGL, in
-request order.
+A context reads a segment in bursts of up to 64 lines, each running from the line
+that the walk needs to the end of the segment or of the 4 KiB page, and keeps the
+lines in a line store that the four contexts share. A line of four descriptors
+describes only 2 KiB of 512-byte Data Blocks, so with one read per ID and short
+bursts a list of such blocks would wait a host round trip for every few KiB of
+data. A context keeps its place in the list per slot and list (data or metadata)
+in a cursor table, and resumes there when the next request starts where the last
+one ended. Any other request walks the list again from SGL1. Two requests of one
+list run one after the other, and an order queue returns every answer, PRP or SGL,
+in request order.
 
 A context holds one list (a slot's data or metadata list) from the request it
 takes until it takes a request of another list, and keeps that list's lines and
@@ -1470,38 +1470,47 @@ while it holds none.
      - Tag, offset and length of one request of the list held. The command fields
        are those of the request being walked.
    * - Place
-     - The place in the list (next descriptor, descriptors left in its segment,
-       the descriptor being cut) and the line that holds the segment's last byte
-   * - Line window
-     - The line after the last line asked for, the beats still to come of the
-       read in flight, and whether those beats are to be dropped
+     - The next descriptor, the descriptors left in its segment, and the
+       descriptor being cut
+   * - Window
+     - First line and line count of the last burst, the beats of it that have
+       arrived, whether its lines are in the store, and whether the next burst
+       is limited to four lines
    * - View
-     - The line that holds the next descriptor and the line after it, copied
-       from the line store, each with a valid bit and its error bit
+     - Two descriptor lines, each with its line address, a valid bit and its
+       error bit
    * - Use order
      - For each pair of contexts, which one was given a request last
 
 A request of a list that an idle context holds goes to that context. If the
 request starts where the context's last request ended, and that request did not
-fail, the context goes on from its place with the lines it holds or has asked
-for. Otherwise it walks the request from SGL1 (or MPTR) without a cursor read,
-because the cursor table holds the same place as the context. Its window holds no
-line behind its place, so it empties the window and reads the list again from the
-first segment. A request of a list that a busy
-context holds waits in that context's next-request register, and the context takes
-it in the same way when it ends its request. While that register is full, the next
-request of the list waits at the walker's input, and the requests behind it wait
-too. Their answers come after its own in any case, so only their walks start later.
-A request of a list that no context holds takes a free context, or else the idle
-context that was given a request least recently, which drops its list. It reads the
-cursor table, and waits at the input while every context is busy. A context answers
-its requests in the order it takes them, through one output queue, so the order
-queue names the same context for a request that waits in a next-request register.
+fail, the context goes on from its place with the lines of its window and view.
+Otherwise it walks the request from SGL1 (or MPTR) without a cursor read, because
+the cursor table holds the same place as the context, and it empties its window
+and reads the list's lines again. A request of a list that a busy context holds
+waits in that context's next-request register, and the context takes it in the
+same way when it ends its request. While that register is full, the next request
+of the list waits at the walker's input, and the requests behind it wait too.
+Their answers come after its own in any case, so only their walks start later. A
+request of a list that no context holds takes a free context, or else the idle
+context that was given a request least recently, which drops its list. It reads
+the cursor table, and waits at the input while every context is busy. A context
+answers its requests in the order it takes them, through one output queue, so the
+order queue names the same context for a request that waits in a next-request
+register.
 
 A context still writes its place to the cursor table at the end of every request,
-so a list that is dropped loses only its lines. As long as no more than four lists
-are walked at a time, the pieces of a list asked for in order read each line of a
-segment once.
+so a list that is dropped loses only its lines. A request that fails drops its
+lines, and also its list unless the next request of the list is already queued, so
+the next request of the list starts again from SGL1 and reads its lines again. A
+context takes a burst's lines only once all of them are in the store, and asks for
+a burst only while it walks, so no read is in flight when it becomes idle, fails a
+request, drops its list or takes another list. A new command in a slot drops both
+of the slot's lists from every context that holds them, before any request of the
+command reaches the walker. An instance reset clears every context. A controller
+reset and an SQ deletion drop nothing, and the next command in each slot drops the
+old lists. As long as no more than four lists are walked at a time, the pieces of
+a list asked for in order read each line of a segment once.
 
 The data mover asks for a read piece with separate metadata in parts, metadata
 first, and each part resumes where the last part of its list ended (see Answers
@@ -1509,177 +1518,91 @@ longer than a ring). The host write builder cuts its byte stream at
 every segment end, so host writes take SGL segments of any size, and it consumes
 bit bucket bytes without a write.
 
-Line store and read-ahead
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Line store
+~~~~~~~~~~
 
-The four contexts share one line store, a ``fxn_lib_ram_1r1w`` of 256 entries of
-512 bits (16 register-file macros), in which each context owns 64 entries. A line
-is kept at the entry given by its context and bits 11:6 of its address. A
-context's line window runs from the line that holds its next descriptor to the
-last line it has asked for. It lies in one segment and holds at most 64 lines that
-are not yet in the view, so no two lines that the walk may still read from the
-store share an entry. The error bit of each entry (the line's response) is kept in
-flops beside the store, 64 per context.
+The four contexts share one line store in ``fxn_walk_sgl_store``, a
+``fxn_lib_ram_1r1w`` of 256 entries of 512 bits (16 register-file macros). Each
+context owns 64 entries, and a line is kept at the entry given by its context and
+bits 11:6 of its address. The error bit of each entry (a response other than OKAY)
+is kept in flops beside the RAM. Host read beats of IDs 20 to 23 wait a cycle in
+one beat register, and are then written to the store with their error bits, one a
+cycle.
 
-A context asks for its next burst when all of the following hold:
+A context's window holds the lines of its last burst. A burst lies within one
+page, so its lines take distinct entries. The context takes the lines in the
+cycle in which the last beat is written, not when that beat arrives, so its first
+store read comes a cycle after that write. This is needed because the RAM returns
+the old word of an entry that is read and written in the same cycle. An assertion
+in ``fxn_walk_sgl_store`` checks that no store read meets a write of its entry.
 
-- it holds a list, and its walk has a segment (it is not at SGL1 in the command),
-- every beat of its last read has arrived, because each ID has at most one read
-  outstanding,
-- the line after the last one asked for is still in the segment,
-- the window has room for the whole burst: from the line of the next descriptor
-  to the burst's last line there are at most 64 lines. The line of the next
-  descriptor is not counted once it has been copied into the view.
+Bursts
+~~~~~~
 
-The burst starts at the line after the last one asked for, or at the line of the
-next descriptor when the window is empty, and ends at the line that holds the
-segment's last byte or at the last line of the 4 KiB page, whichever comes first.
-It is 1 to 64 lines long and is never cut to fit the window. The context waits for
-room instead, and the walk frees it. A line that the walk waits for is held, in
-flight, or the first line past the window. In the last case the window holds no
-line, or only the line of the next descriptor, which goes into the view once it
-has arrived and is then not counted. The burst then fits, so the walk never waits
-on room that only it could free.
+A context asks for a burst only when the walk needs a line that neither its view
+nor its window holds, and it reads no lines ahead. The burst starts at that line
+and ends at the line that holds the segment's last byte or at the last line of the
+4 KiB page, whichever comes first. It is therefore 1 to 64 lines long and never
+runs past the segment. The new burst replaces the window, whose lines then lie
+behind the walk. A descriptor whose lower half is in the window's last line takes
+its upper half from a burst that starts at the line after it, which is the next
+page's first line unless the window was a burst of four lines.
 
-A context reads ahead while it is idle too, so a piece that comes after a pause
-finds its lines in the store. The segment that a Segment or Last Segment
-descriptor names is read only once the walk has taken that descriptor, because its
-address is known only then.
+The first burst after a request that does not go on in the context's own window
+reads at most four lines, such as a resume from the cursor table or a walk from
+SGL1 (or MPTR) for a request that does not start where the list's last request
+ended. Such a request is often one piece of a list that more than four lists in
+turn drop again before its next piece, and a longer burst would fill the read
+channel with lines that are never used. A list that goes on in its own window
+reads to the page or segment end, and so does a walk from SGL1 after a cursor miss
+(the list's first walk in its command, or a walk after a failed request dropped
+the list).
 
-Host read beats of IDs 20 to 23 wait a cycle in one register shared by the
-contexts, and are then written to the store, one a cycle. A line counts as arrived
-from the cycle after its write, and the walk may use it from then on without
-waiting for the rest of its burst. A store read therefore never meets the write of
-its own line.
+View
+~~~~
 
-The walk decodes descriptors from its view, two line registers that hold the line
-of the next descriptor and the line after it. A descriptor that crosses a line
-takes its upper half from the second register. When the walk steps into the next
-line, the second register moves into the first, and the line after it is read from
-the store into the second. The store is read at one line a cycle, shared by the
-contexts in round robin, and each context reads it about once per line, so the
-walk does not stop at line ends or at straddled descriptors once their lines have
-arrived. A cut that uses up its Data Block or Bit Bucket also drops it, so a Data
-Block takes two cycles of the walk (load and cut). A descriptor of length zero
-still takes a load and a drop.
+The walk decodes descriptors from a view of two line registers, which hold the
+line of the next descriptor and the line after it. A line goes into the register
+given by bit 6 of its address, so the walk steps into the next line without a
+copy. Each register keeps its line address and the line's error bit. The registers
+are filled through the store's one read port, which the contexts share in round
+robin, one line a cycle with the data in the next cycle. A context reads the line
+of its next descriptor first and then the line after it, each only when it lies
+in the window. A descriptor that crosses a line takes its upper half from the
+second register.
 
-Dropped lines and reads in flight
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+A descriptor that crosses a page keeps its lower half in the view while the next
+page's burst is read for its upper half. That burst starts at the first line of
+the next page and rewrites the entry of the lower line, error bit included, so the
+descriptor checks the error bits kept in the view registers, never those of the
+store. Only a descriptor with bytes in a line that returned an error fails, with
+Data Transfer Error.
 
-Within a segment the window moves on as the walk leaves each line, and the entries
-behind it are free. The window is emptied, and placed again at the line of the
-next descriptor, whenever the walk moves in any other way: into the segment that a
-Segment or Last Segment descriptor names, back to SGL1 for a request that does not
-start where the last one ended, or to a place from the cursor table. It is also
-emptied when a request fails and when the context drops its list. Emptying frees
-every entry and clears the view.
-
-A read can still be in flight when the window is emptied, except when the walk
-enters the next segment. A Segment descriptor is the last of its segment, so the
-line that holds it is the last beat of the segment's last read. The context counts
-the remaining beats of that read and drops them without a store write. It asks for
-no line and takes no line until the last of them has arrived, so its ID never has
-two reads outstanding and no beat of an old window reaches a new one. Meanwhile it
-may take a request, read the cursor table and load SGL1 from the command, and it
-waits at the first line it needs.
-
-.. list-table:: Lines and reads when a list or request ends early
-   :header-rows: 1
-
-   * - Event
-     - Lines held and read in flight
-   * - List dropped for another list, or for a new command in its slot
-     - Lines are freed and the beats of a read in flight are dropped. The context
-       may take the new list at once, and its first read waits for the last
-       dropped beat.
-   * - Request fails
-     - Lines are freed and the beats of a read in flight are dropped. The list is
-       dropped too, unless its next request is already queued. That request walks
-       from SGL1 and reads its lines again.
-   * - A line returns an error response
-     - The line is written with its error bit set. Only a descriptor with bytes in
-       that line fails, with Data Transfer Error. Read-ahead goes on, because a
-       descriptor whose lower half is in that line still waits for its upper half
-       in the next line.
-   * - The transfer or the list ends inside a burst
-     - The lines past the last descriptor used stay in the window until the list
-       is dropped or walked again. No read goes past the segment's end, so a list
-       that describes more than the transfer costs at most the rest of that
-       segment, up to 64 lines past the next descriptor, in reads that are never
-       used.
-   * - Instance reset with a read in flight
-     - Every window, beat count, view and list bit is reset. The host memory side
-       is reset at the same edge and ends every outstanding read (see Clock and
-       reset in the interface specification), so no beat of an old read arrives
-       after the release. The store itself is not reset, and an entry is read
-       only after a beat has been written to it.
-   * - Controller reset or SQ deletion
-     - Nothing is dropped. The next command in each slot drops the old lists,
-       with their reads in flight as above.
-
-A new command in a slot drops both of the slot's lists from every context that
-holds them, before any request of the command reaches the walker, so no context is
-busy with them then. Only an idle or free context can still have a read of them in
-flight.
+The window and both view registers are emptied when the walk enters a segment
+through a Segment or Last Segment descriptor, when a request fails, and whenever a
+context starts a request other than by going on from its own place (a walk from
+SGL1 or MPTR, a resume from the cursor table, or a new list). An instance reset
+empties them too. The store itself is not reset, and an entry is read only after a
+beat has been written to it.
 
 Walker throughput
 ~~~~~~~~~~~~~~~~~
 
 At 64 bytes a cycle a 512-byte Data Block lasts 8 cycles on the host port, so a
-descriptor line (four Data Blocks) lasts 32 cycles, and a 128 KiB transfer of 256
-Data Blocks in one 4 KiB segment lasts 2,048 cycles. To keep 90% of the port the
-walker must answer such a transfer within 2,276 cycles on average. A read of n
-lines reaches the view about 456 + n cycles after the context asks for it (450
-cycles of host latency, n beats, and a few cycles in the read port and the store).
-The walk takes about 9 cycles a line with 4 KiB pieces of 512-byte Data Blocks: 2
-for each Data Block and 2 for each piece (cursor write and resume).
+128 KiB transfer of 256 such blocks in one 4 KiB segment lasts 2,048 cycles, and
+the walker must answer it within about 2,276 cycles to keep 90% of the port. The
+walk takes 2 cycles for each Data Block (a load, and a cut that also drops the
+descriptor it uses up) and 2 for each piece (cursor write and resume), about 580
+cycles with 4 KiB pieces. A Data Block or Bit Bucket of length zero takes a load
+and a drop. The segment spans 64 or 65 lines in one or two pages, so it is read in
+one or two bursts, each of which takes about 456 + n cycles for n lines at a host
+latency of 450 cycles. That makes at most about 1,560 cycles, and the sequential
+runs of such transfers use 90.32% of the port for Reads and 95.44% for Writes.
 
-Without read-ahead, where a context reads, uses and then reads again, n lines take
-456 + 10n cycles and last 32n cycles on the port, so 90% needs 18 lines or more
-per round trip. With read-ahead the reads overlap the walk, n lines take 456 + n
-cycles, and 14 lines per round trip are enough. A 4 KiB segment at any
-qword-aligned address spans 64 or 65 lines in at most two pages. Bursts that stop
-only at the page or segment end read it in one or two reads, while bursts of 16
-lines take four or five and miss the figure.
-
-.. list-table:: Walker time for a 128 KiB transfer of 512-byte Data Blocks in one 4 KiB segment
-   :header-rows: 1
-
-   * - Reading
-     - Reads
-     - Walker cycles, worst placement
-     - Share of the port it allows
-   * - Bursts of four lines, no read-ahead (before)
-     - 16 or 17
-     - about 8,700
-     - about 24% (25.5% and 26.0% were measured)
-   * - Bursts of 16 lines in two buffers
-     - 4 or 5
-     - about 2,500
-     - about 82%
-   * - Bursts to the page end, no read-ahead
-     - 1 or 2
-     - about 1,510
-     - 100%
-   * - Bursts to the page end with read-ahead
-     - 1 or 2
-     - about 1,510 (1,050 once 57 or more lines lie in the first page)
-     - 100%
-
-The worst placement starts the segment in the last line of a page. Its first burst
-is then one line, and the second waits a round trip whatever the design.
-Read-ahead overlaps the second round trip with the walk of the first burst, in
-full once 57 or more lines lie in the first page, which brings the mean over all
-placements to about 1,250 cycles. It also has the next lines in the store when the
-pieces of a list come with pauses between them. A segment that spans several pages
-is read one page at a time, because a 64-line burst needs the whole window, so
-each further page takes about 1,040 walker cycles with or without read-ahead,
-about half the port time that it describes.
-
-Each segment starts with one round trip that read-ahead can't hide, because its
-address is in the last descriptor of the segment before. A list chained in 4 KiB
-segments (255 Data Blocks and a link each) takes at most about 1,510 walker cycles
-a segment, and a 128 KiB transfer whose last Data Block sits in a second segment
-about 1,980. A list chained in segments of fewer than about 140 descriptors can
-fall short of 90% where its segments cross a page. The descriptor lines take 65 of
-every 2,113 beats on the host read channel, which Writes share with their data.
+A list chained in 4 KiB segments adds one round trip per segment, because a
+segment's address is in the last descriptor of the segment before. Writes with
+64 KiB pieces whose segment starts in the last 10 lines of a page can fall short
+of 90%, because the first piece of a command waits for the second burst while only
+one earlier piece holds the port (see Review of the descriptor line store in the
+design review). The descriptor lines take 65 of every 2,113 beats on the host read
+channel, which Writes share with their data.

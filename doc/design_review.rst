@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed twice and its later changes eight times more, each time from the specification and the design guide alone, by working concrete cases through them. The review of the reset timing also read the timing constraints, the layout checks and the reset synchronizer. The last six reviews cover the stages that tenants share (buffer credit, host-in and media issue), the stop of commands at controller reset, shutdown and SQ deletion, the raise of the namespace barrier, Read answers that stream through the host-out segment rings, the timing of the reset, and the SGL walker's lines kept between the requests of a list. Each fault found is listed below with its failing case, its severity, the change made to the design, and the test or run that covers it. Where the covering test is not written yet, the table says so. Identifiers such as D1 and R21 are used only to refer to a row, and Q marks a question of a review.
+The architecture was reviewed twice and its later changes nine times more, each time from the specification and the design guide alone, by working concrete cases through them. The review of the reset timing also read the timing constraints, the layout checks and the reset synchronizer. The last seven reviews cover the stages that tenants share (buffer credit, host-in and media issue), the stop of commands at controller reset, shutdown and SQ deletion, the raise of the namespace barrier, Read answers that stream through the host-out segment rings, the timing of the reset, the SGL walker's lines kept between the requests of a list, and the line store that the walker's contexts share. Each fault found is listed below with its failing case, its severity, the change made to the design, and the test or run that covers it. Where the covering test is not written yet, the table says so. Identifiers such as D1 and R21 are used only to refer to a row, and Q marks a question of a review.
 
 First review
 ------------
@@ -543,3 +543,43 @@ This review took the change that lets an SGL walker context keep a list's lines 
      - They have a paragraph of their own.
      - None.
 
+
+Review of the descriptor line store
+-----------------------------------
+
+This review took the design of the line store that the SGL walker's four contexts share, in its form without read-ahead, with bursts that run to the end of the segment or the page. It recomputed the budget of the tested case, five 128 KiB Reads or Writes of 4 KiB + 8 B blocks in 4 KiB pieces, with segments within about 600 bytes of a page start, and found that the walker answers a command in about 1,800 to 1,900 cycles, under the 2,276 cycles that 90% of the port allows. It found the faults below outside that case. The design was changed before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R74
+     - A 4 KiB segment at byte FF8h of page P, so that descriptor 0 crosses the page. The first burst reads line 63 of P, which returns an error, and sets the error bit of entry 63. The second burst reads lines 0 to 63 of page P+1, which return OKAY, and clears it. Descriptor 0 then meets no error and is used as a Data Block, built from an error beat. If instead only line 63 of P+1 returns an error, descriptor 0 fails with Data Transfer Error although none of its bytes is in that line. A list taken up again from the cursor table at byte FF8h fails in the same way.
+     - high
+     - Each view register keeps its line address and error bit, and a descriptor checks the bits kept in the view, never those of the store. The window and both view registers are emptied together. The design guide says that the burst for the upper half starts at the next page's first line.
+     - Unit test ``walk_sgl_unit``: eight commands with such a segment of 256 Data Blocks, with an error on the lower half's line, on the upper half's line, on line 63 of P+1 or on none, walked in 16 pieces or for the first 8 Data Blocks only, against the reference model. A design that ignores the upper half's error bit fails it in three commands.
+   * - R75
+     - A take that follows a one-line burst, such as a segment of one descriptor inside one line, or a resume whose next descriptor is in the segment's last line. The design did not say when a context takes its lines against the RAM write of the last beat, and the RAM returns the old word of an entry that is read and written in the same cycle. With the write staged a cycle, the view could load a line of an earlier window, or an entry never written.
+     - high if the write is staged
+     - Beats wait a cycle in one beat register, and a context takes a burst's lines in the cycle after the write of its last beat. Assertions in ``fxn_walk_sgl_store`` fail a store read in the cycle of a write of its entry, and a read by a context whose own read is in flight.
+     - Unit test ``walk_sgl_unit``: 24 commands each with one descriptor in line 1 of its own page, so that the entries are reused with other contents, and a list taken up again in its segment's last line (one read of one line). A design that takes the lines when the last beat arrives fails the store's assertion in the first phase with segments.
+   * - R76
+     - Sequential 128 KiB Writes of 512-byte Data Blocks in 64 KiB pieces (lock granules of 16 blocks or more), whose 4 KiB segment starts in the last 10 lines of a page, for example at byte FC0h. At most two such pieces are in flight under LANDING_CAP, so piece 1 of command N+1 is granted when piece 1 of command N lands. It reads the page's last line, walks 4 Data Blocks and waits a host round trip for the next burst, while the port holds only piece 2 of command N. The port idles about 420 - 20n cycles per command, where n is the number of the segment's lines in its first page, and a timed model gives 82% at n = 1, 87% at n = 8 and 89% at n = 10, against 97% for aligned segments.
+     - medium
+     - None in this change. The design guide names the case under Walker throughput. A fix would read the next page at once when a burst that ends at a page edge is taken and the segment goes on.
+     - Top-level test ``perf_seq_sgl_edge_write``, which a verifier adds: 64 KiB pieces and segments at byte FC0h. Not written yet.
+   * - R77
+     - Any SGL command after the change. The host memory model failed every descriptor read of more than 4 lines. The specification said that each read is 1 to 4 lines, that a straddled half is kept at the fourth line, and that the walker reads descriptors only as far as the transfer needs them. The design guide said that a walk from SGL1 takes descriptors from the lines the context holds, as row R66 made it, while the new design empties the window, which costs one more round trip for a request that starts elsewhere than its list ended.
+     - low
+     - The specification (Scatter gather lists, Host transfers), the design guide (SGL walker) and the host model's check allow reads of 1 to 64 whole lines within the segment and the page. The design guide says that a walk from SGL1 empties the window and reads the list's lines again, which replaces the fix of R66.
+     - Every top-level SGL test, with the host model's check. The host of ``walk_sgl_unit`` fails reads of more than 64 lines, reads that are not line aligned and reads that cross a page, and the test checks one read per page for four segments of 75 to 129 lines.
+   * - R78
+     - More than four lists in rotation, for example five tenants with sequential SGL Writes of 512-byte Data Blocks in 4 KiB pieces and 4 KiB segments, each request finding its list dropped. Each retake from the cursor table read to the page end, about 32 lines and up to 64, for a piece that needs 2, so about a third of the read channel's beats, which these Writes share with their data, went to lines that are never used.
+     - low
+     - The first burst after a retake from the cursor table, or after a walk from SGL1 (or MPTR) for a request that does not start where its list ended, reads at most 4 lines. A list walked on in its own window, or from SGL1 after a cursor miss, reads to the page or segment end.
+     - Unit test ``walk_sgl_unit``: a list evicted by four others is retaken (one read of 4 lines, then 12 to its segment end), retaken in its segment's last line (1 line) and walked again from SGL1 (4 lines), with an assertion in ``fxn_walk_sgl_ctx`` on the length of that first read. No run measures the read channel with five lists in rotation.

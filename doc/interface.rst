@@ -1525,26 +1525,28 @@ have in flight. The metadata SGL is packed in the same way.
 
 Descriptors are fetched with IDs 20 to 23, one read per ID, so up to four SGLs
 are walked at once and a segment fetch of one command does not hold back the
-descriptors of another. Each read is a burst of 1 to 64 whole 64-byte lines that
-ends at the line holding the segment's last byte or at the last line of its
-4 KiB page, whichever comes first, so no read runs past its segment. The first
-read in a segment starts at the line holding the next descriptor that the walker
-needs, and each later read in the segment starts at the line after the last line
-of the read before. The walker reads ahead in this way while it holds the list,
-also between pieces, until the segment ends, with the last line asked for never
-more than 64 lines past the line holding its next descriptor. It reads a segment
-only after it has taken the Segment or Last Segment descriptor that points to it.
-A segment walked from its first descriptor is therefore read in one read per 4 KiB
-page that it touches, unless the walker goes back in the list or drops it.
+descriptors of another. Each read is a burst of 1 to 64 whole 64-byte lines. It
+starts at the line holding the next descriptor that the walker needs, or at the
+line after it for the upper half of a descriptor whose lower half ended the read
+before (at a 4 KiB boundary or at the end of a 4-line read). It ends at the line holding the segment's last byte or at the last
+line of its 4 KiB page, whichever comes first, so no read crosses a 4 KiB boundary
+or runs past its segment. The walker reads the next burst only when it needs a line
+that it has not read, and reads a segment only after it has taken the Segment or
+Last Segment descriptor that points to it. The first read after the walker takes
+up a list again without the lines it read before, either at its kept place or
+from SGL1 (or MPTR) for a piece that does not start where the list's last piece
+ended, is at most 4 lines long, unless an earlier piece of the list failed. A
+segment walked from its first descriptor without such a break is therefore read in
+one read per 4 KiB page that it touches.
 
-.. list-table:: Descriptor reads of one segment walked from its first descriptor
+.. list-table:: Descriptor reads of one segment
    :header-rows: 1
 
    * - Segment
      - Reads
-   * - 4 KiB at the start of a page
+   * - 4 KiB at the start of a page, walked from its first descriptor
      - one read of 64 lines
-   * - 4 KiB starting at byte FC8h of a page
+   * - 4 KiB starting at byte FC8h of a page, walked from its first descriptor
      - one read of 1 line, then one read of 64 lines
    * - One descriptor at byte 38h of a page
      - one read of 2 lines
@@ -1552,17 +1554,20 @@ page that it touches, unless the walker goes back in the list or drops it.
      - one read of 1 line, then one read of 1 line
    * - 32 descriptors at byte 800h of a page, of which the transfer uses the first
      - one read of 8 lines
+   * - 4 KiB at the start of a page, taken up again at byte 400h without the lines
+       read before
+     - one read of 4 lines, then one read of 44 lines when the walk goes past them
 
-A descriptor that crosses a 4 KiB boundary is read in two reads, and the walker
-keeps its lower half. A line may hold bytes outside the segment, which are read
-and ignored. Lines read past the last descriptor that the transfer uses are never
-used. An error response on a line is reported only when the walker reaches a
-descriptor with bytes in that line. The walker keeps its place in each list
-between the pieces of a command, and may keep the lines it has read. Whether it
-reads a line again when a piece starts is free, so a descriptor line may be read
-more than once per command, and where a line is read more than once, the read from
-which the walker takes a descriptor decides whether that descriptor meets an error
-response. The order of descriptor reads among
+A line may hold bytes outside the segment, which are read and ignored. Lines read
+past the last descriptor that the transfer uses are never used. An error response
+on a line is reported only when the walker reaches a descriptor with bytes in that
+line. A descriptor whose halves come from two reads takes each half from its own
+read, and the response of each read decides for the bytes of its half. The walker keeps
+its place in each list between the pieces of a command, and may keep the lines it
+has read. Whether it reads a line again when a piece starts is free, so a
+descriptor line may be read more than once per command, and where a line is read
+more than once, the read from which the walker takes a descriptor decides whether
+that descriptor meets an error response. The order of descriptor reads among
 commands is free. A Read piece with separate metadata is walked in parts, each the
 metadata of as many whole blocks as fit in 512 bytes (512 / MD_BYTES blocks,
 rounded down) followed by the data of the same blocks, so the descriptor reads of
