@@ -572,7 +572,7 @@ This review took the design of the line store that the SGL walker's four context
      - Sequential 128 KiB Writes of 512-byte Data Blocks in 64 KiB pieces (lock granules of 16 blocks or more), whose 4 KiB segment starts in the last 10 lines of a page, for example at byte FC0h. At most two such pieces are in flight under LANDING_CAP, so piece 1 of command N+1 is granted when piece 1 of command N lands. It reads the page's last line, walks 4 Data Blocks and waits a host round trip for the next burst, while the port holds only piece 2 of command N. The port idles about 420 - 20n cycles per command, where n is the number of the segment's lines in its first page, and a timed model gives 82% at n = 1, 87% at n = 8 and 89% at n = 10, against 97% for aligned segments.
      - medium
      - None in this change. The design guide names the case under Walker throughput. A fix would read the next page at once when a burst that ends at a page edge is taken and the segment goes on.
-     - Top-level test ``perf_seq_sgl_edge_write``, which a verifier adds: 64 KiB pieces and segments at byte FC0h. Not written yet.
+     - Top-level test ``perf_seq_sgl_edge_write`` (64 KiB pieces, segments at byte FC0h). Not written yet.
    * - R77
      - Any SGL command after the change. The host memory model failed every descriptor read of more than 4 lines. The specification said that each read is 1 to 4 lines, that a straddled half is kept at the fourth line, and that the walker reads descriptors only as far as the transfer needs them. The design guide said that a walk from SGL1 takes descriptors from the lines the context holds, as row R66 made it, while the new design empties the window, which costs one more round trip for a request that starts elsewhere than its list ended.
      - low
