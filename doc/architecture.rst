@@ -1439,14 +1439,16 @@ SGL walker
 
 The walker sends each SGL request to one of four contexts, each with its own
 descriptor read ID, so a segment fetch of one command does not hold back another.
-A context reads up to four lines of a segment in one burst and keeps them, because
-with one read per ID a list of small Data Blocks would otherwise wait a host
-round trip for every four descriptors.
-A context keeps its place in the list per slot and list (data or metadata) in a
-cursor table, and resumes there when the next request starts where the last one
-ended. Any other request walks the list again from SGL1. Two requests of one list
-run one after the other, and an order queue returns every answer, PRP or SGL, in
-request order.
+A context reads a segment in bursts of up to 64 lines, each running from the line
+that the walk needs to the end of the segment or of the 4 KiB page, and keeps the
+lines in a line store that the four contexts share. A line of four descriptors
+describes only 2 KiB of 512-byte Data Blocks, so with one read per ID and short
+bursts a list of such blocks would wait a host round trip for every few KiB of
+data. A context keeps its place in the list per slot and list (data or metadata)
+in a cursor table, and resumes there when the next request starts where the last
+one ended. Any other request walks the list again from SGL1. Two requests of one
+list run one after the other, and an order queue returns every answer, PRP or SGL,
+in request order.
 
 A context holds one list (a slot's data or metadata list) from the request it
 takes until it takes a request of another list, and keeps that list's lines and
@@ -1467,46 +1469,140 @@ while it holds none.
    * - Next request
      - Tag, offset and length of one request of the list held. The command fields
        are those of the request being walked.
-   * - Lines and place
-     - Up to four descriptor lines with their responses, the upper half of a line
-       that a descriptor straddles, and the place in the list
+   * - Place
+     - The next descriptor, the descriptors left in its segment, and the
+       descriptor being cut
+   * - Window
+     - First line and line count of the last burst, the beats of it that have
+       arrived, whether its lines are in the store, and whether the next burst
+       is limited to four lines
+   * - View
+     - Two descriptor lines, each with its line address, a valid bit and its
+       error bit
    * - Use order
      - For each pair of contexts, which one was given a request last
 
 A request of a list that an idle context holds goes to that context. If the
 request starts where the context's last request ended, and that request did not
-fail, the context goes on from its lines and place without a read. Otherwise it
-walks the request from SGL1 (or MPTR) without a cursor read, because the cursor
-table holds the same place as the context, and it still takes descriptors from the
-lines it holds, which belong to the same command. A request of a list that a busy
-context holds waits in that context's next-request register, and the context takes
-it in the same way when it ends its request. While that register is full, the next
-request of the list waits at the walker's input, and the requests behind it wait
-too. Their answers come after its own in any case, so only their walks start later.
-A request of a list that no context holds takes a free context, or else the idle
-context that was given a request least recently, which drops its list. It reads the
-cursor table, and waits at the input while every context is busy. A context answers
-its requests in the order it takes them, through one output queue, so the order
-queue names the same context for a request that waits in a next-request register.
+fail, the context goes on from its place with the lines of its window and view.
+Otherwise it walks the request from SGL1 (or MPTR) without a cursor read, because
+the cursor table holds the same place as the context, and it empties its window
+and reads the list's lines again. A request of a list that a busy context holds
+waits in that context's next-request register, and the context takes it in the
+same way when it ends its request. While that register is full, the next request
+of the list waits at the walker's input, and the requests behind it wait too.
+Their answers come after its own in any case, so only their walks start later. A
+request of a list that no context holds takes a free context, or else the idle
+context that was given a request least recently, which drops its list. It reads
+the cursor table, and waits at the input while every context is busy. A context
+answers its requests in the order it takes them, through one output queue, so the
+order queue names the same context for a request that waits in a next-request
+register.
 
 A context still writes its place to the cursor table at the end of every request,
 so a list that is dropped loses only its lines. A request that fails drops its
 lines, and also its list unless the next request of the list is already queued, so
 the next request of the list starts again from SGL1 and reads its lines again. A
-context takes a burst's lines only once all of them have arrived, so no line is in
-flight when it becomes idle. A new command in a slot drops both of the slot's lists
-from every context that holds them, before any request of the command reaches the
-walker. An instance reset clears every context. A controller reset and an SQ
-deletion drop nothing, and the next command in each slot drops the old lists.
-
-As long as no more than four lists are walked at a time, the pieces of a list
-asked for in order read each burst of a segment once. A context reads no lines
-ahead, so the piece that needs the next burst waits one host round trip. With 4 KiB
-Data Blocks that is one wait per 16 pieces, which the pieces before it cover. A list
-of smaller Data Blocks waits more often and can hold back a sequential transfer.
+context takes a burst's lines only once all of them are in the store, and asks for
+a burst only while it walks, so no read is in flight when it becomes idle, fails a
+request, drops its list or takes another list. A new command in a slot drops both
+of the slot's lists from every context that holds them, before any request of the
+command reaches the walker. An instance reset clears every context. A controller
+reset and an SQ deletion drop nothing, and the next command in each slot drops the
+old lists. As long as no more than four lists are walked at a time, the pieces of
+a list asked for in order read each line of a segment once.
 
 The data mover asks for a read piece with separate metadata in parts, metadata
 first, and each part resumes where the last part of its list ended (see Answers
 longer than a ring). The host write builder cuts its byte stream at
 every segment end, so host writes take SGL segments of any size, and it consumes
 bit bucket bytes without a write.
+
+Line store
+~~~~~~~~~~
+
+The four contexts share one line store in ``fxn_walk_sgl_store``, a
+``fxn_lib_ram_1r1w`` of 256 entries of 512 bits (16 register-file macros). Each
+context owns 64 entries, and a line is kept at the entry given by its context and
+bits 11:6 of its address. The error bit of each entry (a response other than OKAY)
+is kept in flops beside the RAM. Host read beats of IDs 20 to 23 wait a cycle in
+one beat register, and are then written to the store with their error bits, one a
+cycle.
+
+A context's window holds the lines of its last burst. A burst lies within one
+page, so its lines take distinct entries. The context takes the lines in the
+cycle in which the last beat is written, not when that beat arrives, so its first
+store read comes a cycle after that write. This is needed because the RAM returns
+the old word of an entry that is read and written in the same cycle. An assertion
+in ``fxn_walk_sgl_store`` checks that no store read meets a write of its entry.
+
+Bursts
+~~~~~~
+
+A context asks for a burst only when the walk needs a line that neither its view
+nor its window holds, and it reads no lines ahead. The burst starts at that line
+and ends at the line that holds the segment's last byte or at the last line of the
+4 KiB page, whichever comes first. It is therefore 1 to 64 lines long and never
+runs past the segment. The new burst replaces the window, whose lines then lie
+behind the walk. A descriptor whose lower half is in the window's last line takes
+its upper half from a burst that starts at the line after it, which is the next
+page's first line unless the window was a burst of four lines.
+
+The first burst after a request that does not go on in the context's own window
+reads at most four lines, such as a resume from the cursor table or a walk from
+SGL1 (or MPTR) for a request that does not start where the list's last request
+ended. Such a request is often one piece of a list that more than four lists in
+turn drop again before its next piece, and a longer burst would fill the read
+channel with lines that are never used. A list that goes on in its own window
+reads to the page or segment end, and so does a walk from SGL1 after a cursor miss
+(the list's first walk in its command, or a walk after a failed request dropped
+the list).
+
+View
+~~~~
+
+The walk decodes descriptors from a view of two line registers, which hold the
+line of the next descriptor and the line after it. A line goes into the register
+given by bit 6 of its address, so the walk steps into the next line without a
+copy. Each register keeps its line address and the line's error bit. The registers
+are filled through the store's one read port, which the contexts share in round
+robin, one line a cycle with the data in the next cycle. A context reads the line
+of its next descriptor first and then the line after it, each only when it lies
+in the window. A descriptor that crosses a line takes its upper half from the
+second register.
+
+A descriptor that crosses a page keeps its lower half in the view while the next
+page's burst is read for its upper half. That burst starts at the first line of
+the next page and rewrites the entry of the lower line, error bit included, so the
+descriptor checks the error bits kept in the view registers, never those of the
+store. Only a descriptor with bytes in a line that returned an error fails, with
+Data Transfer Error.
+
+The window and both view registers are emptied when the walk enters a segment
+through a Segment or Last Segment descriptor, when a request fails, and whenever a
+context starts a request other than by going on from its own place (a walk from
+SGL1 or MPTR, a resume from the cursor table, or a new list). An instance reset
+empties them too. The store itself is not reset, and an entry is read only after a
+beat has been written to it.
+
+Walker throughput
+~~~~~~~~~~~~~~~~~
+
+At 64 bytes a cycle a 512-byte Data Block lasts 8 cycles on the host port, so a
+128 KiB transfer of 256 such blocks in one 4 KiB segment lasts 2,048 cycles, and
+the walker must answer it within about 2,276 cycles to keep 90% of the port. The
+walk takes 2 cycles for each Data Block (a load, and a cut that also drops the
+descriptor it uses up) and 2 for each piece (cursor write and resume), about 580
+cycles with 4 KiB pieces. A Data Block or Bit Bucket of length zero takes a load
+and a drop. The segment spans 64 or 65 lines in one or two pages, so it is read in
+one or two bursts, each of which takes about 456 + n cycles for n lines at a host
+latency of 450 cycles. That makes at most about 1,560 cycles, and the sequential
+runs of such transfers use 90.32% of the port for Reads and 95.44% for Writes.
+
+A list chained in 4 KiB segments adds one round trip per segment, because a
+segment's address is in the last descriptor of the segment before. Writes with
+64 KiB pieces whose segment starts in the last 10 lines of a page can fall short
+of 90%, because the first piece of a command waits for the second burst while only
+one earlier piece holds the port (see Review of the descriptor line store in the
+design review). The descriptor lines take 65 of every 2,113 beats on the host read
+channel, which Writes share with their data.
