@@ -25,6 +25,8 @@ module fxn_dmov_rshare
     output logic                            rd_data_ready
 );
 
+  localparam int unsigned SLOTS = 2 ** USER_W;
+
   logic [USERS-1:0] request;
   logic [USERS-1:0] grant;
   logic [USER_W-1:0] grant_index;
@@ -34,6 +36,12 @@ module fxn_dmov_rshare
   logic [USER_W-1:0] order_head;
   logic issue;
   logic [$clog2(ORDER_DEPTH+1)-1:0] order_count;
+  logic [SLOTS-1:0][LINE_AW-1:0] slot_rd_line;
+  logic [SLOTS-1:0] slot_rd_data_ready;
+
+  // Fill the requester slots up to a power of two, so that no index reads past the end
+  assign slot_rd_line = (SLOTS * LINE_AW)'(user_rd_line);
+  assign slot_rd_data_ready = SLOTS'(user_rd_data_ready);
 
   // Take waiting requesters in turn
   assign request = user_rd_valid & {USERS{order_ready && rd_ready}};
@@ -52,7 +60,7 @@ module fxn_dmov_rshare
 
   assign issue = grant_valid;
   assign rd_valid = issue;
-  assign rd_line = user_rd_line[grant_index];
+  assign rd_line = slot_rd_line[grant_index];
   assign user_rd_ready = grant;
 
   // Remember who asked, so results go back in order
@@ -77,7 +85,7 @@ module fxn_dmov_rshare
     end
   end
 
-  assign rd_data_ready = order_valid && user_rd_data_ready[order_head];
+  assign rd_data_ready = order_valid && slot_rd_data_ready[order_head];
 
   logic unused_count;
   assign unused_count = ^order_count;
