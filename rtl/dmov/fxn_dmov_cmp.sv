@@ -275,20 +275,29 @@ module fxn_dmov_cmp
   // Dispatch a piece once its media lines are in the buffer
   logic s1_valid;
   tag_t s1_tag;
-  logic [SEQ_W-1:0] s1_gap;
-  logic s1_landed;
   logic s1_media_err;
   logic [DMOV_NBLK_W-1:0] s1_limit;
-  logic s1_streams;
-  logic s1_leave;
+  logic s1_move;
+  logic s2_valid;
+  tag_t s2_tag;
+  dmov_cmp_landed_t s2_rec;
+  pi_bits_t s2_pi;
+  logic s2_host_err;
+  status_t s2_host_status;
+  logic s2_media_err;
+  status_t s2_media_status;
+  logic [NLB_W-1:0] s2_media_blk;
+  logic [DMOV_NBLK_W-1:0] s2_limit;
+  logic s2_streams;
+  logic [SEQ_W-1:0] s2_stamp;
+  logic [SEQ_W-1:0] s2_gap;
+  logic s2_landed;
+  logic s2_leave;
   logic job_in_ready;
   logic reader_in_ready;
   job_t job_in;
   reader_job_t reader_in;
 
-  // A piece that failed host landing has no media lines to wait for, and its outcome entry is stale
-  assign s1_gap = s1_outcome.stamp - commit_seq;
-  assign s1_landed = s1_host_err || (s1_gap == '0) || s1_gap[SEQ_W-1];
   assign s1_media_err = (s1_outcome.status != STATUS_SUCCESS);
 
   // Compare only the blocks ahead of the lowest failing one
@@ -302,16 +311,13 @@ module fxn_dmov_cmp
     end
   end
 
-  assign s1_streams = (s1_limit != '0);
-  assign go_valid = s1_valid && s1_landed && s1_streams && job_in_ready && reader_in_ready;
-  assign s1_leave = s1_valid && s1_landed && job_in_ready && reader_in_ready &&
-      (!s1_streams || go_ready);
-  assign start_pop = start_valid && (!s1_valid || s1_leave);
+  assign s1_move   = s1_valid && (!s2_valid || s2_leave);
+  assign start_pop = start_valid && (!s1_valid || s1_move);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
-    end else if (!s1_valid || s1_leave) begin
+    end else if (!s1_valid || s1_move) begin
       s1_valid <= start_valid;
     end
   end
@@ -322,22 +328,62 @@ module fxn_dmov_cmp
     end
   end
 
+  // Register the read records, so the go handshake starts at flops and not at the late RAM clock
+  always_ff @(posedge clk) begin
+    if (s1_move) begin
+      s2_tag <= s1_tag;
+      s2_rec <= s1_rec;
+      s2_pi <= s1_pi;
+      s2_host_err <= s1_host_err;
+      s2_host_status <= s1_host_status;
+      s2_media_err <= s1_media_err;
+      s2_media_status <= s1_outcome.status;
+      s2_media_blk <= s1_outcome.blk;
+      s2_limit <= s1_limit;
+      s2_streams <= (s1_limit != '0);
+      s2_stamp <= s1_outcome.stamp;
+    end
+  end
+
+  // Note the landing one cycle after the commit count passes the stamp. A piece that failed host
+  // landing has no media lines to wait for, and its outcome entry is stale.
+  assign s2_gap = s2_stamp - commit_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid  <= 1'b0;
+      s2_landed <= 1'b0;
+    end else if (s1_move) begin
+      s2_valid  <= 1'b1;
+      s2_landed <= s1_host_err;
+    end else if (s2_leave) begin
+      s2_valid  <= 1'b0;
+      s2_landed <= 1'b0;
+    end else if (s2_valid) begin
+      s2_landed <= s2_landed || (s2_gap == '0) || s2_gap[SEQ_W-1];
+    end
+  end
+
+  assign go_valid = s2_valid && s2_landed && s2_streams && job_in_ready && reader_in_ready;
+  assign s2_leave = s2_valid && s2_landed && job_in_ready && reader_in_ready &&
+      (!s2_streams || go_ready);
+
   always_comb begin
-    go_tag = s1_tag;
-    go_info = s1_rec.compare;
-    go_info.blocks = s1_limit;
-    job_in.tag = s1_tag;
-    job_in.rec = s1_rec;
-    job_in.pi = s1_pi;
-    job_in.limit = s1_limit;
-    job_in.host_err = s1_host_err;
-    job_in.host_status = s1_host_status;
-    job_in.media_err = s1_media_err;
-    job_in.media_status = s1_outcome.status;
-    job_in.media_blk = s1_outcome.blk;
-    reader_in.vbase = s1_rec.media_vbase;
-    reader_in.lines = s1_rec.compare.lba_4k ? LINE_CNT_W'({s1_limit, 6'b0}) :
-        LINE_CNT_W'({s1_limit, 3'b0});
+    go_tag = s2_tag;
+    go_info = s2_rec.compare;
+    go_info.blocks = s2_limit;
+    job_in.tag = s2_tag;
+    job_in.rec = s2_rec;
+    job_in.pi = s2_pi;
+    job_in.limit = s2_limit;
+    job_in.host_err = s2_host_err;
+    job_in.host_status = s2_host_status;
+    job_in.media_err = s2_media_err;
+    job_in.media_status = s2_media_status;
+    job_in.media_blk = s2_media_blk;
+    reader_in.vbase = s2_rec.media_vbase;
+    reader_in.lines = s2_rec.compare.lba_4k ? LINE_CNT_W'({s2_limit, 6'b0}) :
+        LINE_CNT_W'({s2_limit, 3'b0});
   end
 
   logic job_valid;
@@ -351,7 +397,7 @@ module fxn_dmov_cmp
   ) u_jobs (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(s1_leave),
+      .in_valid(s2_leave),
       .in_ready(job_in_ready),
       .in_data(job_in),
       .out_valid(job_valid),
@@ -377,7 +423,7 @@ module fxn_dmov_cmp
   ) u_readers (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(s1_leave && s1_streams),
+      .in_valid(s2_leave && s2_streams),
       .in_ready(reader_in_ready),
       .in_data(reader_in),
       .out_valid(reader_valid),
@@ -653,6 +699,22 @@ module fxn_dmov_cmp
       {go_tag, go_info}
   ))
   else $error("fxn_dmov_cmp: compare go changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n) s2_landed |-> s2_valid)
+  else $error("fxn_dmov_cmp: go stage landed without a piece");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_landed |-> s2_host_err || (s2_gap == '0) || s2_gap[SEQ_W-1])
+  else $error("fxn_dmov_cmp: piece dispatched ahead of its media lines");
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid && !s2_leave |=> s2_valid && $stable(
+      {s2_tag, s2_limit, s2_streams, s2_stamp, s2_host_err}
+  ))
+  else $error("fxn_dmov_cmp: go stage changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n) s2_landed && !s2_leave |=> s2_landed)
+  else $error("fxn_dmov_cmp: go stage lost its landing");
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> s2_streams == (s2_limit != '0))
+  else $error("fxn_dmov_cmp: go stage streams flag differs from its limit");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid |-> s2_limit <= (s2_host_err ? '0 : s2_rec.compare.blocks))
+  else $error("fxn_dmov_cmp: go stage limit past the compared blocks");
   assert property (@(posedge clk) disable iff (!rst_n) evt_valid && !evt_ready |=> evt_valid && $stable(
       evt
   ))

@@ -39,8 +39,43 @@ module fxn_dmov_evt
   logic wr_sent_valid;
   piece_evt_t evt_pick_data;
 
-  assign wr_sent_valid = mout_evt_valid;
-  assign evt_request = {list_evt_valid, cmp_evt_valid, wr_sent_valid, hwr_evt_valid, hin_evt_valid} &
+  logic hin_held_valid;
+  logic hin_held_ready;
+  piece_evt_t hin_held;
+  logic mout_held_valid;
+  logic mout_held_ready;
+  piece_evt_t mout_held;
+
+  // Register the events of host-in and media-out where they enter, so that no path from these
+  // inputs runs through the arbiter, which hold buffers on the input would stretch
+  fxn_lib_skid #(
+      .T(piece_evt_t)
+  ) u_hin_in (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(hin_evt_valid),
+      .in_ready(hin_evt_ready),
+      .in_data(hin_evt),
+      .out_valid(hin_held_valid),
+      .out_ready(hin_held_ready),
+      .out_data(hin_held)
+  );
+
+  fxn_lib_skid #(
+      .T(piece_evt_t)
+  ) u_mout_in (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(mout_evt_valid),
+      .in_ready(mout_evt_ready),
+      .in_data(mout_evt),
+      .out_valid(mout_held_valid),
+      .out_ready(mout_held_ready),
+      .out_data(mout_held)
+  );
+
+  assign wr_sent_valid = mout_held_valid;
+  assign evt_request = {list_evt_valid, cmp_evt_valid, wr_sent_valid, hwr_evt_valid, hin_held_valid} &
       {EVT_SOURCES{evt_in_ready}};
 
   fxn_lib_rr_arb #(
@@ -55,19 +90,19 @@ module fxn_dmov_evt
       .grant_valid(evt_pick)
   );
 
-  assign hin_evt_ready  = evt_grant[0];
-  assign hwr_evt_ready  = evt_grant[1];
-  assign mout_evt_ready = evt_grant[2];
-  assign cmp_evt_ready  = evt_grant[3];
-  assign list_evt_ready = evt_grant[4];
+  assign hin_held_ready  = evt_grant[0];
+  assign hwr_evt_ready   = evt_grant[1];
+  assign mout_held_ready = evt_grant[2];
+  assign cmp_evt_ready   = evt_grant[3];
+  assign list_evt_ready  = evt_grant[4];
 
   always_comb begin
     case (evt_index)
       3'd1: evt_pick_data = hwr_evt;
-      3'd2: evt_pick_data = mout_evt;
+      3'd2: evt_pick_data = mout_held;
       3'd3: evt_pick_data = cmp_evt;
       3'd4: evt_pick_data = list_evt;
-      default: evt_pick_data = hin_evt;
+      default: evt_pick_data = hin_held;
     endcase
   end
 
