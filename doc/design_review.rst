@@ -461,7 +461,7 @@ This review took the change that requires ``rst_n`` to fall on a clock edge and 
      - The layout tables and the README gave the layouts made under the false path from ``rst_n``, with no recovery or removal figure, and called them passing, while the new check fails every one of them.
      - medium
      - Every unit and part was laid out again under the committed constraints, and the tables give recovery and removal at both corners and name the tree of each layout.
-     - ``make pnr`` of 20 units and parts and ``make pnr-report``: 19 pass, ``fxn_dmov_drain`` misses setup and its equivalence check is undecided.
+     - ``make pnr`` of 20 units and parts and ``make pnr-report``: every one passes. ``fxn_dmov_drain`` passes since its Compare engine dispatches from a stage of flops.
    * - R55
      - With IRQ_MASK bit 0 set and an event queued, ``fw_irq`` is high when a reset is launched. The fall of ``rst_n`` to unit outputs was cut, so ``fw_irq`` could still be high or falling at the next edge, where firmware that keeps running samples it.
      - medium

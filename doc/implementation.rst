@@ -339,9 +339,9 @@ with 60 ps to spare, had its latest path from the register of the Copy engine's
 room in the grant part of ``fxn_dmov`` to the ``fit`` flops of its credit stage.
 
 Every unit and part below was laid out again with the reset constraints above, every
-net of every layout is routed, and the router reports no violation. Every layout but
-that of ``fxn_dmov_drain`` meets setup, hold, recovery and removal at both corners
-and is proved equal to its RTL, so those layouts pass. ``fxn_media``,
+net of every layout is routed, and the router reports no violation. Every layout
+meets setup, hold, recovery and removal at both corners and is proved equal to its
+RTL, so every layout passes. ``fxn_media``,
 ``fxn_dmov_mout`` and ``fxn_regs`` time the reset's assertion to their outputs whose
 receivers keep running, and meet it with 281.3, 261.2 and 300.8 ps to spare at the
 slow corner.
@@ -526,16 +526,16 @@ slow corner.
      - 1,389.7
      - 179.3
    * - ``fxn_dmov_drain``
-     - 121,817
-     - 253,219
-     - -18.5
-     - 19.2
-     - 683.1
-     - 90.3
-     - 500.0
-     - 18.9
-     - 1,148.9
-     - 144.0
+     - 123,028
+     - 242,938
+     - 86.5
+     - 14.4
+     - 839.0
+     - 163.7
+     - 515.5
+     - 17.0
+     - 1,240.7
+     - 171.2
    * - ``fxn_dmov_hin``
      - 104,379
      - 177,679
@@ -609,37 +609,17 @@ ps short at the slow corner on the extracted wires, on a path from the input
 control, where hold had 130.9 ps to spare at the fast corner. The second, with
 70 ps, passes.
 
-``fxn_dmov_drain`` missed setup at the slow corner in both of its layouts, and
-its best figure stands as a miss:
-
-.. list-table:: Layouts of ``fxn_dmov_drain``, slack in ps
-   :header-rows: 1
-
-   * - Setup margin in repair
-     - Setup, WC
-     - Failing endpoints
-     - Worst path
-     - Equivalence
-   * - 20 ps
-     - -58.7
-     - 5, -142.1 ps in all
-     - from the input ``hin_evt_valid`` through 50 hold buffers into the spare
-       register of the event output skid
-     - inconclusive at the end of its 1,800 s budget, no relation found for
-       1,171 registers
-   * - 70 ps
-     - -18.5
-     - 1
-     - from the read register of the Compare engine's outcome RAM, which sees the
-       clock 620 ps after the port, through about 790 ps of logic to the output
-       ``cmp_go_valid``
-     - inconclusive at the end of its 1,800 s budget, no relation found for
-       1,171 registers
-
-Both equivalence checks named the same three points near ``u_cmp.reader_pop`` as
-differing, and said that they rest on registers without partner and were not
-compared in full, so neither shows a fault or rules one out. The three checks of
-the part's earlier layout were undecided too.
+``fxn_dmov_drain`` keeps its Compare engine's dispatch in a go stage of flops,
+filled from the engine's RAM reads, so ``cmp_go_valid`` and the go fields start at
+flops. The stage notes a piece as landed one cycle after the commit count reaches
+its registered stamp. Without the stage the output missed setup by 18.5 ps at the
+slow corner, on a path from the read register of the outcome RAM, which sees the
+clock about 620 ps after the port. The events of host-in and media-out enter the
+event merge through skid buffers, so their readies start at flops. The shared
+read port of host-out, the Compare engine and the list reader pads its three
+requesters to four, so that no index selects past the end of its arrays. Where
+one did, the reference netlist held unknown values there, and every equivalence
+check of the part ended undecided at its budget.
 
 The data mover
 ~~~~~~~~~~~~~~
@@ -854,7 +834,7 @@ between units. The reset net alone has one (see Constraints), and no run checks 
      - none of 9
      - 13 of 13
    * - ``fxn_dmov_drain``
-     - 31
+     - 33
      - none of 18
      - 15 of 19
    * - ``fxn_dmov_hin``

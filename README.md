@@ -230,7 +230,7 @@ the lists as they are.
 | `fxn_dmov_grant` laid out, the same figures | the same | setup 41.7 and 543.1 ps, hold 39.1 and 7.0 ps, recovery 882.7 and 1,250.8 ps, removal 184.9 and 184.1 ps, none, none, proved (84,458 cells routed, with 70 ps of setup margin in repair) | `make pnr UNIT=fxn_dmov_grant JOBS=2` |
 | `fxn_dmov_buf` laid out, the same figures | the same | setup 195.5 and 897.6 ps, hold 66.5 and 20.0 ps, recovery 1,037.7 and 1,326.6 ps, removal 156.2 and 174.2 ps, none, none, proved (108,558 cells routed) | `make pnr UNIT=fxn_dmov_buf JOBS=2` |
 | `fxn_dmov_mout` laid out, the same figures | the same | setup 227.2 and 585.8 ps, hold 25.3 and 15.5 ps, recovery 1,209.7 and 1,389.7 ps, removal 129.4 and 179.3 ps, reset assertion to the running peer's outputs 261.2 ps at the slow corner, none, none, proved (103,518 cells routed) | `make pnr UNIT=fxn_dmov_mout JOBS=2` |
-| `fxn_dmov_drain` laid out, the same figures | the same | setup -18.5 and 500.0 ps, hold 19.2 and 18.9 ps, recovery 683.1 and 1,148.9 ps, removal 90.3 and 144.0 ps, none, none, equivalence inconclusive at the end of its 1,800 s budget (253,219 cells routed, with 70 ps of setup margin in repair, and 58.7 ps short with 20 ps), missed | `make pnr UNIT=fxn_dmov_drain JOBS=2` |
+| `fxn_dmov_drain` laid out, the same figures | the same | setup 86.5 and 515.5 ps, hold 14.4 and 17.0 ps, recovery 839.0 and 1,240.7 ps, removal 163.7 and 171.2 ps, none, none, proved (242,938 cells routed, with 70 ps of setup margin in repair) | `make pnr UNIT=fxn_dmov_drain JOBS=3` |
 | `fxn_dmov_hin` laid out, the same figures | the same | setup 60.9 and 485.3 ps, hold 32.8 and 18.5 ps, recovery 869.7 and 1,262.2 ps, removal 208.4 and 199.9 ps, none, none, proved (177,679 cells routed) | `make pnr UNIT=fxn_dmov_hin JOBS=2` |
 | `fxn_dmov_min` laid out, the same figures | the same | setup 133.2 and 521.9 ps, hold 68.0 and 20.8 ps, recovery 1,616.9 and 1,586.4 ps, removal 119.2 and 181.3 ps, none, none, proved (17,748 cells routed) | `make pnr UNIT=fxn_dmov_min JOBS=2` |
 | `fxn_dmov_wreq` laid out, the same figures | the same | setup 52.2 and 518.3 ps, hold 65.9 and 20.7 ps, recovery 1,327.8 and 1,446.9 ps, removal 251.3 and 251.2 ps, none, none, proved (9,531 cells routed) | `make pnr UNIT=fxn_dmov_wreq JOBS=2` |
@@ -402,15 +402,10 @@ reports them apart while they fail that way, and fails them otherwise.
     mover by its eight parts (see The data mover in `doc/implementation.rst`). Every
     unit and part was laid out again with the reset constraints of this release,
     which time the release of the reset as recovery and removal. All of them route
-    with every net wired and no router violation, and all but the part
-    `fxn_dmov_drain` meet setup, hold, recovery and removal at both corners and are
-    proved equal to their RTL. `fxn_dmov_drain` missed setup at the slow corner in
-    two layouts, by 58.7 ps with the default repair margin and by 18.5 ps with
-    70 ps, on its output `cmp_go_valid`, and the equivalence checks of both
-    layouts ended inconclusive at their budget of 1,800 s, with no relation found
-    for 1,171 registers. The checks of its earlier layout were undecided too, so it
-    fails `make pnr`. The modules `fxn_dmov` and `fxn_dmov_land`, which only
-    connect the parts, are not laid out, so `make pnr-report` lists them as not run
+    with every net wired and no router violation, meet setup, hold, recovery and
+    removal at both corners and are proved equal to their RTL. The modules
+    `fxn_dmov` and `fxn_dmov_land`, which only connect the parts, are not laid
+    out, so `make pnr-report` lists them as not run
     and exits 1. A layout of the whole data mover, at 512,644 cells before its
     landing tables moved into RAM, was stopped in hold repair after the clock tree
     with setup 842.6 ps short at the slow corner. The wires between units and
