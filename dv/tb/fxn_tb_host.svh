@@ -5,6 +5,7 @@
   bit admin_serve = 1;
   bit consumer_enable = 1;
   int admin_served;
+  int unsigned admin_slots[$];
   int doorbell_writes;
 
   // Read plusargs into the models
@@ -522,6 +523,7 @@
                                 env.admin_status.exists(sqe[0][7:0]) ?
                                     15'(env.admin_status[sqe[0][7:0]]) : 15'h0});
       admin_served++;
+      admin_slots.push_back(status[24:16]);
     end
   endtask
 
