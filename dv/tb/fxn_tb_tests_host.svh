@@ -2,6 +2,7 @@
 
   `include "fxn_tb_sgl.svh"
   `include "fxn_tb_sgl_walk.svh"
+  `include "fxn_tb_sgl_held.svh"
 
   // Cycle budget of a test of this file
   function automatic bit budget_host(input string name, output longint unsigned budget);
@@ -15,7 +16,7 @@
       "cvs_ctrl_reset": budget = 600000;
       "stop_hard": budget = 400000;
       "stop_dsm": budget = 200000;
-      default: return 0;
+      default: return budget_sgl_held(name, budget);
     endcase
     return 1;
   endfunction
@@ -48,7 +49,7 @@
       "cvs_ctrl_reset": test_cvs_ctrl_reset();
       "stop_hard": test_stop_hard();
       "stop_dsm": test_stop_dsm();
-      default: found = 0;
+      default: run_test_sgl_held(name, found);
     endcase
   endtask
 
