@@ -516,7 +516,7 @@ This review took the change that lets an SGL walker context keep a list's lines 
      - A metadata part fails while the next part of its list waits in the same context. Read one way, the context goes on from the failing descriptor, while the specification says that later parts are walked again from SGL1.
      - medium
      - A request that fails drops its lines, and its list unless the next request of the list is already queued. The next request walks the list again from SGL1 and reads its lines again.
-     - Top-level test ``sgl_errors`` ends lists on each check of the specification. No test aims a failure at a request with the next one queued.
+     - Top-level test ``sgl_errors`` ends lists on each check of the specification. ``sgl_fail_queued`` fails ten multi-piece Reads and Writes in a middle or later piece (reserved and Offset descriptor types, data and metadata lists that end early, a bad segment link, read errors on descriptor lines) beside other commands of two tenants, so that the next piece of the list is queued as it fails, though the ports don't show that it was.
    * - R69
      - The new sentence of the specification made kept lines depend on whether pieces were walked one after the other, which a testbench can't see, and a line read twice with an error response once and OKAY once could end the piece with either status.
      - low
@@ -531,7 +531,7 @@ This review took the change that lets an SGL walker context keep a list's lines 
      - The design guide did not say when a new command's drop takes effect, nor what the resets do to held lists and next-request registers.
      - low
      - The drop happens at the new command, before any of its requests reaches the walker. An instance reset clears every context, and a controller reset or an SQ deletion drops nothing, since the next command in each slot drops the old lists.
-     - Assertions in ``fxn_walk_sgl`` that a context goes on only with its slot's current command and that no request of a slot is still walked when the slot takes a new command, in every run. No test combines an SQ deletion with SGL traffic.
+     - Assertions in ``fxn_walk_sgl`` that a context goes on only with its slot's current command and that no request of a slot is still walked when the slot takes a new command, in every run. ``sgl_delete_held``, ``sgl_reset_held`` and ``sgl_slot_churn`` delete the SQ, reset the controller and then the instance while multi-segment lists are walked, and put new commands with new lists at the same addresses into the same slots.
    * - R72
      - The design guide said that a list of page-sized Data Blocks walked one 4 KiB piece per host latency, which holds only for one-block granules of 4 KiB blocks.
      - low
