@@ -1473,9 +1473,12 @@ while it holds none.
      - The next descriptor, the descriptors left in its segment, and the
        descriptor being cut
    * - Window
-     - First line and line count of the last burst, the beats of it that have
-       arrived, whether its lines are in the store, and whether the next burst
-       is limited to four lines
+     - First line and line count of the lines that the walk reads, whether they
+       are in the store, and whether the next burst is limited to four lines
+   * - Burst
+     - First line and line count of the last read, the beats of it that have
+       arrived, whether beats are still due, whether the walk still wants its
+       lines, and whether it was limited to four lines
    * - View
      - Two descriptor lines, each with its line address, a valid bit and its
        error bit
@@ -1503,9 +1506,13 @@ A context still writes its place to the cursor table at the end of every request
 so a list that is dropped loses only its lines. A request that fails drops its
 lines, and also its list unless the next request of the list is already queued, so
 the next request of the list starts again from SGL1 and reads its lines again. A
-context takes a burst's lines only once all of them are in the store, and asks for
-a burst only while it walks, so no read is in flight when it becomes idle, fails a
-request, drops its list or takes another list. A new command in a slot drops both
+context takes a burst's lines only once all of them are in the store. The next
+page's burst that a context asks for early (see Bursts) can still be in flight
+when the context ends its request, fails it, drops its list or takes another list,
+and the context does not wait for it. It counts the beats of that burst and writes
+them to its own entries in every case. If its window was emptied meanwhile, those
+lines are never used, and its next burst waits until the last of their beats has
+been written, because a context has at most one read outstanding. A new command in a slot drops both
 of the slot's lists from every context that holds them, before any request of the
 command reaches the walker. An instance reset clears every context. A controller
 reset and an SQ deletion drop nothing, and the next command in each slot drops the
@@ -1529,8 +1536,10 @@ is kept in flops beside the RAM. Host read beats of IDs 20 to 23 wait a cycle in
 one beat register, and are then written to the store with their error bits, one a
 cycle.
 
-A context's window holds the lines of its last burst. A burst lies within one
-page, so its lines take distinct entries. The context takes the lines in the
+A context's window holds the lines of a burst that the walk has taken. A burst
+lies within one page, so its lines take distinct entries, and a next-page burst
+asked for early takes entries below those of the window, so the walk reads the
+window while that burst is written. The context takes the lines in the
 cycle in which the last beat is written, not when that beat arrives, so its first
 store read comes a cycle after that write. This is needed because the RAM returns
 the old word of an entry that is read and written in the same cycle. An assertion
@@ -1539,14 +1548,41 @@ in ``fxn_walk_sgl_store`` checks that no store read meets a write of its entry.
 Bursts
 ~~~~~~
 
-A context asks for a burst only when the walk needs a line that neither its view
-nor its window holds, and it reads no lines ahead. The burst starts at that line
-and ends at the line that holds the segment's last byte or at the last line of the
-4 KiB page, whichever comes first. It is therefore 1 to 64 lines long and never
-runs past the segment. The new burst replaces the window, whose lines then lie
-behind the walk. A descriptor whose lower half is in the window's last line takes
-its upper half from a burst that starts at the line after it, which is the next
-page's first line unless the window was a burst of four lines.
+A context asks for a burst when the walk needs a line that neither its view nor
+its window holds. The burst starts at that line and ends at the line that holds
+the segment's last byte or at the last line of the 4 KiB page, whichever comes
+first. It is therefore 1 to 64 lines long and never runs past the segment. The new
+burst replaces the window, whose lines then lie behind the walk. A descriptor
+whose lower half is in the window's last line takes its upper half from a burst
+that starts at the line after it.
+
+When a context takes a burst that ends at the last line of a page, and its
+segment goes on into the next page, it asks at once for the next page's lines.
+That early burst runs from the next page's first line to the segment's last line
+or to the line before the window's first line, whichever comes first, so it writes
+no entry that the walk may still read. No early burst is asked for when the window
+starts at a page's first line. The context asks for it before it walks the lines
+just taken, which costs the walk the cycle or two of the grant. The walk goes on in its window while the
+early burst is in flight. When the walk needs the next page's first line, it takes
+the early burst's lines as its window once their last beat is written, or waits
+for that write. The rest of a 4 KiB segment that starts on a line boundary fits in
+the early burst. Lines of a longer segment past it, such as the last line of a
+4 KiB segment that starts 8 bytes into a line, are read when the walk needs them.
+
+.. list-table:: Bursts of a 4 KiB segment walked from its first descriptor
+   :header-rows: 1
+
+   * - Segment start
+     - Bursts
+   * - Byte 000h of a page
+     - 64 lines
+   * - Byte F00h
+     - 4 lines, then 60 lines of the next page at once
+   * - Byte FC0h
+     - 1 line, then 63 lines of the next page at once
+   * - Byte FC8h
+     - 1 line, then 63 lines of the next page at once, then the next page's last
+       line when the walk needs it
 
 The first burst after a request that does not go on in the context's own window
 reads at most four lines, such as a resume from the cursor table or a walk from
@@ -1556,7 +1592,8 @@ turn drop again before its next piece, and a longer burst would fill the read
 channel with lines that are never used. A list that goes on in its own window
 reads to the page or segment end, and so does a walk from SGL1 after a cursor miss
 (the list's first walk in its command, or a walk after a failed request dropped
-the list).
+the list). An early burst asked for when such a first burst of four lines is taken
+reads at most four lines too.
 
 View
 ~~~~
@@ -1571,18 +1608,21 @@ of its next descriptor first and then the line after it, each only when it lies
 in the window. A descriptor that crosses a line takes its upper half from the
 second register.
 
-A descriptor that crosses a page keeps its lower half in the view while the next
-page's burst is read for its upper half. That burst starts at the first line of
-the next page and rewrites the entry of the lower line, error bit included, so the
-descriptor checks the error bits kept in the view registers, never those of the
-store. Only a descriptor with bytes in a line that returned an error fails, with
+A descriptor that crosses a page keeps its lower half in the view while the walk
+takes the next page's burst for its upper half. An early burst leaves the entry of
+the lower line alone, but a burst asked for when the walk needs the upper half
+starts at the next page's first line and can run to the page end, and then
+rewrites that entry, error bit included. The descriptor therefore checks the error
+bits kept in the view registers, never those of the store. Only a descriptor with bytes in a line that returned an error fails, with
 Data Transfer Error.
 
 The window and both view registers are emptied when the walk enters a segment
 through a Segment or Last Segment descriptor, when a request fails, and whenever a
 context starts a request other than by going on from its own place (a walk from
-SGL1 or MPTR, a resume from the cursor table, or a new list). An instance reset
-empties them too. The store itself is not reset, and an entry is read only after a
+SGL1 or MPTR, a resume from the cursor table, or a new list). The lines of an early
+burst that the walk has not taken are dropped with them, whether or not its beats
+have all arrived. An instance reset empties them too, and clears the count of
+beats due, because the host side is reset on the same edge. The store itself is not reset, and an entry is read only after a
 beat has been written to it.
 
 Walker throughput
