@@ -57,13 +57,14 @@ module fxn_walk_sgl_ctx
   localparam logic [1:0] LEVEL_MIDDLE = 2'd1;
   localparam logic [1:0] LEVEL_LAST = 2'd2;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_CURSOR,
     ST_RESUME,
     ST_RUN,
     ST_FETCH,
     ST_WAIT,
+    ST_EARLY,
     ST_ERROR,
     ST_WRITE
   } state_e;
@@ -89,14 +90,24 @@ module fxn_walk_sgl_ctx
   logic keep;
   status_t error_status;
 
-  // Window: the lines of the last burst, usable once every beat is in the store
+  // Window: the lines the walk reads, taken from a burst once every beat is in the store
   logic window_ok;
   line_t window_first;
   logic [COUNT_W-1:0] window_count;
-  logic [COUNT_W-1:0] beat_count;
   logic retake;
   logic window_taken;
   logic empty_window;
+
+  // Burst: the last read, in flight or in the store, and wanted until the walk takes it
+  logic burst_busy;
+  logic burst_live;
+  logic burst_short;
+  line_t burst_first;
+  logic [COUNT_W-1:0] burst_count;
+  logic [COUNT_W-1:0] beat_count;
+  logic burst_done;
+  logic burst_in;
+  logic burst_hit;
 
   // View: two lines, each in the register picked by its address bit 0
   logic [1:0] view_ok;
@@ -146,9 +157,16 @@ module fxn_walk_sgl_ctx
       ((!hold_here && store_here) || (hold_here && !hold_after && store_after));
   assign view_line = wanted_line[PAGE_LINE_W-1:0];
 
-  // Read a burst for a line that neither the view nor the window holds
+  // Read a burst for a line that neither the view nor the window holds, unless the burst asked
+  // for early holds it
   assign need_fetch = !cur.in_sqe && !view_wait &&
       ((!hold_here && !store_here) || (hold_here && straddle && !hold_after && !store_after));
+  assign burst_hit = burst_live && (line_t'(wanted_line - burst_first) < line_t'(burst_count));
+
+  // Take a burst's lines once the last beat is written, since a store read in the cycle of
+  // that write would return the entry's old word
+  assign burst_done = burst_busy && beat_written && (beat_count == burst_count);
+  assign burst_in = burst_live && (!burst_busy || burst_done);
 
   logic [HDATA_W+63:0] pair;
   assign pair = {view_data[after_slot][63:0], view_data[here_slot]};
@@ -224,14 +242,16 @@ module fxn_walk_sgl_ctx
   assign chunk_all = (cur.desc_left <= limit) && (skipping || cur.desc_left <= bytes_t'(page_room));
 
   // Pick this cycle's step
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     STEP_NONE,
     STEP_DROP,
     STEP_CUT,
     STEP_END,
     STEP_LOAD,
     STEP_BAD,
-    STEP_FETCH
+    STEP_FETCH,
+    STEP_TAKE,
+    STEP_WAIT
   } step_e;
 
   step_e step;
@@ -249,6 +269,10 @@ module fxn_walk_sgl_ctx
         step = STEP_BAD;
       end else if (desc_here) begin
         step = STEP_LOAD;
+      end else if (need_fetch && burst_hit && burst_in) begin
+        step = STEP_TAKE;
+      end else if (need_fetch && burst_hit) begin
+        step = STEP_WAIT;
       end else if (need_fetch) begin
         step = STEP_FETCH;
       end
@@ -282,29 +306,60 @@ module fxn_walk_sgl_ctx
   assign cursor_read_req = (state == ST_CURSOR);
   assign cursor_write_req = (state == ST_WRITE);
   assign cursor_write_keep = keep;
-  assign ar_req = (state == ST_FETCH);
-  assign ar_addr = {wanted_line, 6'b0};
-  assign beat_line = window_first[PAGE_LINE_W-1:0] + beat_count[PAGE_LINE_W-1:0];
+  assign beat_line = burst_first[PAGE_LINE_W-1:0] + beat_count[PAGE_LINE_W-1:0];
 
   // Read to the segment's last line or the page's, whichever comes first, and at most four lines
   // in the first burst after a retake or restart
   line_t seg_last_line;
   line_t seg_lines;
   logic [PAGE_LINE_W-1:0] page_lines;
+  logic [PAGE_LINE_W-1:0] fetch_len;
 
   assign seg_last_line = LINE_HI_W'((cur.next_addr + addr_t'({cur.seg_left, 4'b0}) - 1'b1) >> 6);
   assign seg_lines = seg_last_line - wanted_line;
   assign page_lines = PAGE_LINE_W'(PAGE_LINES - 1) - wanted_line[PAGE_LINE_W-1:0];
 
   always_comb begin
-    ar_len = page_lines;
+    fetch_len = page_lines;
     if (seg_lines < line_t'(page_lines)) begin
-      ar_len = seg_lines[PAGE_LINE_W-1:0];
+      fetch_len = seg_lines[PAGE_LINE_W-1:0];
     end
-    if (retake && ar_len > PAGE_LINE_W'(RETAKE_LINES - 1)) begin
-      ar_len = PAGE_LINE_W'(RETAKE_LINES - 1);
+    if (retake && fetch_len > PAGE_LINE_W'(RETAKE_LINES - 1)) begin
+      fetch_len = PAGE_LINE_W'(RETAKE_LINES - 1);
     end
   end
+
+  // Ask for the next page at once when a burst taken ends at a page's last line and the segment
+  // goes on. Stop before the window's first line, whose entries the walk still reads.
+  line_t burst_last;
+  logic early_fits;
+  line_t early_line;
+  line_t early_seg;
+  logic [PAGE_LINE_W-1:0] early_len;
+
+  assign burst_last = burst_first + line_t'(burst_count) - 1'b1;
+  assign early_fits = (burst_last[PAGE_LINE_W-1:0] == '1) && (burst_last != seg_last_line) &&
+      (burst_first[PAGE_LINE_W-1:0] != '0);
+  assign early_line = window_first + line_t'(window_count);
+  assign early_seg = seg_last_line - early_line;
+
+  always_comb begin
+    early_len = window_first[PAGE_LINE_W-1:0] - 1'b1;
+    if (early_seg < line_t'(early_len)) begin
+      early_len = early_seg[PAGE_LINE_W-1:0];
+    end
+    if (burst_short && early_len > PAGE_LINE_W'(RETAKE_LINES - 1)) begin
+      early_len = PAGE_LINE_W'(RETAKE_LINES - 1);
+    end
+  end
+
+  // One read at a time, so a burst the walk needs waits for the beats of a dropped one
+  line_t read_line;
+
+  assign ar_req = (state == ST_FETCH && !burst_busy) || (state == ST_EARLY);
+  assign read_line = (state == ST_EARLY) ? early_line : wanted_line;
+  assign ar_addr = {read_line, 6'b0};
+  assign ar_len = (state == ST_EARLY) ? early_len : fetch_len;
 
   always_comb begin
     cursor_write_data = cur;
@@ -337,9 +392,7 @@ module fxn_walk_sgl_ctx
   assign take_length = next_valid ? next_req.length : start_req.length;
   assign end_pos = req.offset + req.length;
 
-  // Take a burst's lines once the last beat is written, since a store read in the cycle of
-  // that write would return the entry's old word
-  assign window_taken = (state == ST_WAIT) && beat_written && (beat_count == window_count);
+  assign window_taken = ((state == ST_WAIT) && burst_in) || (state == ST_RUN && step == STEP_TAKE);
 
   // Empty the window on a jump to a segment, a failed request, and any start other than going on
   assign empty_window = (state == ST_RESUME && (from_cursor || !go_on)) ||
@@ -388,6 +441,8 @@ module fxn_walk_sgl_ctx
             state <= ST_ERROR;
           end else if (step == STEP_FETCH) begin
             state <= ST_FETCH;
+          end else if (step == STEP_WAIT) begin
+            state <= ST_WAIT;
           end else if (step == STEP_CUT && chunk_last && seg_ready) begin
             state <= ST_WRITE;
           end
@@ -398,7 +453,14 @@ module fxn_walk_sgl_ctx
           end
         end
         ST_WAIT: begin
-          if (window_taken) begin
+          if (window_taken && early_fits) begin
+            state <= ST_EARLY;
+          end else if (window_taken) begin
+            state <= ST_RUN;
+          end
+        end
+        ST_EARLY: begin
+          if (ar_grant) begin
             state <= ST_RUN;
           end
         end
@@ -418,20 +480,52 @@ module fxn_walk_sgl_ctx
     end
   end
 
-  // Window and burst
+  // Burst in flight, whose beats are counted even after its lines are dropped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_busy <= 1'b0;
+      burst_live <= 1'b0;
+      burst_count <= '0;
+      beat_count <= '0;
+    end else begin
+      if (ar_grant) begin
+        burst_busy <= 1'b1;
+        burst_count <= COUNT_W'(ar_len) + 1'b1;
+        beat_count <= '0;
+      end else begin
+        if (beat_valid) begin
+          beat_count <= beat_count + 1'b1;
+        end
+        if (burst_done) begin
+          burst_busy <= 1'b0;
+        end
+      end
+
+      // Drop the lines with the window, or when the walk needs a line they do not hold
+      if (ar_grant) begin
+        burst_live <= 1'b1;
+      end else if (window_taken || empty_window || (state == ST_RUN && step == STEP_FETCH)) begin
+        burst_live <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_grant) begin
+      burst_first <= read_line;
+      burst_short <= (state == ST_FETCH) && retake;
+    end
+  end
+
+  // Window
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_ok <= 1'b0;
       window_count <= '0;
-      beat_count <= '0;
       retake <= 1'b0;
     end else begin
       if (state == ST_FETCH && ar_grant) begin
-        window_count <= COUNT_W'(ar_len) + 1'b1;
-        beat_count <= '0;
         retake <= 1'b0;
-      end else if (beat_valid) begin
-        beat_count <= beat_count + 1'b1;
       end
 
       // Read at most four lines first after a retake or restart, and to the page end after a
@@ -445,12 +539,15 @@ module fxn_walk_sgl_ctx
       end else if (window_taken) begin
         window_ok <= 1'b1;
       end
+      if (window_taken) begin
+        window_count <= burst_count;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state == ST_FETCH && ar_grant) begin
-      window_first <= wanted_line;
+    if (window_taken) begin
+      window_first <= burst_first;
     end
   end
 
@@ -580,9 +677,9 @@ module fxn_walk_sgl_ctx
   assert property (@(posedge clk) disable iff (!rst_n) seg_valid && !seg.err |->
       seg.length <= CUT_W'(HOST_PAGE_BYTES))
   else $error("fxn_walk_sgl_ctx: segment longer than a page");
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> state == ST_WAIT)
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> burst_busy)
   else $error("fxn_walk_sgl_ctx: descriptor line without a read");
-  assert property (@(posedge clk) disable iff (!rst_n) beat_written |-> state == ST_WAIT)
+  assert property (@(posedge clk) disable iff (!rst_n) beat_written |-> burst_busy)
   else $error("fxn_walk_sgl_ctx: descriptor line written to the store without a read");
 
   // Next register
@@ -604,25 +701,38 @@ module fxn_walk_sgl_ctx
 
   // Bursts
   assert property (@(posedge clk) disable iff (!rst_n) ar_req |->
-      {1'b0, wanted_line[PAGE_LINE_W-1:0]} + COUNT_W'(ar_len) < COUNT_W'(PAGE_LINES))
+      {1'b0, read_line[PAGE_LINE_W-1:0]} + COUNT_W'(ar_len) < COUNT_W'(PAGE_LINES))
   else $error("fxn_walk_sgl_ctx: descriptor read crosses a page");
   assert property (@(posedge clk) disable iff (!rst_n) ar_req |->
-      wanted_line + line_t'(ar_len) <= seg_last_line)
+      read_line + line_t'(ar_len) <= seg_last_line)
   else $error("fxn_walk_sgl_ctx: descriptor read past the segment");
-  assert property (@(posedge clk) disable iff (!rst_n) ar_req && retake |->
+  assert property (@(posedge clk) disable iff (!rst_n) ar_req && (retake || (state == ST_EARLY && burst_short)) |->
       ar_len < PAGE_LINE_W'(RETAKE_LINES))
   else $error("fxn_walk_sgl_ctx: first read after a retake longer than four lines");
-  assert property (@(posedge clk) disable iff (!rst_n) state != ST_WAIT |-> beat_count == window_count)
-  else $error("fxn_walk_sgl_ctx: descriptor read in flight outside a wait");
+  assert property (@(posedge clk) disable iff (!rst_n) ar_req |-> !burst_busy)
+  else $error("fxn_walk_sgl_ctx: second descriptor read in flight on one ID");
+  assert property (@(posedge clk) disable iff (!rst_n) !burst_busy |-> beat_count == burst_count)
+  else $error("fxn_walk_sgl_ctx: beats of a read not counted");
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_EARLY |->
+      window_ok && read_line[PAGE_LINE_W-1:0] == '0 &&
+      ar_len < window_first[PAGE_LINE_W-1:0])
+  else $error("fxn_walk_sgl_ctx: next-page read reaches the window's entries");
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && window_ok |->
+      {1'b0, PAGE_LINE_W'(beat_line - window_first[PAGE_LINE_W-1:0])} >= window_count)
+  else $error("fxn_walk_sgl_ctx: descriptor line written to an entry of the window");
   assert property (@(posedge clk) disable iff (!rst_n) view_req |-> state == ST_RUN && window_ok)
   else $error("fxn_walk_sgl_ctx: store read outside the window");
+  assert property (@(posedge clk) disable iff (!rst_n) window_taken |-> burst_in)
+  else $error("fxn_walk_sgl_ctx: lines taken before their last beat is written");
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_RUN && step == STEP_TAKE |-> !early_fits)
+  else $error("fxn_walk_sgl_ctx: lines taken in a walk that should ask for the next page");
 
   // Lines are used only by the list that read them
   slot_t fill_slot;
   logic  fill_meta;
 
   always_ff @(posedge clk) begin
-    if (state == ST_FETCH && ar_grant) begin
+    if (ar_grant) begin
       fill_slot <= req.slot;
       fill_meta <= req.is_meta;
     end

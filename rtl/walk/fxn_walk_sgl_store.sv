@@ -107,12 +107,6 @@ module fxn_walk_sgl_store
   assert property (@(posedge clk) disable iff (!rst_n) read_any && write_valid |->
       read_entry != write_entry)
   else $error("fxn_walk_sgl_store: line read in the cycle of its write");
-  assert property (@(posedge clk) disable iff (!rst_n) read_any |->
-      !beat_written[read_index] && !(beat_valid && beat_index == read_index))
-  else
-    $error(
-        "fxn_walk_sgl_store: context %0d reads the store with its own read in flight", read_index
-    );
 `endif
 
 endmodule
