@@ -291,6 +291,9 @@ module tb_walk_sgl;
   typedef struct {
     logic [63:0] addr;
     int unsigned lines;
+    logic [AXI_ID_W-1:0] id;
+    int unsigned issued;
+    int unsigned done;
   } read_t;
   read_t read_log[$];
 
@@ -339,17 +342,22 @@ module tb_walk_sgl;
     end
   end
 
-  // Host: reads of 1 to 64 whole lines within a page, answered after a random delay, IDs
-  // interleaved
+  // Host: reads of 1 to 64 whole lines within a page, one per ID, answered after a random delay
+  // with the memory as it was when the read arrived, IDs interleaved
   typedef struct {
     logic [AXI_ID_W-1:0] id;
     logic [63:0] addr;
     int unsigned due;
     int beats_left;
+    int log_index;
+    logic [511:0] data[$];
+    bit bad[$];
   } pending_t;
 
   pending_t pending[$];
   int unsigned cycle;
+  int unsigned min_latency;
+  int unsigned max_latency;
 
   // Build a line qword by qword, since descriptors may start 8 bytes into a 16-byte slot
   function automatic logic [511:0] line_data(input logic [63:0] addr);
@@ -382,13 +390,23 @@ module tb_walk_sgl;
         item.id = ar.id;
         item.addr = ar.addr;
         item.beats_left = int'(ar.len) + 1;
-        item.due = cycle + $urandom_range(2, MAX_LATENCY);
+        item.due = cycle + $urandom_range(min_latency, max_latency);
+        item.log_index = read_log.size();
+        item.data = {};
+        item.bad = {};
+        for (int line = 0; line <= int'(ar.len); line++) begin
+          item.data.push_back(line_data(ar.addr + 64'(64 * line)));
+          item.bad.push_back(bad_line.exists(ar.addr + 64'(64 * line)));
+        end
         if (ar.len > 63) fail($sformatf("descriptor read of %0d lines", ar.len + 1));
         if (ar.addr[5:0] != 0) fail($sformatf("descriptor read at %h is not line aligned", ar.addr));
         if (7'(ar.addr[11:6]) + 7'(ar.len) > 7'd63) fail("descriptor read crosses a 4 KiB page");
+        foreach (pending[i]) begin
+          if (pending[i].id == ar.id) fail($sformatf("second descriptor read on ID %0d", ar.id));
+        end
         pending.push_back(item);
         line_reads++;
-        read_log.push_back('{ar.addr, int'(ar.len) + 1});
+        read_log.push_back('{ar.addr, int'(ar.len) + 1, ar.id, cycle, 0});
         if (!page_reads.exists(ar.addr[63:12])) page_reads[ar.addr[63:12]] = 0;
         page_reads[ar.addr[63:12]]++;
       end
@@ -397,13 +415,16 @@ module tb_walk_sgl;
         if (pending[i].due <= cycle) begin
           r_valid <= 1'b1;
           r.id <= pending[i].id;
-          r.data <= line_data(pending[i].addr);
-          r.resp <= bad_line.exists(pending[i].addr) ? 2'b10 : 2'b00;
+          r.data <= pending[i].data.pop_front();
+          r.resp <= pending[i].bad.pop_front() ? 2'b10 : 2'b00;
           r.last <= (pending[i].beats_left == 1);
           // Send the beats of one read in order, maybe between beats of others
           pending[i].beats_left--;
           pending[i].addr += 64;
-          if (pending[i].beats_left == 0) pending.delete(i);
+          if (pending[i].beats_left == 0) begin
+            read_log[pending[i].log_index].done = cycle;
+            pending.delete(i);
+          end
           break;
         end
       end
@@ -476,14 +497,19 @@ module tb_walk_sgl;
     end
   endtask
 
+  // Answers taken at random, or none while the output is held
+  bit hold_output;
+  int unsigned error_cycles[$];
+
   initial begin
     seg_ready = 1'b0;
     forever begin
       @(posedge clk);
       if (seg_valid && seg_ready) begin
+        if (seg.err) error_cycles.push_back(cycle);
         check_seg(seg);
       end
-      seg_ready <= ($urandom_range(0, 5) != 0);
+      seg_ready <= !hold_output && ($urandom_range(0, 5) != 0);
     end
   end
 
@@ -628,21 +654,74 @@ module tb_walk_sgl;
     want = {};
   endtask
 
-  // A segment walked once from its first descriptor is read once per page, from its first line
-  // in the page to its last
+  // A segment walked once from its first descriptor is read from each line the walk needs to the
+  // segment or page end. A read that ends at a page end is followed at once by one of the next
+  // page, up to the segment end or to the line before the first line of the read before.
   task automatic expect_walk_reads(input string name, input logic [63:0] where,
                                    input int unsigned count, input int from);
-    logic [63:0] first_line;
     logic [63:0] last_line;
-    first_line = where >> 6;
-    last_line  = (where + 64'(16 * count) - 64'd1) >> 6;
-    for (logic [63:0] page = first_line >> 6; page <= last_line >> 6; page++) begin
-      logic [63:0] low;
-      logic [63:0] high;
-      low  = (first_line > page << 6) ? first_line : page << 6;
-      high = (last_line < (page << 6) + 63) ? last_line : (page << 6) + 63;
-      want_read(low << 6, int'(high - low) + 1);
+    logic [63:0] low;
+    logic [63:0] high;
+    read_t planned[$];
+    last_line = (where + 64'(16 * count) - 64'd1) >> 6;
+    low = where >> 6;
+    planned = {};
+    while (low <= last_line) begin
+      high = ((low | 64'd63) < last_line) ? (low | 64'd63) : last_line;
+      planned.push_back('{low << 6, int'(high - low) + 1, '0, 0, 0});
+      if (high[5:0] == 6'd63 && high < last_line && low[5:0] != 6'd0) begin
+        logic [63:0] early_high;
+        early_high = high + 64'(low[5:0]);
+        if (early_high > last_line) early_high = last_line;
+        planned.push_back('{(high + 64'd1) << 6, int'(early_high - high), '0, 0, 0});
+        high = early_high;
+      end
+      low = high + 64'd1;
+    end
+    for (logic [63:0] page = (where >> 12); page <= (last_line >> 6); page++) begin
+      foreach (planned[i]) begin
+        if (planned[i].addr[63:12] == page) want_read(planned[i].addr, planned[i].lines);
+      end
       expect_reads(name, page << 12, from);
+    end
+  endtask
+
+  // Command with one data list of 256 Data Blocks of 512 bytes in one segment at a given place
+  function automatic command_t edge_list(input logic [63:0] where, input bit is_read);
+    command_t cmd;
+    logic [127:0] flat[$];
+    flat = {};
+    for (int d = 0; d < 256; d++) flat.push_back(make_desc(SGL_TYPE_DATA, new_area(512), 512));
+    cmd.is_read = is_read;
+    cmd.psdt = PSDT_SGL;
+    cmd.data = one_segment(flat, where, 1'b0);
+    cmd.meta = cmd.data;
+    return cmd;
+  endfunction
+
+  task automatic edge_command(input int slot, input int unsigned offset, input bit is_read,
+                              output logic [63:0] where);
+    where = ((new_area(3 * 4096) + 64'hFFF) & ~64'hFFF) + 64'(offset);
+    broadcast(slot, edge_list(where, is_read));
+  endtask
+
+  // Index of the first read of a page since a point in the read log, or -1
+  function automatic int read_of(input logic [63:0] page, input int from);
+    for (int i = from; i < read_log.size(); i++) begin
+      if (read_log[i].addr[63:12] == page[63:12]) return i;
+    end
+    return -1;
+  endfunction
+
+  // Wait for a read of a page to be issued, up to a limit
+  task automatic wait_read(input logic [63:0] page, input int from, input int unsigned limit,
+                           output int found);
+    found = -1;
+    for (int unsigned waited = 0; waited < limit && found < 0; waited++) begin
+      @(posedge clk);
+      for (int i = from; i < read_log.size(); i++) begin
+        if (read_log[i].addr[63:12] == page[63:12]) found = i;
+      end
     end
   endtask
 
@@ -725,6 +804,9 @@ module tb_walk_sgl;
     ctx_valid = 1'b0;
     ctx = '0;
     mismatches = 0;
+    min_latency = 2;
+    max_latency = MAX_LATENCY;
+    hold_output = 1'b0;
     next_free = 64'h1_0000_0000;
     for (int i = 0; i < CFG.num_ns; i++) ns_cfg[i] = '0;
     repeat (5) @(posedge clk);
@@ -1018,6 +1100,105 @@ module tb_walk_sgl;
         expect_walk_reads($sformatf("slot %0d", 200 + i), where[i], count[i], from);
       end
     end
+
+    // Hold the output so that the walk stops in the first page, which a context that reads only
+    // what the walk needs would not leave
+    $display("[%0t] next page read at once when a burst ends at a page end", $time);
+    begin
+      int unsigned offsets[3] = '{'hF00, 'hFC0, 'hFC8};
+      for (int i = 0; i < 3; i++) begin
+        logic [63:0] where;
+        int from;
+        int found;
+        string name;
+        name = $sformatf("segment at %0h", offsets[i]);
+        edge_command(8 + i, offsets[i], i != 1, where);
+        from = read_log.size();
+        hold_output = 1'b1;
+        queue_pieces(8 + i, 512 * 256, 0, 2);
+        wait_read((where | 64'hFFF) + 64'd1, from, 4000, found);
+        if (found < 0) fail($sformatf("%s: no read of the next page while the output is held", name));
+        hold_output = 1'b0;
+        drain(name);
+        expect_walk_reads(name, where, 256, from);
+      end
+    end
+
+    // Slow the host so that the next page's read is still in flight when the walk ends
+    min_latency = 300;
+    max_latency = 300;
+
+    $display("[%0t] a failure with the next page's read in flight or answered with an error", $time);
+    for (int i = 0; i < 2; i++) begin
+      logic [63:0] where;
+      logic [63:0] next_page;
+      int from;
+      int errors_from;
+      int early;
+      string name;
+      name = (i == 0) ? "Segment descriptor in the first page" : "error response on the next page";
+      where = ((new_area(3 * 4096) + 64'hFFF) & ~64'hFFF) + 64'hF00;
+      next_page = (where | 64'hFFF) + 64'd1;
+      commands[11 + i] = edge_list(where, 1'b1);
+      if (i == 0) host_desc[where+64'h50] = make_desc(SGL_TYPE_SEGMENT, new_area(64) & ~64'hF, 32);
+      else bad_line[next_page+64'h80] = 1'b1;
+      broadcast(11 + i, commands[11 + i]);
+      from = read_log.size();
+      errors_from = error_cycles.size();
+      queue_pieces(11 + i, 512 * 256, 0, 2);
+      drain(name);
+      early = read_of(next_page, from);
+      if (early < 0) begin
+        fail($sformatf("%s: no read of the next page", name));
+      end else if (error_cycles.size() <= errors_from) begin
+        fail($sformatf("%s: no request failed", name));
+      end else if (i == 0 && read_log[early].done <= error_cycles[errors_from]) begin
+        fail($sformatf("%s: the next page's read ended at cycle %0d, before the failure at %0d", name,
+                       read_log[early].done, error_cycles[errors_from]));
+      end
+    end
+
+    $display("[%0t] a piece that ends with the next page's read in flight", $time);
+    for (int i = 0; i < 3; i++) begin
+      logic [63:0] where;
+      logic [63:0] next_page;
+      int from;
+      int early;
+      string name;
+      name = (i == 0) ? "go on" : (i == 1) ? "walk again from SGL1" : "new command in the slot";
+      edge_command(14 + i, 'hF00, 1'b1, where);
+      next_page = (where | 64'hFFF) + 64'd1;
+      from = read_log.size();
+      queue_request(14 + i, 1'b0, 0, 4096);
+      drain({name, ", first piece"});
+      early = read_of(next_page, from);
+      if (early < 0 || read_log[early].done != 0) begin
+        fail($sformatf("%s: the next page's read is not in flight when the first piece ends", name));
+      end
+      case (i)
+        0: queue_request(14 + i, 1'b0, 4096, 512 * 256 - 4096);
+        1: queue_request(14 + i, 1'b0, 0, 4096);
+        default: begin
+          // Place the new list over the lines of the dropped read, so that a walk that took them
+          // would answer from the old list
+          broadcast(14 + i, edge_list(next_page, 1'b1));
+          queue_pieces(14 + i, 512 * 256, 0, 2);
+        end
+      endcase
+      drain(name);
+
+      // Expect a walk from SGL1 to read the first page again and then four lines of the next, and
+      // the new list to be read in one burst of its own
+      want_read(where, 4);
+      if (i == 1) want_read(where, 4);
+      expect_reads(name, where, from);
+      want_read(next_page, 60);
+      if (i == 1) want_read(next_page, 4);
+      if (i == 2) want_read(next_page, 64);
+      expect_reads(name, next_page, from);
+    end
+    min_latency = 2;
+    max_latency = MAX_LATENCY;
 
     if (mismatches == 0 && errors_seen > 0) begin
       $display("TEST PASSED");
