@@ -1566,8 +1566,9 @@ just taken, which costs the walk the cycle or two of the grant. The walk goes on
 early burst is in flight. When the walk needs the next page's first line, it takes
 the early burst's lines as its window once their last beat is written, or waits
 for that write. The rest of a 4 KiB segment that starts on a line boundary fits in
-the early burst. Lines of a longer segment past it, such as the last line of a
-4 KiB segment that starts 8 bytes into a line, are read when the walk needs them.
+the early burst. Lines of a segment past the early burst are read when the walk
+needs them, such as the last line of a 4 KiB segment that starts inside a line,
+because that line takes the entry of the segment's first line.
 
 .. list-table:: Bursts of a 4 KiB segment walked from its first descriptor
    :header-rows: 1
@@ -1634,15 +1635,24 @@ the walker must answer it within about 2,276 cycles to keep 90% of the port. The
 walk takes 2 cycles for each Data Block (a load, and a cut that also drops the
 descriptor it uses up) and 2 for each piece (cursor write and resume), about 580
 cycles with 4 KiB pieces. A Data Block or Bit Bucket of length zero takes a load
-and a drop. The segment spans 64 or 65 lines in one or two pages, so it is read in
-one or two bursts, each of which takes about 456 + n cycles for n lines at a host
-latency of 450 cycles. That makes at most about 1,560 cycles, and the sequential
-runs of such transfers use 90.32% of the port for Reads and 95.44% for Writes.
+and a drop. Each burst takes about 456 + n cycles for n lines at a host latency of
+450 cycles. A segment that starts on a line boundary spans 64 lines and is read in
+one burst, or in two if it crosses a page, the second sent as soon as the first has
+arrived. That makes at most about 1,560 cycles. A segment that starts inside a line
+spans 65 lines, and if it crosses a page its last line is read in a third burst
+when the walk reaches it, which makes at most about 2,010 cycles. The sequential
+runs of such transfers in 4 KiB pieces use 90.32% of the port for Reads and 97.25%
+for Writes.
 
 A list chained in 4 KiB segments adds one round trip per segment, because a
-segment's address is in the last descriptor of the segment before. Writes with
-64 KiB pieces whose segment starts in the last 10 lines of a page can fall short
-of 90%, because the first piece of a command waits for the second burst while only
-one earlier piece holds the port (see Review of the descriptor line store in the
-design review). The descriptor lines take 65 of every 2,113 beats on the host read
-channel, which Writes share with their data.
+segment's address is in the last descriptor of the segment before. A segment that
+starts in the last lines of a page adds a round trip to the first piece that
+reaches it, because the next page's burst can be sent only once the first page's
+lines have arrived. The early burst saves only the time that the walk spends on
+the first page's lines. With 64 KiB pieces and the segment at byte FC0h,
+sequential 128 KiB Writes use 64.41% of the port (74.05% with the segment at a
+page start), because the first piece of each command waits for the second burst
+while the port holds only the rest of the command before, and Reads use 72.63%
+with the segment at either place, because their media reads limit them (see Review
+of the descriptor line store in the design review). The descriptor lines take 65
+of every 2,113 beats on the host read channel, which Writes share with their data.

@@ -526,7 +526,7 @@ This review took the change that lets an SGL walker context keep a list's lines 
      - A request that ends on the first line of a four-line burst could leave the other three lines in flight after its context went idle, and hand them to the next command's walk.
      - low
      - No design change. A context takes a burst's lines only once all of them have arrived, which the design guide now says.
-     - Assertion in ``fxn_walk_sgl_ctx`` that a descriptor line arrives only while its context waits for it.
+     - Assertion in ``fxn_walk_sgl_ctx`` that a descriptor line arrives only while its context has a read in flight.
    * - R71
      - The design guide did not say when a new command's drop takes effect, nor what the resets do to held lists and next-request registers.
      - low
@@ -566,13 +566,13 @@ This review took the design of the line store that the SGL walker's four context
    * - R75
      - A take that follows a one-line burst, such as a segment of one descriptor inside one line, or a resume whose next descriptor is in the segment's last line. The design did not say when a context takes its lines against the RAM write of the last beat, and the RAM returns the old word of an entry that is read and written in the same cycle. With the write staged a cycle, the view could load a line of an earlier window, or an entry never written.
      - high if the write is staged
-     - Beats wait a cycle in one beat register, and a context takes a burst's lines in the cycle after the write of its last beat. Assertions in ``fxn_walk_sgl_store`` fail a store read in the cycle of a write of its entry, and a read by a context whose own read is in flight.
+     - Beats wait a cycle in one beat register, and a context takes a burst's lines in the cycle after the write of its last beat. An assertion in ``fxn_walk_sgl_store`` fails a store read in the cycle of a write of its entry, and one in ``fxn_walk_sgl_ctx`` fails a beat written to an entry of the context's window, now that an early read of the next page is written while the walk reads the window.
      - Unit test ``walk_sgl_unit``: 24 commands each with one descriptor in line 1 of its own page, so that the entries are reused with other contents, and a list taken up again in its segment's last line (one read of one line). A design that takes the lines when the last beat arrives fails the store's assertion in the first phase with segments.
    * - R76
      - Sequential 128 KiB Writes of 512-byte Data Blocks in 64 KiB pieces (lock granules of 16 blocks or more), whose 4 KiB segment starts in the last 10 lines of a page, for example at byte FC0h. At most two such pieces are in flight under LANDING_CAP, so piece 1 of command N+1 is granted when piece 1 of command N lands. It reads the page's last line, walks 4 Data Blocks and waits a host round trip for the next burst, while the port holds only piece 2 of command N. The port idles about 420 - 20n cycles per command, where n is the number of the segment's lines in its first page, and a timed model gives 82% at n = 1, 87% at n = 8 and 89% at n = 10, against 97% for aligned segments.
      - medium
-     - None in this change. The design guide names the case under Walker throughput. A fix would read the next page at once when a burst that ends at a page edge is taken and the segment goes on.
-     - Top-level test ``perf_seq_sgl_edge_write`` (64 KiB pieces, segments at byte FC0h). Not written yet.
+     - A context that takes a burst ending at a page's last line, while its segment goes on, reads the next page at once, up to the segment's last line or the line before its window's first line, and takes those lines when the walk reaches them. One read per ID stays outstanding, and a read whose lines were dropped is counted to its last beat before the next read. This only partly fixes the case, because the next page's read can be sent only once the first line has arrived, so the first piece still waits a host round trip. The rest of the loss lies outside the walker, as the same run with the segments at a page start shows.
+     - Top-level tests ``perf_seq_sgl_edge_write`` and ``perf_seq_sgl_edge_read`` (64 KiB pieces, segments at byte FC0h), both listed as failing: Writes use 64.41% of the port (62.23% before, 74.05% with the segments at a page start), and Reads 72.63% (unchanged, and the same at a page start). Unit test ``walk_sgl_unit``: the early read with the walk's output held, and a failure, a walk from SGL1 and a new command in the slot with that read in flight, with the host checking one read per ID.
    * - R77
      - Any SGL command after the change. The host memory model failed every descriptor read of more than 4 lines. The specification said that each read is 1 to 4 lines, that a straddled half is kept at the fourth line, and that the walker reads descriptors only as far as the transfer needs them. The design guide said that a walk from SGL1 takes descriptors from the lines the context holds, as row R66 made it, while the new design empties the window, which costs one more round trip for a request that starts elsewhere than its list ended.
      - low

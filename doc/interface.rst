@@ -1528,16 +1528,18 @@ are walked at once and a segment fetch of one command does not hold back the
 descriptors of another. Each read is a burst of 1 to 64 whole 64-byte lines. It
 starts at the line holding the next descriptor that the walker needs, or at the
 line after it for the upper half of a descriptor whose lower half ended the read
-before (at a 4 KiB boundary or at the end of a 4-line read). It ends at the line holding the segment's last byte or at the last
-line of its 4 KiB page, whichever comes first, so no read crosses a 4 KiB boundary
-or runs past its segment. The walker reads the next burst only when it needs a line
-that it has not read, and reads a segment only after it has taken the Segment or
-Last Segment descriptor that points to it. The first read after the walker takes
-up a list again without the lines it read before, either at its kept place or
-from SGL1 (or MPTR) for a piece that does not start where the list's last piece
-ended, is at most 4 lines long, unless an earlier piece of the list failed. A
-segment walked from its first descriptor without such a break is therefore read in
-one read per 4 KiB page that it touches.
+before. It ends at the line holding the segment's last byte or at the last line of
+its 4 KiB page, whichever comes first, so no read crosses a 4 KiB boundary or runs
+past its segment. The walker reads the next burst when it needs a line that it has
+not read, and reads a segment only after it has taken the Segment or Last Segment
+descriptor that points to it. When a read ends at the last line of a page and its
+segment goes on into the next page, the walker reads the next page at once, from
+its first line to the segment's last line or to the line before the first line of
+that read, whichever comes first. The first read after the walker takes up a list
+again without the lines it read before, either at its kept place or from SGL1 (or
+MPTR) for a piece that does not start where the list's last piece ended, is at most
+4 lines long, unless an earlier piece of the list failed, and so is a read of the
+next page that follows it at once.
 
 .. list-table:: Descriptor reads of one segment
    :header-rows: 1
@@ -1546,8 +1548,11 @@ one read per 4 KiB page that it touches.
      - Reads
    * - 4 KiB at the start of a page, walked from its first descriptor
      - one read of 64 lines
+   * - 4 KiB starting at byte FC0h of a page, walked from its first descriptor
+     - one read of 1 line, then at once one read of 63 lines of the next page
    * - 4 KiB starting at byte FC8h of a page, walked from its first descriptor
-     - one read of 1 line, then one read of 64 lines
+     - one read of 1 line, then at once one read of 63 lines of the next page, then
+       one read of the next page's last line
    * - One descriptor at byte 38h of a page
      - one read of 2 lines
    * - One descriptor at byte FF8h of a page
