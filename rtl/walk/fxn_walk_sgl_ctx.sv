@@ -483,15 +483,15 @@ module fxn_walk_sgl_ctx
   // Burst in flight, whose beats are counted even after its lines are dropped
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      burst_busy <= 1'b0;
-      burst_live <= 1'b0;
+      burst_busy  <= 1'b0;
+      burst_live  <= 1'b0;
       burst_count <= '0;
-      beat_count <= '0;
+      beat_count  <= '0;
     end else begin
       if (ar_grant) begin
-        burst_busy <= 1'b1;
+        burst_busy  <= 1'b1;
         burst_count <= COUNT_W'(ar_len) + 1'b1;
-        beat_count <= '0;
+        beat_count  <= '0;
       end else begin
         if (beat_valid) begin
           beat_count <= beat_count + 1'b1;
