@@ -1502,22 +1502,22 @@ answers its requests in the order it takes them, through one output queue, so th
 order queue names the same context for a request that waits in a next-request
 register.
 
-A context still writes its place to the cursor table at the end of every request,
-so a list that is dropped loses only its lines. A request that fails drops its
-lines, and also its list unless the next request of the list is already queued, so
-the next request of the list starts again from SGL1 and reads its lines again. A
-context takes a burst's lines only once all of them are in the store. The next
-page's burst that a context asks for early (see Bursts) can still be in flight
-when the context ends its request, fails it, drops its list or takes another list,
-and the context does not wait for it. It counts the beats of that burst and writes
-them to its own entries in every case. If its window was emptied meanwhile, those
-lines are never used, and its next burst waits until the last of their beats has
-been written, because a context has at most one read outstanding. A new command in a slot drops both
-of the slot's lists from every context that holds them, before any request of the
-command reaches the walker. An instance reset clears every context. A controller
+A context still writes its place to the cursor table at the end of every request, so
+a list that is dropped loses only its lines. A request that fails drops its lines,
+and also its list unless the next request of the list is already queued, so the next
+request of the list starts again from SGL1 and reads its lines again. A context
+takes a burst's lines only once all of them are in the store. The next page's burst
+that a context asks for early (see Bursts) can still be in flight when the context
+ends its request, fails it, drops its list or takes another list, and the context
+does not wait for it. It counts the beats of that burst and writes them to its own
+entries in every case. If its window was emptied meanwhile, those lines are never
+used, and its next burst waits until the last of their beats has been written,
+because a context has at most one read outstanding. A new command in a slot drops
+both of the slot's lists from every context that holds them, before any request of
+the command reaches the walker. An instance reset clears every context. A controller
 reset and an SQ deletion drop nothing, and the next command in each slot drops the
-old lists. As long as no more than four lists are walked at a time, the pieces of
-a list asked for in order read each line of a segment once.
+old lists. As long as no more than four lists are walked at a time, the pieces of a
+list asked for in order read each line of a segment once.
 
 The data mover asks for a read piece with separate metadata in parts, metadata
 first, and each part resumes where the last part of its list ended (see Answers
@@ -1556,18 +1556,18 @@ burst replaces the window, whose lines then lie behind the walk. A descriptor
 whose lower half is in the window's last line takes its upper half from a burst
 that starts at the line after it.
 
-When a context takes a burst that ends at the last line of a page, and its
-segment goes on into the next page, it asks at once for the next page's lines.
-That early burst runs from the next page's first line to the segment's last line
-or to the line before the window's first line, whichever comes first, so it writes
-no entry that the walk may still read. No early burst is asked for when the window
-starts at a page's first line. The context asks for it before it walks the lines
-just taken, which costs the walk the cycle or two of the grant. The walk goes on in its window while the
-early burst is in flight. When the walk needs the next page's first line, it takes
-the early burst's lines as its window once their last beat is written, or waits
-for that write. The rest of a 4 KiB segment that starts on a line boundary fits in
-the early burst. Lines of a segment past the early burst are read when the walk
-needs them, such as the last line of a 4 KiB segment that starts inside a line,
+When a context takes a burst that ends at the last line of a page, and its segment
+goes on into the next page, it asks at once for the next page's lines. That early
+burst runs from the next page's first line to the segment's last line or to the line
+before the window's first line, whichever comes first, so it writes no entry that
+the walk may still read. No early burst is asked for when the window starts at a
+page's first line. The context asks for it before it walks the lines just taken,
+which costs the walk the cycle or two of the grant. The walk goes on in its window
+while the early burst is in flight. When the walk needs the next page's first line,
+it takes the early burst's lines as its window once their last beat is written, or
+waits for that write. The rest of a 4 KiB segment that starts on a line boundary
+fits in the early burst. Lines of a segment past the early burst are read when the
+walk needs them, such as the last line of a 4 KiB segment that starts inside a line,
 because that line takes the entry of the segment's first line.
 
 .. list-table:: Bursts of a 4 KiB segment walked from its first descriptor
@@ -1612,19 +1612,19 @@ second register.
 A descriptor that crosses a page keeps its lower half in the view while the walk
 takes the next page's burst for its upper half. An early burst leaves the entry of
 the lower line alone, but a burst asked for when the walk needs the upper half
-starts at the next page's first line and can run to the page end, and then
-rewrites that entry, error bit included. The descriptor therefore checks the error
-bits kept in the view registers, never those of the store. Only a descriptor with bytes in a line that returned an error fails, with
-Data Transfer Error.
+starts at the next page's first line and can run to the page end, and then rewrites
+that entry, error bit included. The descriptor therefore checks the error bits kept
+in the view registers, never those of the store. Only a descriptor with bytes in a
+line that returned an error fails, with Data Transfer Error.
 
 The window and both view registers are emptied when the walk enters a segment
 through a Segment or Last Segment descriptor, when a request fails, and whenever a
-context starts a request other than by going on from its own place (a walk from
-SGL1 or MPTR, a resume from the cursor table, or a new list). The lines of an early
-burst that the walk has not taken are dropped with them, whether or not its beats
-have all arrived. An instance reset empties them too, and clears the count of
-beats due, because the host side is reset on the same edge. The store itself is not reset, and an entry is read only after a
-beat has been written to it.
+context starts a request other than by going on from its own place (a walk from SGL1
+or MPTR, a resume from the cursor table, or a new list). The lines of an early burst
+that the walk has not taken are dropped with them, whether or not its beats have all
+arrived. An instance reset empties them too, and clears the count of beats due,
+because the host side is reset on the same edge. The store itself is not reset, and
+an entry is read only after a beat has been written to it.
 
 Walker throughput
 ~~~~~~~~~~~~~~~~~
