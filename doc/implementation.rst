@@ -317,17 +317,22 @@ Results
      - 248,956
      - 677
      - 60 ps
-   * - Current, with the reset timed, the barrier raised at issue and streaming Read answers
+   * - With the reset timed, the barrier raised at issue and streaming Read answers
      - 1,171,100
      - 247,586
      - 681
      - -15 ps
+   * - Current, with the SGL walker's line store and the registered go stage of the Compare engine
+     - 1,165,587
+     - 245,168
+     - 697
+     - -15 ps
 
 Slack is the synthesis estimate. The RAM macros of the current design are 32
-``fakeram7_256x256``, 16 ``fakeram_256x64`` and 633 ``fakeregfile_128x64``. Its
+``fakeram7_256x256``, 16 ``fakeram_256x64`` and 649 ``fakeregfile_128x64``. Its
 latest path is the release of the reset, from the synchronizer's second flop to
 the clear of ``pick_tenant`` in the fetch arbiter, which no run timed while
-``rst_n`` had a false path. The estimate counts the reset net to all 247,586
+``rst_n`` had a false path. The estimate counts the reset net to all 245,168
 registers as buffered, and misses the clock on it by 15 ps. A second synthesis
 with a false path to every clear and set pin, run only to see the rest, met the
 clock with 77 ps to spare, on a path inside the fetch arbiter. A third, with the
@@ -416,16 +421,16 @@ slow corner.
      - 1,334.5
      - 194.3
    * - ``fxn_walk``
-     - 88,438
-     - 144,471
-     - 185.1
-     - 31.4
-     - 1,146.5
-     - 160.3
-     - 914.5
-     - 15.4
-     - 1,380.6
-     - 180.3
+     - 89,220
+     - 130,105
+     - 115.6
+     - 36.3
+     - 1,073.0
+     - 178.4
+     - 505.8
+     - 15.2
+     - 1,339.9
+     - 193.5
    * - ``fxn_track``
      - 108,237
      - 165,509
@@ -583,11 +588,12 @@ slow corner.
 
 The layouts ran with ``JOBS=2``, three at a time on the 8-core machine that other
 work shared, and took from 80 s to 14 minutes each up to the equivalence check.
-``fxn_rate``, ``fxn_walk``, ``fxn_track``, ``fxn_cvs``, ``fxn_dmov_grant``,
-``fxn_dmov_drain``, ``fxn_dmov_wreq`` and ``fxn_dmov_hseg`` ran on their final RTL,
-with the admission window compared as a signed number, the SGL walker's held
-lines, the namespace barrier raised at issue and Read answers that stream through
-the segment rings. ``fxn_dmov_hin``, ``fxn_dmov_mout`` and ``fxn_dmov_buf`` ran
+``fxn_walk`` and ``fxn_dmov_drain`` ran last, with ``JOBS=3``, on their final RTL
+with the walker's line store and early next-page read and the Compare engine's go
+stage. ``fxn_rate``, ``fxn_track``, ``fxn_cvs``, ``fxn_dmov_grant``,
+``fxn_dmov_wreq`` and ``fxn_dmov_hseg`` ran on their final RTL,
+with the admission window compared as a signed number, the namespace barrier
+raised at issue and Read answers that stream through the segment rings. ``fxn_dmov_hin``, ``fxn_dmov_mout`` and ``fxn_dmov_buf`` ran
 before the streaming Read answers were merged, which changed only
 ``fxn_dmov_pkg`` among their files, in types and functions that they don't use.
 Their netlists synthesized again on the final tree are the same byte for byte.
@@ -863,7 +869,7 @@ and holds unknown bits while that valid is low after reset. ``make gate-reset``
 therefore fails for these three units.
 
 ``smoke`` passes on the whole block's synthesized netlist (``make gate-test
-TEST=smoke``), in 73.4 s of simulation on the netlist of the current design, and
+TEST=smoke``), in 83.1 s of simulation on the netlist of the current design, and
 that netlist leaves reset as the table gives for ``fxn_top``.
 
 Registers by unit
@@ -878,7 +884,12 @@ mover has taken its landing slot tables into RAM beside the landing credit (revi
 row R37) and registered inputs of its grant part, and ``fxn_track``, ``fxn_media``
 and ``fxn_fetch`` have the edge changes of Inputs registered at the unit's edge.
 The other units did not change, so their figures are the same in both runs.
-``fxn_cvs_space`` sits in ``fxn_top`` beside the other units, and its files are
+Since the table was taken, the SGL walker has its line store and the Compare
+engine its go stage, and the constraints time the release of the reset. On that
+RTL, ``fxn_walk`` alone gives 89,220 cells and 17,950 registers and ``fxn_dmov``
+408,372 cells and 84,834 registers, and by the estimate each misses the clock on
+the release of ``rst_n`` to a clear pin, by 6 ps and 4 ps. Their layouts time the
+same release as recovery and meet it (see the layout table). ``fxn_cvs_space`` sits in ``fxn_top`` beside the other units, and its files are
 in the list of ``fxn_cvs``.
 
 .. list-table:: Units synthesized alone at the slow corner (``make synth TOP=name``)

@@ -834,7 +834,7 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults drawn at
 random across the units, half of them in control logic, each with the test that
 must catch it. ``make mutants`` applies each one to a copy of the tree and runs its
-test. The table now holds 77 rows, and every unit's rows run in ``make mutants``.
+test. The table now holds 78 rows, and every unit's rows run in ``make mutants``.
 Rows m66 to m75 were drawn by ``dv/mutants/draw.sh`` in the units that the
 per-tenant stages and the controller stop changed, and m79 to m82 in the fetch
 unit, the data mover and the media port after their edge changes, each committed
@@ -848,7 +848,14 @@ to 1, survived ``track_unit`` and is proved equivalent, because the flag is read
 only behind ``work_valid``, which is low in the first cycle after reset. m86,
 which resets the allocator's ``push_detach`` to 1, survived ``dmov_unit`` and is
 proved equivalent, because the flag is read only behind ``release_push``, which
-is low in the first cycle after reset.
+is low in the first cycle after reset. Row m47 left the table with its line when
+the walker took its line store, and m87 and m88 were drawn over the walker after
+it. They ran once against ``walk_sgl_unit`` before the table with them was
+committed, and the rows were not changed after that run. ``walk_sgl_unit`` catches m87. m88, which
+starts the loop of the walker's context picks at ``NUM_CTX + 1``, survived it and
+is proved equivalent, because the two extra passes read bits past the end of
+four-bit vectors. Their unknown value fails the ``if``, so the picks are unchanged,
+and the proof takes every unknown constant as zero, as the ``if`` does.
 In the last full run, on 61 rows, 52 were caught, 7 were proved equivalent to the design (the
 proofs are in ``formal/mutants/``), 2 are waived with the reason given in the
 table, and none survived. Row m49, which stops the write bytes bucket from being

@@ -214,13 +214,13 @@ the lists as they are.
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
 | Buffer credit stage (`fxn_dmov_credit`) synthesis alone at the slow corner | 450 MHz | 19,725 cells, 2,820 registers, 2,222 ps met with 17 ps to spare by the synthesis estimate, with the landing counts and a cap of 384 (19,880 cells and 12 ps with a cap of 192, and 12,712 cells, 1,897 registers and 8 ps before the counts). The latest path runs from `copy_room` to `pick_need` in all three | `make synth TOP=fxn_dmov_credit` |
 | Host-in (`fxn_dmov_hin` with its tenant read queues and packing stage) synthesis alone at the slow corner | 450 MHz | 105,267 cells, 23,239 registers, 2,222 ps met with 16 ps to spare by the synthesis estimate, with 512 landing slots and their tables in RAM, split along its stages (106,303 cells and 35 ps as one module, and 214,824 cells, 43,166 registers and 30 ps with 256 slots in registers, see known issue 38) | `make synth TOP=fxn_dmov_hin` |
-| Full design synthesis at the slow corner | 450 MHz | 1,171,100 cells, 247,586 registers, 2,222 ps missed by 15 ps by the synthesis estimate on the reset's release from the synchronizer to the clear of a fetch arbiter flop, which the constraints time since this release, and met with 77 ps to spare with every clear and set pin left out, so missed (1,177,937 cells and 60 ps to spare before the reset was timed, and 1,355,340 cells and 283,457 registers before the MSI-X table, the completion unit's write counters and the landing slot tables moved into RAM) | `make synth` |
+| Full design synthesis at the slow corner | 450 MHz | 1,165,587 cells, 245,168 registers, 2,222 ps missed by 15 ps by the synthesis estimate on the reset's release from the synchronizer to the clear of a fetch arbiter flop, which the constraints time since this release, and met with 77 ps to spare with every clear and set pin left out, so missed (1,177,937 cells and 60 ps to spare before the reset was timed, and 1,355,340 cells and 283,457 registers before the MSI-X table, the completion unit's write counters and the landing slot tables moved into RAM) | `make synth` |
 | `fxn_hif` laid out at 450 MHz: worst setup, hold, recovery and removal slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 332.2 and 680.9 ps, hold 60.6 and 19.0 ps, recovery 1,233.2 and 1,404.5 ps, removal 249.1 and 245.2 ps, none, none, proved (55,222 cells routed) | `make pnr UNIT=fxn_hif JOBS=2` |
 | `fxn_decode` laid out, the same figures | the same | setup 95.2 and 517.7 ps, hold 64.4 and 19.0 ps, recovery 1,413.1 and 1,495.8 ps, removal 127.1 and 179.5 ps, none, none, proved (40,532 cells routed) | `make pnr UNIT=fxn_decode JOBS=2` |
 | `fxn_pi` laid out, the same figures | the same | setup 416.1 and 662.5 ps, hold 58.8 and 17.3 ps, recovery 1,619.4 and 1,586.6 ps, removal 139.0 and 194.4 ps, none, none, proved (30,014 cells routed) | `make pnr UNIT=fxn_pi JOBS=2` |
 | `fxn_qctx` laid out, the same figures | the same | setup 247.4 and 655.3 ps, hold 33.6 and 19.2 ps, recovery 959.8 and 1,283.4 ps, removal 130.7 and 174.4 ps, none, none, proved (47,380 cells routed) | `make pnr UNIT=fxn_qctx JOBS=2` |
 | `fxn_fetch` laid out, the same figures | the same | setup 46.1 and 836.1 ps, hold 65.7 and 13.9 ps, recovery 1,067.5 and 1,334.5 ps, removal 163.6 and 194.3 ps, none, none, proved (81,736 cells routed) | `make pnr UNIT=fxn_fetch JOBS=2` |
-| `fxn_walk` laid out, the same figures | the same | setup 185.1 and 914.5 ps, hold 31.4 and 15.4 ps, recovery 1,146.5 and 1,380.6 ps, removal 160.3 and 180.3 ps, none, none, proved (144,471 cells routed) | `make pnr UNIT=fxn_walk JOBS=2` |
+| `fxn_walk` laid out, the same figures | the same | setup 115.6 and 505.8 ps, hold 36.3 and 15.2 ps, recovery 1,073.0 and 1,339.9 ps, removal 178.4 and 193.5 ps, none, none, proved (130,105 cells routed) | `make pnr UNIT=fxn_walk JOBS=3` |
 | `fxn_track` laid out, the same figures | the same | setup 121.8 and 540.7 ps, hold 27.0 and 14.9 ps, recovery 688.6 and 1,167.0 ps, removal 171.6 and 185.0 ps, none, none, proved (165,509 cells routed) | `make pnr UNIT=fxn_track JOBS=2` |
 | `fxn_rate` laid out, the same figures | the same | setup 71.6 and 843.4 ps, hold 53.4 and 18.3 ps, recovery 527.6 and 1,067.6 ps, removal 167.5 and 196.0 ps, none, none, proved (111,584 cells routed) | `make pnr UNIT=fxn_rate JOBS=2` |
 | `fxn_cpl` laid out, the same figures | the same | setup 75.0 and 668.3 ps, hold 35.1 and 19.6 ps, recovery 819.6 and 1,230.2 ps, removal 144.2 and 177.7 ps, none, none, proved (78,204 cells routed) | `make pnr UNIT=fxn_cpl JOBS=2` |
@@ -237,7 +237,7 @@ the lists as they are.
 | `fxn_dmov_hseg` laid out, the same figures | the same | setup 71.9 and 507.9 ps, hold 66.5 and 16.0 ps, recovery 1,461.1 and 1,502.0 ps, removal 128.0 and 192.3 ps, none, none, proved (3,781 cells routed) | `make pnr UNIT=fxn_dmov_hseg JOBS=2` |
 | Whole-block netlist from unknown state, control outputs unknown in the 16 cycles after reset | none | none of 19 (17 of 32 payload outputs hold unknown bits while their valids are low) | `make gate-reset` |
 | Netlists of the 20 units and parts laid out, control outputs unknown in the 16 cycles after reset | none | none in 17 of them. `fxn_cpl`, `fxn_cvs` and `fxn_dmov_wreq` fail on one payload output each, which the bench takes for a control output by its name (known issue 53) | `make gate-reset UNIT=name` |
-| `smoke` on the whole block's synthesized netlist | passes | passes, in 73.4 s | `make gate-test TEST=smoke` |
+| `smoke` on the whole block's synthesized netlist | passes | passes, in 83.1 s | `make gate-test TEST=smoke` |
 
 The performance runs use a host memory model with 450 cycles (1 µs) of latency
 and a media model with 900 cycles of read and 450 cycles of write latency. The
@@ -412,7 +412,7 @@ reports them apart while they fail that way, and fails them otherwise.
     between the data mover's parts are not laid out, the reset net from the
     synchronizer to every unit's `rst_n` among them, so the paths that cross them
     are timed only by the whole-design synthesis estimate. That estimate misses
-    the clock by 15 ps on the release of the reset to all 247,586 registers (see
+    the clock by 15 ps on the release of the reset to all 245,168 registers (see
     the issue on the synthesis estimate below). The reset net alone has a budget
     between units, 300 ps to 650 ps at each unit's `rst_n` (Constraints in
     `doc/implementation.rst`), and no run checks it. The data ports have none:
@@ -495,7 +495,7 @@ reports them apart while they fail that way, and fails them otherwise.
 17. The lock table's testbench does not see when a two-bucket piece's second
     request reaches its bucket, so it does not check FIFO order for that request
     except in `track_second_bucket_order`.
-18. `make mutants` runs all 77 rows of `dv/mutants/mutants.tsv`, m66 to m74 drawn
+18. `make mutants` runs all 78 rows of `dv/mutants/mutants.tsv`, m66 to m74 drawn
     by `dv/mutants/draw.sh` in the units that the per-tenant stages and the
     controller stop changed, and m79 to m82 in the fetch unit, the data mover and
     the media port after their edge changes. In a `.ci/run` on the 70 rows before
@@ -508,8 +508,14 @@ reports them apart while they fail that way, and fails them otherwise.
     admission window, barrier and streaming ring changes touched. m84 and m85 are
     caught by `dmov_unit`, and m83 and m86, each the reset value of a flag read
     only behind a valid that is low in the first cycle after reset, are proved
-    equivalent (`formal/mutants/prove.sh m83` and `m86`). The last `.ci/run`,
-    with all 77 rows, gave 62 caught, 13 proved equivalent and 2 waived. Row m45 weakens one of the output room checks of the Copy
+    equivalent (`formal/mutants/prove.sh m83` and `m86`). Row m47 left the table
+    with its line when the walker took its line store, and m87 and m88 were drawn
+    over the walker after it. `walk_sgl_unit` catches m87. m88 starts the loop of
+    the context picks two passes past the last context, and survived it, because
+    those passes read bits past the end of four-bit vectors, whose unknown value
+    fails the `if` and leaves the picks as they were. It is proved equivalent
+    (`formal/mutants/prove.sh m88`) with every unknown constant taken as zero, as
+    that `if` takes it. Row m45 weakens one of the output room checks of the Copy
     engine's event stage (`&&` to `||`). `copy_read_backlog` caught it by stopping
     the media command queue until the walk's output queue overflowed, but the media
     port now takes every command into its tenant lists at once, so that queue
@@ -561,7 +567,7 @@ reports them apart while they fail that way, and fails them otherwise.
 23. The full design misses the 2,222 ps clock by 15 ps by the synthesis estimate,
     and that is the only timing of paths between units. Its latest path is the
     release of the reset from the synchronizer to the clear of `pick_tenant` in the
-    fetch arbiter, over a net to all 247,586 registers that the estimate takes as
+    fetch arbiter, over a net to all 245,168 registers that the estimate takes as
     buffered. The constraints now time that release, which a false path from
     `rst_n` used to leave untimed. With every clear and set pin left out, the
     design meets the clock with 77 ps to spare on a path inside the fetch arbiter.
