@@ -615,7 +615,7 @@ module fxn_dmov_hsched
       ((data_full && data_last_open && data_last_alone) ||
        (meta_full && meta_last_open && meta_last_alone)) |-> piece_valid)
   else $error("fxn_dmov_hsched: ring held by an answer whose piece is not waiting");
-  assert property (@(posedge clk) disable iff (!rst_n) early |-> piece.op == POP_READ)
+  assert property (@(posedge clk) disable iff (!rst_n) piece_valid && early |-> piece.op == POP_READ)
   else $error("fxn_dmov_hsched: piece other than a read taken early");
 `endif
 
