@@ -1641,7 +1641,7 @@ one burst, or in two if it crosses a page, the second sent as soon as the first 
 arrived. That makes at most about 1,560 cycles. A segment that starts inside a line
 spans 65 lines, and if it crosses a page its last line is read in a third burst
 when the walk reaches it, which makes at most about 2,010 cycles. The sequential
-runs of such transfers in 4 KiB pieces use 90.32% of the port for Reads and 97.25%
+runs of such transfers in 4 KiB pieces use 90.32% of the port for Reads and 97.28%
 for Writes.
 
 A list chained in 4 KiB segments adds one round trip per segment, because a
@@ -1650,9 +1650,9 @@ starts in the last lines of a page adds a round trip to the first piece that
 reaches it, because the next page's burst can be sent only once the first page's
 lines have arrived. The early burst saves only the time that the walk spends on
 the first page's lines. With 64 KiB pieces and the segment at byte FC0h,
-sequential 128 KiB Writes use 64.41% of the port (74.05% with the segment at a
+sequential 128 KiB Writes use 65.32% of the port (74.05% with the segment at a
 page start), because the first piece of each command waits for the second burst
-while the port holds only the rest of the command before, and Reads use 72.63%
+while the port holds only the rest of the command before, and Reads use 72.60%
 with the segment at either place, because their media reads limit them (see Review
 of the descriptor line store in the design review). The descriptor lines take 65
 of every 2,113 beats on the host read channel, which Writes share with their data.

@@ -572,7 +572,7 @@ This review took the design of the line store that the SGL walker's four context
      - Sequential 128 KiB Writes of 512-byte Data Blocks in 64 KiB pieces (lock granules of 16 blocks or more), whose 4 KiB segment starts in the last 10 lines of a page, for example at byte FC0h. At most two such pieces are in flight under LANDING_CAP, so piece 1 of command N+1 is granted when piece 1 of command N lands. It reads the page's last line, walks 4 Data Blocks and waits a host round trip for the next burst, while the port holds only piece 2 of command N. The port idles about 420 - 20n cycles per command, where n is the number of the segment's lines in its first page, and a timed model gives 82% at n = 1, 87% at n = 8 and 89% at n = 10, against 97% for aligned segments.
      - medium
      - A context that takes a burst ending at a page's last line, while its segment goes on, reads the next page at once, up to the segment's last line or the line before its window's first line, and takes those lines when the walk reaches them. One read per ID stays outstanding, and a read whose lines were dropped is counted to its last beat before the next read. This only partly fixes the case, because the next page's read can be sent only once the first line has arrived, so the first piece still waits a host round trip. The rest of the loss lies outside the walker, as the same run with the segments at a page start shows.
-     - Top-level tests ``perf_seq_sgl_edge_write`` and ``perf_seq_sgl_edge_read`` (64 KiB pieces, segments at byte FC0h), both listed as failing: Writes use 64.41% of the port (62.23% before, 74.05% with the segments at a page start), and Reads 72.63% (unchanged, and the same at a page start). Unit test ``walk_sgl_unit``: the early read with the walk's output held, and a failure, a walk from SGL1 and a new command in the slot with that read in flight, with the host checking one read per ID.
+     - Top-level tests ``perf_seq_sgl_edge_write`` and ``perf_seq_sgl_edge_read`` (64 KiB pieces, segments at byte FC0h), both listed as failing: Writes use 65.32% of the port (62.23% before, 74.05% with the segments at a page start), and Reads 72.60% (unchanged, and the same at a page start). Unit test ``walk_sgl_unit``: the early read with the walk's output held, and a failure, a walk from SGL1 and a new command in the slot with that read in flight, with the host checking one read per ID.
    * - R77
      - Any SGL command after the change. The host memory model failed every descriptor read of more than 4 lines. The specification said that each read is 1 to 4 lines, that a straddled half is kept at the fourth line, and that the walker reads descriptors only as far as the transfer needs them. The design guide said that a walk from SGL1 takes descriptors from the lines the context holds, as row R66 made it, while the new design empties the window, which costs one more round trip for a request that starts elsewhere than its list ended.
      - low
