@@ -223,7 +223,7 @@ Writes, every namespace     3.53
 
 The test draws the settings of every namespace at random, and the figures for one namespace depend on its granule size. Three in four commands start at an LBA of at most 4,000, so with a granule of 2,048 blocks most one-block Writes fall into two or three buckets and wait for one another's locks. Writes of one namespace then took 26.28 cycles a piece. Any change to the random draws of the bench can move these figures, including a change to the order of its processes, because the simulator seeds processes in the order of declaration.
 
-``perf_random_read`` measured 15.49 cycles per 512-byte completion at the top level with locks in place.
+``perf_random_read`` measured 15.31 cycles per 512-byte completion at the top level with locks in place.
 
 Synthesis of ``fxn_track`` alone at the slow corner meets the 2,222 ps clock with 37 ps to spare by the synthesis estimate (108,239 cells, with the Verify, barrier and list pieces), and ``fxn_track_lock`` alone with 12 ps to spare (9,389 cells). Synthesis trades spare time for area, and estimates some 590 ps to spare for a build for speed. The longest path of the lock table runs through the gate's replay stage, and that of the tracker from the tenant of a namespace's command in the splitter to the namespace's request cursor.
 

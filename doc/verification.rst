@@ -867,7 +867,7 @@ line, the kept-list rule of the allocator, went when the credit stage moved to
 lists by tenant, and m76 was placed by hand on the same rule in its new place.
 Row m76 was caught by ``dmov_unit`` (a capped tenant granted over its cap), and
 left the table when the landing cap rewrote that line. In the last ``.ci/run``,
-on all 77 rows, 62 were caught, 13 proved equivalent and 2 waived, and none
+on all 78 rows, 62 were caught, 14 proved equivalent and 2 waived, and none
 survived.
 
 Each row runs with a limit of twenty times its test's recorded seconds in
@@ -1451,43 +1451,45 @@ which runs they come from.
      - Wall time
      - Result
    * - ``lint``
-     - 44 s
-     - 42 s
+     - 66 s
+     - 65 s
      - passed
    * - ``test``
-     - 6,936 s
-     - 884 s
-     - 228 passed, 2 known-failing
+     - 11,960 s
+     - 1,515 s
+     - 237 passed, 7 known-failing
    * - ``elab``
-     - 2 s
-     - 2 s
+     - 3 s
+     - 3 s
      - passed
    * - ``coverage``
-     - 2,302 s
-     - 311 s
+     - 2,842 s
+     - 389 s
      - 99.8% of lines, 99.7% of branches, every cover point hit
    * - ``formal``
-     - 244 s
-     - 233 s
+     - 319 s
+     - 305 s
      - 12 tasks passed
    * - ``mutants``
-     - 755 s
-     - 105 s
-     - 62 caught, 13 proved equivalent, 2 waived
+     - 1,273 s
+     - 165 s
+     - 62 caught, 14 proved equivalent, 2 waived
 
 The figures are from the ``.ci/run`` of the current tree in a fresh clone with an
-empty HOME, on the 8-core machine with no other job but one layout of a small unit
-on four cores for two minutes, which passed in 1,581 s of wall time and 10,286 s
-of CPU time (171 minutes), just inside the aim of about three hours. The run
-before it, on the tree before the last coverage and layout records and with
-layouts and an equivalence check on up to six cores beside it, passed in 2,059 s
-and 9,943 s, with ``make test`` at 1,159 s and 6,490 CPU seconds. Earlier runs took
-1,765 s and 10,354 s, and 1,541 s and 9,090 s. An earlier run on a
-machine that was not quiet took 12,981 s of CPU time, 9,697 of them in ``make
-test``, so CPU time grows with the load of the machine: in runs at load averages of 75 to 100, ``wz_pract`` took 45.5 and 139.1
-CPU seconds and ``verify_big_shortage`` about five times its figure at a load of
-60. How a two-core machine compares with these figures, taken with eight tests at
-a time, was not measured. A simulation ends at its first error, so a mutant that
+empty HOME, on the 8-core machine with no other job, which passed in 2,446 s of
+wall time and 16,467 s of CPU time (274 minutes). That misses both aims, half an
+hour and about three hours, and at that CPU time a two-core machine would run
+past CI's limit of two hours. The run before it, on the tree before the fix of
+the host-out check that ``sgl_long_uncorr`` tripped under ``make coverage``,
+took 2,513 s and 16,857 s. An earlier tree with 14 fewer tests passed in 1,581 s
+and 10,286 s, with ``make test`` at 884 s and 6,936 CPU seconds. The CPU time of
+one test moves far with the machine's state. ``sgl_fail_queued`` took 66.5 CPU
+seconds in the last run and 74.1 in the run before, 21.9 alone on the same
+machine between them, and 84.9 beside one other test on two cores pinned with
+``taskset``, so the totals above are not a measure of the work alone. Six tests
+run that way on two cores took 417 CPU seconds, against 398 in the run before,
+but no whole run on two cores was made. No list of tests has been cut to bring CI
+back within its aims yet. A simulation ends at its first error, so a mutant that
 fails an assertion in every cycle ends at once instead of running to its limit.
 Of the mutant rows, m50 with ``hard_caw`` takes the most CPU time, and it
 survives ``rate_unit``, so it keeps ``hard_caw``.
@@ -1522,8 +1524,8 @@ and with 512 slots it gives that tenant more than LANDING_CAP.
 Blocks, several tenants together, or one tenant's packed reads could take the
 landing slots or packing entries that the victim's read needs. On 512 landing
 slots with LANDING_CAP, ``victim_write_beside_sgl_blocks`` misses the target at
-11.66 times, where each flood piece takes four slots against a charge of two,
-and ``victim_write_beside_packing`` passes at 1.12 times.
+11.67 times, where each flood piece takes four slots against a charge of two,
+and ``victim_write_beside_packing`` passes at 1.11 times.
 ``victim_write_beside_three_floods`` passes at 1.10 times, but its tenants hold
 160 command slots each, so their one-slot pieces charge at most 480 landing slots
 together and never fill the ring. Several tenants near LANDING_CAP are not run at

@@ -172,7 +172,7 @@ the lists as they are.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.49 | `make test TEST=perf_random_read` |
+| 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.31 | `make test TEST=perf_random_read` |
 | 128 KiB sequential Reads, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 100.0% | `make test TEST=perf_seq_4k` |
 | 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.5%, 96.9% before the landing cap (96.7% at the lowest of five seeds, 502, 1502, 2502, 3502 and 4502, before the media lists were merged) | `make test TEST=perf_seq_4k` |
 | 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 92.7% | `make test TEST=perf_seq_512` |
@@ -184,30 +184,30 @@ the lists as they are.
 | 128 KiB sequential Reads and Writes, 4 KiB + 8 B, 64 KiB pieces, data as above in one segment at page offset FC0h | 90% | 72.6% and 65.3%, missed (known issue 59) | `make test TEST="perf_seq_sgl_edge_read perf_seq_sgl_edge_write"` |
 | Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, 0.17%, -0.12% | `make test TEST=hard_bytes` |
 | Hard command limit, error of the charged commands over 200,000 cycles (1 GB/s 4 KiB mix, 8 GB/s 4 KiB Writes, 8 GB/s 128 KiB Reads, WRIOPSR 2) | within 3% | 0.43%, -0.00%, 0.03% | `make test TEST=hard_commands` |
-| Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 1.08%, -1.08%, -1.07% | `make test TEST=soft_share_bytes` |
-| Soft sharing under a backend shortage, the same error for RATE_IOPS 2:1 on 4 KiB commands (review case D10 scaled by six) | within 5% | 0.12%, -0.25% | `make test TEST=soft_share_commands` |
-| Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 2,800 against 2,505 cycles, 1.12 times, with the flood at 61.6 bytes a cycle | `make test TEST=victim_read_flood` |
-| The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 2,800 against 2,505 cycles, 1.12 times | `make test TEST=victim_read_flood_caps` |
-| Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,591 against 2,505 cycles, 1.03 times, with the flood at 59.7 bytes a cycle (2,612 cycles, 1.04 times, at 59.8 bytes a cycle before the landing cap) | `make test TEST=victim_write_flood` |
-| Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo, 50 samples alone and beside the flood | under 2 times | 3,252 against 2,505 cycles, 1.30 times, with the flood at 55.7 bytes a cycle | `make test TEST=victim_read_flood_64k` |
-| The same beside a flood of 64 KiB Writes, 50 samples | under 2 times | 2,891 against 2,505 cycles, 1.15 times, with the flood at 56.4 bytes a cycle | `make test TEST=victim_write_flood_64k` |
-| The same with the Write flood's tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB, each piece over its cap, 50 samples | under 2 times | 2,505 against 2,505 cycles, 1.00 times, with the flood at 11.5 bytes a cycle | `make test TEST=victim_write_flood_64k_small_caps` |
-| The same with 20 such 64 KiB Writes outstanding, 4 KiB Read victim, 20 samples alone and 12 beside the flood | under 2 times | 2,505 against 2,505 cycles, 1.00 times, with the flood at 10.5 bytes a cycle | `make test TEST=victim_write_flood_64k_caps` |
-| Queue-depth-1 4 KiB Write victim beside a flood of 4 KiB Writes over 64 queues, flood tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB (review row R23) | under 2 times | 2,241 against 2,081 cycles, 1.08 times, with the flood at 15.0 bytes a cycle (2,215 against 2,080 cycles, 1.06 times, at 15.5 bytes a cycle before the landing cap) | `make test TEST=victim_write_flood_caps` |
-| Queue-depth-1 512-byte Read victim beside a flood of 64 KiB Writes, 20 samples alone and 60 beside the flood | under 2 times | 2,473 against 2,391 cycles, 1.03 times, with the flood at 58.9 bytes a cycle | `make test TEST=victim_512_beside_64k_writes` |
-| Queue-depth-1 4 KiB Read victim beside a flood of one-block fused Compare-and-Write pairs over 64 queues | under 2 times | 2,727 against 2,505 cycles, 1.09 times, 1,228 pairs in 161,727 cycles | `make test TEST=victim_caw_flood` |
-| Queue-depth-1 4 KiB Read victim beside Copies of 128 one-block ranges, one outstanding in each of four namespaces | under 2 times | 2,622 against 2,505 cycles, 1.05 times (each Copy takes about 115,000 cycles, so none of the four started or completed within the 52,172 cycles of the window, known issue 52) | `make test TEST=victim_copy_flood` |
-| Queue-depth-1 4 KiB Write victim beside 400 waiting one-chunk Writes of a tenant at READ_CAP 4 KiB, 15 samples (review row R37) | under 2 times | 2,196 against 2,081 cycles, 1.06 times, with the flood at 8.8 bytes a cycle, 512 landing slots and the landing cap of 384 (2,137 cycles, 1.03 times, with 256 slots and the cap of 192, and 3,545 cycles, 1.70 times, before the cap) | `make test TEST=victim_write_beside_512_capped` |
-| The same with 60 samples | under 2 times | 2,189 against 2,081 cycles, 1.05 times, with the flood at 8.8 bytes a cycle, 512 landing slots and the landing cap of 384 (2,132 cycles, 1.02 times, with 256 slots and the cap of 192, and 9,211 cycles, 4.43 times, before the cap) | `make test TEST=victim_write_beside_512_long` |
-| Queue-depth-1 4 KiB Write victim beside one-block Writes of a tenant at 400 slots and READ_CAP 4 KiB, each with an SGL of four 128-byte Data Blocks on separate host lines | under 2 times | 24,270 against 2,081 cycles, 11.66 times, with the flood at 4.3 bytes a cycle, 512 landing slots and the landing cap of 384 (31,620 against 2,080 cycles, 15.20 times, before them), missed (known issue 51) | `make test TEST=victim_write_beside_sgl_blocks` |
-| Queue-depth-1 4 KiB Write victim beside aligned one-block 512-byte Writes of three tenants, each at 160 slots and READ_CAP 4 KiB | under 2 times | 2,299 against 2,081 cycles, 1.10 times, with the floods at 26.3 bytes a cycle together (3,108 against 2,080 cycles, 1.49 times, before the landing cap) | `make test TEST=victim_write_beside_three_floods` |
-| Queue-depth-1 4 KiB Write victim beside one-block Writes at the reset caps, each with one Data Block 4 bytes into a host line | under 2 times | 2,339 against 2,081 cycles, 1.12 times, with the flood at 26.1 bytes a cycle | `make test TEST=victim_write_beside_packing` |
-| Queue-depth-1 4 KiB Write victim beside Writes of 2 KiB under a global READ_CAP of 12 KiB (review row R36) | under 2 times | 3,009 against 2,081 cycles, 1.45 times, with the flood at 22.6 bytes a cycle (7,557 against 2,080 cycles, 3.63 times, in an earlier run on a data mover without the registered inputs of its grant part, and perhaps without the landing credit) | `make test TEST=victim_write_beside_2k_writes` |
-| Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo, media model serving ready reads in random order, 50 samples alone and beside the flood | under 2 times | 12,873 against 4,474 cycles, 2.88 times, missed (known issue 5) | `make test TEST=victim_64k_beside_4k_flood` |
-| The same with the media model serving ready reads oldest first, as the wait bound of Media issue assumes, 100 samples alone and beside the flood | under 2 times | 7,130 against 4,473 cycles, 1.59 times | `make test TEST=victim_64k_beside_4k_oldest` |
+| Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 0.54%, -0.54%, -0.54% | `make test TEST=soft_share_bytes` |
+| Soft sharing under a backend shortage, the same error for RATE_IOPS 2:1 on 4 KiB commands (review case D10 scaled by six) | within 5% | -0.63%, 1.25% | `make test TEST=soft_share_commands` |
+| Queue-depth-1 victim latency beside a flood of 4 KiB Reads over 64 queues, flood tenant at the reset buffer and read caps, 99th percentile against solo | under 2 times | 2,801 against 2,505 cycles, 1.12 times, with the flood at 61.6 bytes a cycle | `make test TEST=victim_read_flood` |
+| The same with the flood tenant capped at half the buffer and half the host read cap | under 2 times | 2,798 against 2,505 cycles, 1.12 times | `make test TEST=victim_read_flood_caps` |
+| Queue-depth-1 victim latency beside a flood of 4 KiB Writes over 64 queues, flood tenant at the reset caps, 99th percentile against solo | under 2 times | 2,587 against 2,505 cycles, 1.03 times, with the flood at 59.7 bytes a cycle (2,612 cycles, 1.04 times, at 59.8 bytes a cycle before the landing cap) | `make test TEST=victim_write_flood` |
+| Queue-depth-1 victim latency beside a flood of 64 KiB Reads over 64 queues, one piece each, flood tenant at the reset caps, 99th percentile against solo, 50 samples alone and beside the flood | under 2 times | 3,140 against 2,505 cycles, 1.25 times, with the flood at 58.5 bytes a cycle | `make test TEST=victim_read_flood_64k` |
+| The same beside a flood of 64 KiB Writes, 50 samples | under 2 times | 2,557 against 2,505 cycles, 1.02 times, with the flood at 60.1 bytes a cycle | `make test TEST=victim_write_flood_64k` |
+| The same with the Write flood's tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB, each piece over its cap, 50 samples | under 2 times | 2,506 against 2,505 cycles, 1.00 times, with the flood at 11.5 bytes a cycle | `make test TEST=victim_write_flood_64k_small_caps` |
+| The same with 20 such 64 KiB Writes outstanding, 4 KiB Read victim, 20 samples alone and 12 beside the flood | under 2 times | 2,505 against 2,505 cycles, 1.00 times, with the flood at 10.4 bytes a cycle | `make test TEST=victim_write_flood_64k_caps` |
+| Queue-depth-1 4 KiB Write victim beside a flood of 4 KiB Writes over 64 queues, flood tenant at CREDIT_CAP 64 chunks and READ_CAP 8 KiB (review row R23) | under 2 times | 2,228 against 2,082 cycles, 1.07 times, with the flood at 15.4 bytes a cycle (2,215 against 2,080 cycles, 1.06 times, at 15.5 bytes a cycle before the landing cap) | `make test TEST=victim_write_flood_caps` |
+| Queue-depth-1 512-byte Read victim beside a flood of 64 KiB Writes, 20 samples alone and 60 beside the flood | under 2 times | 2,725 against 2,391 cycles, 1.14 times, with the flood at 59.6 bytes a cycle | `make test TEST=victim_512_beside_64k_writes` |
+| Queue-depth-1 4 KiB Read victim beside a flood of one-block fused Compare-and-Write pairs over 64 queues | under 2 times | 2,740 against 2,505 cycles, 1.09 times, 1,236 pairs in 162,066 cycles | `make test TEST=victim_caw_flood` |
+| Queue-depth-1 4 KiB Read victim beside Copies of 128 one-block ranges, one outstanding in each of four namespaces | under 2 times | 2,556 against 2,505 cycles, 1.02 times (each Copy takes about 115,000 cycles, so none of the four started or completed within the 52,172 cycles of the window, known issue 52) | `make test TEST=victim_copy_flood` |
+| Queue-depth-1 4 KiB Write victim beside 400 waiting one-chunk Writes of a tenant at READ_CAP 4 KiB, 15 samples (review row R37) | under 2 times | 2,208 against 2,082 cycles, 1.06 times, with the flood at 8.8 bytes a cycle, 512 landing slots and the landing cap of 384 (2,137 cycles, 1.03 times, with 256 slots and the cap of 192, and 3,545 cycles, 1.70 times, before the cap) | `make test TEST=victim_write_beside_512_capped` |
+| The same with 60 samples | under 2 times | 2,256 against 2,082 cycles, 1.08 times, with the flood at 8.8 bytes a cycle, 512 landing slots and the landing cap of 384 (2,132 cycles, 1.02 times, with 256 slots and the cap of 192, and 9,211 cycles, 4.43 times, before the cap) | `make test TEST=victim_write_beside_512_long` |
+| Queue-depth-1 4 KiB Write victim beside one-block Writes of a tenant at 400 slots and READ_CAP 4 KiB, each with an SGL of four 128-byte Data Blocks on separate host lines | under 2 times | 24,288 against 2,082 cycles, 11.67 times, with the flood at 4.3 bytes a cycle, 512 landing slots and the landing cap of 384 (31,620 against 2,080 cycles, 15.20 times, before them), missed (known issue 51) | `make test TEST=victim_write_beside_sgl_blocks` |
+| Queue-depth-1 4 KiB Write victim beside aligned one-block 512-byte Writes of three tenants, each at 160 slots and READ_CAP 4 KiB | under 2 times | 2,371 against 2,082 cycles, 1.14 times, with the floods at 26.2 bytes a cycle together (3,108 against 2,080 cycles, 1.49 times, before the landing cap) | `make test TEST=victim_write_beside_three_floods` |
+| Queue-depth-1 4 KiB Write victim beside one-block Writes at the reset caps, each with one Data Block 4 bytes into a host line | under 2 times | 2,320 against 2,082 cycles, 1.11 times, with the flood at 26.0 bytes a cycle | `make test TEST=victim_write_beside_packing` |
+| Queue-depth-1 4 KiB Write victim beside Writes of 2 KiB under a global READ_CAP of 12 KiB (review row R36) | under 2 times | 3,064 against 2,082 cycles, 1.47 times, with the flood at 22.8 bytes a cycle (7,557 against 2,080 cycles, 3.63 times, in an earlier run on a data mover without the registered inputs of its grant part, and perhaps without the landing credit) | `make test TEST=victim_write_beside_2k_writes` |
+| Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo, media model serving ready reads in random order, 50 samples alone and beside the flood | under 2 times | 14,119 against 4,473 cycles, 3.16 times, missed (known issue 5) | `make test TEST=victim_64k_beside_4k_flood` |
+| The same with the media model serving ready reads oldest first, as the wait bound of Media issue assumes, 100 samples alone and beside the flood | under 2 times | 7,319 against 4,473 cycles, 1.64 times | `make test TEST=victim_64k_beside_4k_oldest` |
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
-| Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 2,704 against 2,081 cycles, 1.30 times, with the flood at 58.4 bytes a cycle | `make test TEST=victim_zeroes_flood` |
-| Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.12% | `make test TEST=hard_caw` |
+| Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,077 against 2,082 cycles, 1.48 times, with the flood at 58.2 bytes a cycle | `make test TEST=victim_zeroes_flood` |
+| Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.18% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.8% of branches, every unit at 95.9% or more, every cover point of the corner cases hit, in one run of the whole list (170 passed, 4 known-failing), when the target still took every test | `make coverage` |
 | Line and branch coverage of the tests of the coverage list, merged | 90% | 99.8% of lines and 99.7% of branches, every unit at 99.0% or more, every cover point hit, in the last run of 125 tests | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 90,025 cells, 18,564 registers, 2,222 ps met with 20 ps to spare by the synthesis estimate, with the free admission of stopped commands | `make synth TOP=fxn_rate` |
@@ -323,12 +323,12 @@ reports them apart while they fail that way, and fails them otherwise.
    with several tenants. Busy slots are stepped over at one a cycle, which the unit
    test `dmov_unit` (phase 7b) covers (review rows R23 and R30).
 5. A victim of 64 KiB Reads beside a flood of 4 KiB Reads misses the target of
-   2 times (`victim_64k_beside_4k_flood`, 50 samples, 12,873 against 4,474
-   cycles, 2.88 times, with the credit lists, host-in and media issue by tenant),
+   2 times (`victim_64k_beside_4k_flood`, 50 samples, 14,119 against 4,473
+   cycles, 3.16 times, with the credit lists, host-in and media issue by tenant),
    and most of the extra wait comes after its media request. That run's media
    model serves ready reads in random packet order, which the wait bound of Media
    issue does not cover (issue 42). The same run with the model serving ready
-   reads oldest first, as the bound assumes, gives 1.59 times with 100 samples
+   reads oldest first, as the bound assumes, gives 1.64 times with 100 samples
    (`victim_64k_beside_4k_oldest`).
 6. The tracker requests two pieces of a namespace ahead of their admission, and
    those pieces still run when their command fails. A piece that the rate limiter
@@ -515,7 +515,8 @@ reports them apart while they fail that way, and fails them otherwise.
     those passes read bits past the end of four-bit vectors, whose unknown value
     fails the `if` and leaves the picks as they were. It is proved equivalent
     (`formal/mutants/prove.sh m88`) with every unknown constant taken as zero, as
-    that `if` takes it. Row m45 weakens one of the output room checks of the Copy
+    that `if` takes it. The last `.ci/run`, with all 78 rows, gave 62 caught, 14
+    proved equivalent and 2 waived. Row m45 weakens one of the output room checks of the Copy
     engine's event stage (`&&` to `||`). `copy_read_backlog` caught it by stopping
     the media command queue until the walk's output queue overflowed, but the media
     port now takes every command into its tenant lists at once, so that queue
@@ -756,17 +757,19 @@ reports them apart while they fail that way, and fails them otherwise.
     that model `quad_reset_one` stopped at its watchdog, because a `wait` on a
     function call was never woken there. The wait is now a polling loop, which
     passes in the simulator, and the Verilator run has not been repeated.
-44. CI's figures depend on the load of the machine, and its CPU time is close to
-    its aim. The `.ci/run` of the current tree in a fresh clone on the 8-core
-    machine, beside one two-minute layout of a small unit, passed in 1,581 s of
-    wall time and 10,286 s of CPU time (171 minutes), against aims of half an
-    hour and about three hours. `make test` took 884 s and 6,936 CPU seconds,
-    `make coverage` 311 s and 2,302, `make mutants` 105 s and 755, `make formal`
-    233 s and 244, and `make lint` 42 s. An earlier run on a machine that was not
-    quiet took 12,981 s of CPU time. How a two-core machine compares was not
-    measured. The four-instance tests end the traffic beside their resets once
-    the reset instances have recovered, and `victim_copy_flood` drains its Copies
-    at short latencies (268,033 cycles down to 166,777).
+44. CI misses its aims of half an hour and about three hours of CPU time. The
+    `.ci/run` of the current tree in a fresh clone on the 8-core machine, with
+    no other job, passed in 2,446 s of wall time and 16,467 s of CPU time (274
+    minutes). `make test` took 1,515 s and 11,960 CPU seconds, `make coverage`
+    389 s and 2,842, `make mutants` 165 s and 1,273, `make formal` 305 s and 319,
+    and `make lint` 65 s. At that CPU time a two-core machine would run past CI's
+    limit of two hours. An earlier tree with 14 fewer tests took 1,581 s and
+    10,286 s. The CPU time of one test also moves far with the machine's state
+    (`sgl_fail_queued` took 66.5 CPU seconds in CI and 21.9 alone), and no whole
+    run on two cores was made. No list of tests has been cut yet to bring CI back
+    within its aims. The four-instance tests end the traffic beside their resets
+    once the reset instances have recovered, and `victim_copy_flood` drains its
+    Copies at short latencies (268,033 cycles down to 166,777).
 45. `track_unit` fails on its Verilator model (`make test-verilator
     TEST=track_unit`), though it passes in the simulator, because the testbench
     draws other random commands and namespace settings there. In the first phase
@@ -821,9 +824,9 @@ reports them apart while they fail that way, and fails them otherwise.
 51. A victim of 4 KiB Writes at queue depth 1 misses the target of 2 times beside
     a tenant at 400 slots and READ_CAP 4 KiB whose one-block Writes each carry an
     SGL of four 128-byte Data Blocks on separate host lines
-    (`victim_write_beside_sgl_blocks`, 24,270 against 2,081 cycles, 11.66 times,
-    on 512 landing slots with the landing cap of 384). The victim waits 22,981
-    cycles on average before its media write (1,077 alone), and the flood moves
+    (`victim_write_beside_sgl_blocks`, 24,288 against 2,082 cycles, 11.67 times,
+    on 512 landing slots with the landing cap of 384). The victim waits 22,987
+    cycles on average before its media write (1,078 alone), and the flood moves
     4.3 bytes a cycle. The SGL rule charges each flood piece two landing slots, but
     the piece takes four, one for each Data Block. At the cap of 384 charged slots
     the flood tenant can therefore hold up to 768 slots, more than the ring (issue
