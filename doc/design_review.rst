@@ -283,7 +283,7 @@ Review of the per-tenant shared stages
      - A later review of the fix of R37 as first planned, which counted pieces. Landing slots are taken per segment, not per piece. A one-block 512 B + 8 B Write with separate metadata and PRP1 at page offset 3,840 is one chunk and one piece but takes 3 slots (2 data segments and 1 metadata segment), and an SGL Write of four 128-byte Data Blocks takes 4. 128 such pieces fill the ring of 256 slots again.
      - high
      - The count is in landing slots. Each host-data piece is charged at its grant with a bound of the slots it can take, from its data and metadata offsets and lengths, the SGL flags and the page offsets of PRP1 and MPTR, which the allocator's slot table now keeps from the context broadcast. PRP data and MPTR metadata are charged the host pages they touch, and SGL bytes one slot for every 512 bytes plus one. A fused pair is one piece with one landing event and is charged once, its Write region by the SGL rule because the Write's data pointer is not kept. The whole charge is released at the landing event. The cap was first set at 192 slots, three quarters of the ring of 256, from the review's estimate that the sequential 512 B + 8 B Writes need about 115 to 150 slots in flight at 2 slots a piece. Measured, such a piece keeps its charge for about 1,120 cycles from its grant to its landing event, so a tenant alone needs about 260 charged slots, and the sequential Write target was missed. Host-in's ring is now 512 slots and LANDING_CAP is 384, still three quarters of it, so one tenant keeps the charge it needs at line rate and another always finds 128 free slots. Every width and table that the slot count sets follows ``DMOV_LAND_SLOTS``, and host-in's tables by slot sit in RAM, because the successor table alone would pass the 4,096 bits that synthesis keeps in registers. Verify pieces never enter the credit lists. SGL Data Blocks smaller than 512 bytes, and Data Blocks that cross a 4 KiB boundary less than 512 bytes from an end, can take more slots than the charge, which the specification states.
-     - Unit test ``dmov_unit``: in every phase (formats with extended, separate and side-table metadata, random page offsets, Compare and Compare-and-Write pairs, walker and host read errors) the testbench fails if a tenant holds more slots than its count, and after every phase each count must be zero. Its walker model gives PRP segments only, so no test checks the SGL charge against the slots taken. Top-level runs at the cap of 384 on 512 slots: ``perf_seq_512`` reaches 97.3% of the host port for Writes and 95.1% for Reads, and ``perf_seq_4k`` 96.7% for Writes and 100.0% for Reads, against targets of 90%. On the ring of 256 slots ``perf_seq_512`` fell from 96.8% to 67.6% for Writes with the cap at 192 (72.4% at 224 and 86.3% at 256, on copies of the design with only the cap changed).
+     - Unit test ``dmov_unit``: in every phase (formats with extended, separate and side-table metadata, random page offsets, Compare and Compare-and-Write pairs, walker and host read errors) the testbench fails if a tenant holds more slots than its count, and after every phase each count must be zero. Its walker model gives PRP segments only, so no test checks the SGL charge against the slots taken. Top-level runs at the cap of 384 on 512 slots: ``perf_seq_512`` reaches 97.1% of the host port for Writes and 92.7% for Reads, and ``perf_seq_4k`` 96.5% for Writes and 100.0% for Reads, against targets of 90%. On the ring of 256 slots ``perf_seq_512`` fell from 96.8% to 67.6% for Writes with the cap at 192 (72.4% at 224 and 86.3% at 256, on copies of the design with only the cap changed).
    * - R48
      - The bound sentence of the plan, "a tenant whose count has reached LANDING_CAP is not eligible", lets a tenant at LANDING_CAP - 1 be granted a piece of several slots, so the slots it holds can pass the cap, and the stated bound on the busy slots that another tenant's segment steps over was not exact.
      - low
