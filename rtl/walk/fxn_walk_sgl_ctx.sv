@@ -319,15 +319,21 @@ module fxn_walk_sgl_ctx
   assign seg_lines = seg_last_line - wanted_line;
   assign page_lines = PAGE_LINE_W'(PAGE_LINES - 1) - wanted_line[PAGE_LINE_W-1:0];
 
-  always_comb begin
-    fetch_len = page_lines;
-    if (seg_lines < line_t'(page_lines)) begin
-      fetch_len = seg_lines[PAGE_LINE_W-1:0];
+  // Cap a burst at the room given, the segment's end and, for a short one, four lines
+  function automatic logic [PAGE_LINE_W-1:0] burst_len(input logic [PAGE_LINE_W-1:0] room,
+                                                       input line_t seg_room, input logic short);
+    logic [PAGE_LINE_W-1:0] length;
+    length = room;
+    if (seg_room < line_t'(room)) begin
+      length = seg_room[PAGE_LINE_W-1:0];
     end
-    if (retake && fetch_len > PAGE_LINE_W'(RETAKE_LINES - 1)) begin
-      fetch_len = PAGE_LINE_W'(RETAKE_LINES - 1);
+    if (short && length > PAGE_LINE_W'(RETAKE_LINES - 1)) begin
+      length = PAGE_LINE_W'(RETAKE_LINES - 1);
     end
-  end
+    return length;
+  endfunction
+
+  assign fetch_len = burst_len(page_lines, seg_lines, retake);
 
   // Ask for the next page at once when a burst taken ends at a page's last line and the segment
   // goes on. Stop before the window's first line, whose entries the walk still reads.
@@ -343,15 +349,7 @@ module fxn_walk_sgl_ctx
   assign early_line = window_first + line_t'(window_count);
   assign early_seg = seg_last_line - early_line;
 
-  always_comb begin
-    early_len = window_first[PAGE_LINE_W-1:0] - 1'b1;
-    if (early_seg < line_t'(early_len)) begin
-      early_len = early_seg[PAGE_LINE_W-1:0];
-    end
-    if (burst_short && early_len > PAGE_LINE_W'(RETAKE_LINES - 1)) begin
-      early_len = PAGE_LINE_W'(RETAKE_LINES - 1);
-    end
-  end
+  assign early_len = burst_len(window_first[PAGE_LINE_W-1:0] - 1'b1, early_seg, burst_short);
 
   // One read at a time, so a burst the walk needs waits for the beats of a dropped one
   line_t read_line;
