@@ -23,6 +23,7 @@ SYNTH_FLAT := $(BUILD)/lists/fxn_synth.f
 # Tests
 TEST_LIST := dv/tests.list
 TEST_TIMES := dv/test_times.list
+TEST_LEAVE_OUT := dv/release_tests.list
 # A listed test counts as a known failure only while the first error line of its log matches
 # the pattern of its line, and fails in any other case
 KNOWN_FAILING := dv/known_failing.list
@@ -39,7 +40,7 @@ GATE_NETLIST ?= $(if $(UNIT),$(BUILD)/pnr/$(UNIT)/synth/$(UNIT).v,$(BUILD)/synth
 
 include tools/tools.mk
 
-.PHONY: ci ci-targets lint lint-verilator lint-slang test test-verilator test-verilator-all verilator-models coverage-models coverage elab mutants \
+.PHONY: ci ci-targets lint lint-verilator lint-slang test test-full test-verilator test-verilator-all verilator-models coverage-models coverage elab mutants \
   formal model synth pnr pnr-report gate-reset gate-test clean check-design check-tools
 
 # CI runs these in order, and .ci/run times each of them
@@ -98,13 +99,19 @@ lint-slang: check-design $(DESIGN_FLAT)
 	@echo "lint: slang, $(REDUCED_TOP)"
 	@slang --quiet -f $(DESIGN_FLAT) $(LINT_REDUCED_EXTRA) --top $(REDUCED_TOP)
 
-# Simulate every listed test, the longest first, or TEST=name
+# Simulate the listed tests less the release set, the longest first, or TEST=name
 test:
 	@$(SIM_PREPARE)
-	@TEST_COMMAND='$(SIM_TEST)' ELAB_COMMAND='$(SIM_ELAB)' $(TEST_RUNNER) --list $(TEST_LIST) \
+	@names='$(TEST)'; \
+	[ -n "$$names" ] || names=$$(dv/order_tests.sh $(TEST_LIST) $(TEST_TIMES) $(TEST_LEAVE_OUT)) || exit 1; \
+	TEST_COMMAND='$(SIM_TEST)' ELAB_COMMAND='$(SIM_ELAB)' $(TEST_RUNNER) --list $(TEST_LIST) \
 	  --known $(KNOWN_FAILING) --out $(BUILD)/test --jobs $(JOBS) \
 	  $(if $(TEST_TIMEOUT),--timeout $(TEST_TIMEOUT)) $(if $(TEST_ELAB_FIRST),--elab-first) \
-	  $(or $(TEST),$$(dv/order_tests.sh $(TEST_LIST) $(TEST_TIMES)))
+	  $$names
+
+# Every listed test, as a release runs them
+test-full:
+	@$(MAKE) --no-print-directory test TEST_LEAVE_OUT=
 
 # Verilator models, one a file list of the test list, built side by side
 VERILATOR_DIR := $(BUILD)/verilator

@@ -996,20 +996,18 @@ Coverage
 ``make coverage`` runs in CI on the tests named in
 ``dv/verilator/coverage.list``, and builds models with ``--coverage-line`` (toggle
 coverage stays off) only for their benches. ``make test`` still runs every test in
-the simulator. The list holds the top-level tests less the long target,
-isolation, Copy and random runs, which would take most of the CPU time of the
-target, and less ``perf_seq_512``, which misses its target on Verilator alone. It
-adds ``random_atomic`` and the unit tests ``dmov_unit``, ``dmov_hsched_unit_gate``,
-``dmov_buf_unit``, ``lib_ram`` and ``walk_sgl_unit``, because each reaches lines or
-branches that no other test of the list reaches (40, 70, 32, 10, 10 and 9 points
-in the coverage files of a run of 152 tests). The other unit benches add at most
-13 points each, and are left out to save the CPU time of their models. The list
-also holds ``stop_dsm`` and the tests of the group Rarely taken paths, which were
-written for lines and branches that the other tests of the list leave unhit, and
-the unit tests ``dmov_cmp_unit`` and ``track_unit_delete``, which hit points that
-no test of the list hits. Sorting of
-the unhit points below gives what each of them was measured to reach. With this
-list the coverage target builds 8 models instead of 23. The target merges the
+the simulator. The top-level tests of the list are 48 chosen greedily by
+``dv/verilator/coverage_pick.py``, by the points each adds per CPU second, from the coverage files of one ``make coverage`` of a longer
+list: the 118 top-level tests less the long target, isolation, Copy and random runs
+and ``perf_seq_512``. Together they hit every line point, branch point and cover
+point that those 118 hit, in 345 CPU seconds against 1,208 for the 118 in that run.
+A line that only a left-out test reaches would show as missed, and the list is then
+chosen again. The unit tests ``dmov_unit``, ``dmov_hsched_unit_gate``,
+``dmov_buf_unit``, ``lib_ram``, ``walk_sgl_unit``, ``dmov_cmp_unit`` and
+``track_unit_delete`` stay in the list, because each reaches lines or branches of its
+unit that no top-level test reaches. The other unit benches are left out to save the
+CPU time of their models. Sorting of the unhit points below gives what each test was
+measured to reach. With this list the coverage target builds 8 models instead of 23. The target merges the
 results with
 ``verilator_coverage`` into ``build/coverage/merged.dat``, annotates the sources in
 ``build/coverage/annotated/`` and writes the summary per unit to
@@ -1442,6 +1440,13 @@ of CPU time in all, and it aims at two. The test runner prints each test's CPU
 seconds beside its wall seconds. ``dv/test_times.list`` keeps the recorded
 seconds of each test, so that the longest tests start first, and its header says
 which runs they come from.
+
+``make test`` leaves out the nine tests of ``dv/release_tests.list``, to save CPU
+time. Each of them is another seed or another setting of a test that ``make test``
+keeps (three more seeds of ``random_atomic``, one of ``random_pi`` and one of
+``dmov_unit``, and the isolation runs at low caps, with more samples or with the
+media model serving ready reads oldest first). CI therefore does not show that they
+still pass. ``make test-full`` runs every test of the list, and a release runs it.
 
 .. list-table:: CPU time of the CI targets
    :header-rows: 1

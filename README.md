@@ -136,7 +136,8 @@ of the simulator, synthesis, router and equivalence checker are kept in `tools/`
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build, waivers in `rtl/lint.vlt` and `rtl/lint_reduced.vlt` with their reasons |
-| `make test` | every test of `dv/tests.list` (top-level and unit), the longest first by the times in `dv/test_times.list`, each with its wall and CPU seconds, ending with `N passed, N failed`. Tests in `dv/known_failing.list` are reported apart |
+| `make test` | every test of `dv/tests.list` (top-level and unit) less the release set of `dv/release_tests.list`, the longest first by the times in `dv/test_times.list`, each with its wall and CPU seconds, ending with `N passed, N failed`. Tests in `dv/known_failing.list` are reported apart |
+| `make test-full` | every test of `dv/tests.list`, the release set too, with the rules of `make test` (outside CI, run for a release) |
 | `make test-verilator TEST=smoke` | one test of `dv/tests.list` on its Verilator model, built first if needed (outside CI) |
 | `make test-verilator-all` | every test of `dv/tests.list` on Verilator models, with the pass rule of `make test`, a limit in CPU seconds, and the known failures of `dv/known_failing.list` and `dv/verilator/known_failing.list` (outside CI) |
 | `make coverage` | the tests of `dv/verilator/coverage.list` on Verilator models with line and branch coverage, merged and summed up per unit in `build/coverage/summary.txt` with the hits of the requirement's cover points. It fails below 90%, on a cover point never hit, or on a line of its inputs that it can't read. The list and its reasons are in `doc/verification.rst` |
