@@ -217,7 +217,7 @@ Tests
    * - Rarely taken paths
      - ``registers_readback`` (AQA, ASQ, ACQ, an MSI-X address high word, the move, queue command and admin completion registers and VEC_CFG written and read back, an enable with a one-entry admin CQ and one with a one-entry admin SQ, which must leave CSTS.RDY clear and raise no CTRL_READY, SQ creates with a size of one entry and with base bits 11:0 of 800h, reads of the write-only firmware words and of ADM_SQE with and without an admin command waiting, unmapped words past namespace word 2Ch, past tenant 31 and past vector 128, whose neighbours must keep their values, and ADM_DATA writes inside and outside a running move, which must be held until it ends, then a queue operation written 0 to 15 cycles after CC.EN clears, which must end with status 8), ``fused_paths`` (a fused pair whose Compare runs past NSZE and one whose Write has PRP1 bits 1:0 set, a matching pair whose write gets WRITE_FAULT, second halves fetched one entry at a time from the reserve slot of a tenant at a SLOT_QUOTA of 2, a read error on the fetch of such a second half with the SQ deleted while another SQ sends Invalid Command Opcode entries, and the reserve used again after the SQ is created anew, then six SQ deletes of a first half whose second half failed its fetch, stepped one cycle apart while another SQ sends Invalid Command Opcode entries, each of which must end the first half with Missing Fused Command), ``transfer_paths`` (a Read whose PRP list starts at byte FF0h of its page, once with the link to the next list page off by 100h and once with a read error on that page, a last segment that starts 8 bytes before the end of a line with a read error on either of the two lines its first descriptor spans, 64 KiB Reads and Writes through PRP lists on one SQ beside SGLs of chained segments on another, and Writes, Reads and fused pairs across block 2^17 and block 2^31 of namespaces whose lock granules are that large), ``stop_paths`` (a read error on a fetch burst of three admin entries beside I/O, CC.EN cleared while the host write port holds six Flush CQEs back, with no-change doorbells written until CSTS.RDY clears, then a tenant at a SLOT_QUOTA of 16 that must have 16 Reads at the media at once, and queue commands issued as CC.EN clears and after CSTS.RDY clears, the latter ending with status 8, a controller reset with the event queue full, which must drop CTRL_STOPPED and CTRL_CLEARED and set the overflow bit, and an enable and reset among doorbell events, which must raise CTRL_READY, CTRL_STOPPED and CTRL_CLEARED once each and in that order), ``completion_events`` (MSI-X write responses 0 to 20 cycles after each message, with no address offered before the response and every CQE followed by a message, then 32 rounds in which every message fails and every CQE write of another CQ fails, with responses 0 to 3 cycles late, which must raise exactly one MSIX_WRITE_ERROR or CQ_WRITE_ERROR each and free every slot, then a CQ of 4 entries holding one parked completion whose head doorbell is rung at 24 offsets one cycle apart around the arrival of the next completion, and SQ deletes beside SQ doorbells past the queue's entries and CQ creates beside doorbells to queues 129 and up, each of whose events must be raised), ``space_paths`` (a Copy on a Type 3 namespace with the Guard and Application Tag checked at the destination, Copies on Type 3 and Type 1 whose spoiled source Guard only the destination check sees, which must fail with range 1 in DW0, Write Zeroes, Write Uncorrectable and deallocates of three SQs on one namespace beside Reads of two others while the media request port stalls for up to 50 cycles at a time, a Copy of 12 ranges in format 1h and a deallocate of 64 ranges under the same stalls, barrier commands submitted as the one before them completes with Writes queued between, and Writes, Reads and Copies on a namespace that holds all 1024 lock buckets), ``failure_paths`` (pieces with two failures each: a Read with an UNRECOVERED_READ response, an uncorrectable block 2 and a deallocated block 5 under DULBE, a Write with a host read error and a WRITE_FAULT response, and a Compare with a difference in block 3 and an uncorrectable block 1. The Read and the Compare must end with the status of their lowest failing block, which the model does not check. Then two Reads with an uncorrectable block and a host write error on another block of the same piece, in both orders, with host write responses 200 cycles late, each allowed either status, then 64 one-block Writes on eight SQs answered together, Reads of 16 to 64 KiB while the media read stream has gaps, and a Write Zeroes with PRACT cut by an SQ delete while its next pieces wait for Hard tokens, which must leave a zeroed run from its first block and let the tenant's next one run), ``metadata_formats`` (two rounds of a Write, a Read and a Compare on each of 24 formats of 512 B and 4 KiB blocks with 8, 16, 24, 40, 56 and 64 bytes of metadata, extended and separate, with PI Types 0 to 3 and both Guards, PRACT at random and the host buffer at any 4-byte offset in its 64-byte line, then 8 Writes of 16 blocks to each 512-byte format with 40 bytes or more of separate metadata while the media write stream is ready one cycle in three), ``reserve_cut`` (an SQ deleted 76 to 96 cycles after the doorbell that makes a fused Write fetchable from the reserve slot of a tenant at a SLOT_QUOTA of 2, one cycle apart, then a pair fetched from the reserve to show it was given back), ``barrier_replay`` (a Write held behind the barrier of a Write Zeroes and an overlapping Write whose doorbell is rung so that it reaches the media side from 16 cycles before to 14 cycles after the barrier falls, in steps of 2, timed by a lone Write first), ``drain_ack_hold`` (an instance reset, then a second reset 0 to 9 cycles after ``med_drain_req`` falls while the backend holds ``med_drain_ack`` high for 20 more cycles, in which the instance must not raise its request again, then normal traffic, with queue commands written right after one release, a create of queue 0 that must end with status 1 and a create of CQ 7 that must end with status 8), ``queue_paths`` (SQ 1 deleted 44 to 86 cycles after the doorbell of 16 Reads, while six Reads of SQ 2 wait in the namespace queue behind an admission window of one 4 KiB piece, which must all succeed, then Reads of 200 and 300 blocks, a Write of 200 blocks and a Copy of 5, 7 and 11 blocks under a Soft command limit with WRIOPSR 1.5, and 12 admin commands rung while 504 slow one-block Reads hold all but 8 of the 512 command slots), ``compare_crowd`` (four rounds of 48 one-block Compares, fused pairs and Reads on four SQs and four formats at once, a third of the Compares and pairs miscomparing, with media reads landing 20 cycles after their request), ``guard_abort_race`` (six rounds of four Type 1 Writes with the Guard checked and one spoiled Guard each, answered by the media one cycle after their last beat, beside 12 Reads and Writes on three other SQs, each of which must end with End-to-end Guard Check Error), ``sgl_carry_error`` (a Read and a Write through a last segment of 16 descriptors that starts 8 bytes before the end of the first line of a page, with a read error on the fifth line, so that descriptor 12 takes its upper half from the failing line. Each must end with Data Transfer Error, and the same segment without the error with Success), ``space_write_contention`` (a deallocate of 6 ranges of 70,000 blocks, two media requests each, beside 24 Writes of another namespace on another SQ, a deallocate of 200 one-block ranges beside 96 one-block Writes on three SQs, and a deallocate of 256 ranges whose list starts 8 bytes into a line beside a Copy of 64 ranges, then the written blocks read back)
    * - Targets
-     - ``perf_random_read``, ``perf_seq_4k``, ``perf_seq_512``, ``perf_seq_sgl_read``, ``perf_seq_sgl_write``, ``perf_seq_sgl_meta``, ``perf_seq_sgl_small_read``, ``perf_seq_sgl_small_write``, ``perf_seq_sgl_edge_read`` (the Reads of ``perf_seq_sgl_small_read`` in 64 KiB pieces at GRANULE_SHIFT 4, with each data segment placed at byte FC0h of a page, so that only its first line lies in that page), ``perf_seq_sgl_edge_write`` (the same for Writes), ``hard_bytes``, ``hard_commands``
+     - ``perf_random_read``, ``perf_seq_4k``, ``perf_seq_512``, ``perf_seq_sgl_read``, ``perf_seq_sgl_write``, ``perf_seq_sgl_meta``, ``perf_seq_sgl_small_read``, ``perf_seq_sgl_small_write``, ``perf_seq_sgl_edge_read`` (the Reads of ``perf_seq_sgl_small_read`` in 64 KiB pieces at GRANULE_SHIFT 4, with each data segment placed at byte FC0h of a page, so that only its first line lies in that page), ``perf_seq_sgl_edge_write`` (the same for Writes), ``perf_seq_sgl_small_meta_read`` (the Reads of ``perf_seq_sgl_small_read`` with the metadata behind a list of one Data Block a block), ``perf_seq_512_long_read`` and ``perf_seq_512_long_write`` (40 commands of ``perf_seq_512`` in one direction, each rung with its own SQ tail doorbell, measured from the 11th completion to the 39th), ``perf_seq_sgl_small_long_read`` (the same for the Reads of ``perf_seq_sgl_small_read``), ``hard_bytes``, ``hard_commands``
    * - Isolation
      - ``soft_share_bytes``, ``soft_share_commands``, ``victim_read_flood``, ``victim_write_flood``, ``victim_zeroes_flood``, ``zeroes_pract_turns``, ``hard_caw``, ``caw_acwu_writer`` (see below)
    * - Units

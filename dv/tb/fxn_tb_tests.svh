@@ -182,6 +182,9 @@
       "perf_seq_sgl_small_read": fork
         test_perf_seq_sgl(0, 0, 512);
       join
+      "perf_seq_sgl_small_meta_read": fork
+        test_perf_seq_sgl(0, 1, 512);
+      join
       "perf_seq_sgl_small_write": fork
         test_perf_seq_sgl(1, 0, 512);
       join
@@ -190,6 +193,15 @@
       join
       "perf_seq_sgl_edge_write": fork
         test_perf_seq_sgl(1, 0, 512, 4, 'hFC0);
+      join
+      "perf_seq_512_long_read": fork
+        test_perf_sequential(0, 40, 11, 1, 0);
+      join
+      "perf_seq_512_long_write": fork
+        test_perf_sequential(0, 40, 11, 1, 1);
+      join
+      "perf_seq_sgl_small_long_read": fork
+        test_perf_seq_sgl(0, 0, 512, 0, -1, 40, 11, 1);
       join
       "hard_bytes": fork
         test_hard_bytes();
@@ -1561,26 +1573,53 @@
     create_sq(1, 64, 1, 0);
   endtask
 
-  // Host port beats from the second completion of a batch to its last but one, per cycle
-  task automatic seq_port_utilization(fxn_tb_cmd batch[$], bit host_reads, output real utilization);
+  // Count the commands of a batch that have completed
+  function automatic int batch_completed(fxn_tb_cmd batch[$]);
+    int done = 0;
+    foreach (batch[i]) if (batch[i].done) done++;
+    return done;
+  endfunction
+
+  // Host port beats per cycle between completions first and last of a batch, numbered in the order
+  // they arrive
+  task automatic seq_port_utilization(fxn_tb_cmd batch[$], bit host_reads, int first, int last,
+                                      output real utilization);
     /*verilator no_inline_task*/
     longint unsigned beats_before;
     longint unsigned cycle_before;
     longint unsigned beats;
-    while (!batch[1].done) @(posedge clk);
+    while (batch_completed(batch) < first) @(posedge clk);
     beats_before = host_reads ? host.read_beats : host.write_beats;
     cycle_before = env.cycle;
-    while (!batch[batch.size()-2].done) @(posedge clk);
+    $display("[%0d] completion %0d of %0d, measuring host %s beats", env.cycle, first, batch.size(),
+             host_reads ? string'("read") : string'("write"));
+    while (batch_completed(batch) < last) @(posedge clk);
     beats = (host_reads ? host.read_beats : host.write_beats) - beats_before;
     utilization = 100.0 * real'(beats) / real'(env.cycle - cycle_before);
+    $display("[%0d] completion %0d of %0d, %0d beats in %0d cycles", env.cycle, last, batch.size(), beats,
+             env.cycle - cycle_before);
   endtask
 
-  task automatic test_perf_sequential(bit lba4k);
+  // Print each command's completion cycle, and note completions out of submission order
+  task automatic seq_completion_order(fxn_tb_cmd batch[$]);
+    /*verilator no_inline_task*/
+    foreach (batch[i]) begin
+      $display("%s completed at cycle %0d", batch[i].describe(), batch[i].done_cycle);
+      if (i > 0 && batch[i].done_cycle < batch[i-1].done_cycle)
+        $display("note: command %0d of the batch completed before command %0d", i + 1, i);
+    end
+  endtask
+
+  // Sequential 128 KiB Reads and Writes, or one direction alone, measured from completion first to
+  // the last but one. With ring_each set every command has its own SQ tail doorbell, otherwise the
+  // batch goes behind one doorbell.
+  task automatic test_perf_sequential(bit lba4k, int count = 12, int first = 2, bit ring_each = 0,
+                                      int direction_only = -1);
     /*verilator no_inline_task*/
     fxn_tb_cmd cmd;
-    int count = 12;
     int blocks = lba4k ? 32 : 256;
     string format = lba4k ? "4k" : "512";
+    string batch_label = (count == 12) ? "" : $sformatf("_x%0d", count);
     int md_bytes;
     env.verbosity = 0;
     if (!$value$plusargs("md_bytes=%d", md_bytes)) md_bytes = 8;
@@ -1589,62 +1628,71 @@
     for (int direction = 0; direction < 2; direction++) begin
       fxn_tb_cmd batch[$];
       real utilization;
-      string name = $sformatf("seq_%s_%s_128k_port_utilization", direction ? string'("write") : string'("read"),
-                              format);
-      $display("%0d sequential 128 KiB %s with Type 1 PI checked", count, direction ? "Writes" : "Reads");
+      string name = $sformatf("seq_%s_%s_128k%s_port_utilization",
+                              direction ? string'("write") : string'("read"), format, batch_label);
+      if (direction_only >= 0 && direction != direction_only) continue;
+      $display("%0d sequential 128 KiB %s with Type 1 PI checked, %s", count, direction ? "Writes" : "Reads",
+               ring_each ? string'("one doorbell each") : string'("behind one doorbell"));
       for (int i = 0; i < count; i++) begin
         cmd = pi_io(direction ? OpWrite : OpRead, 1, blocks * i, blocks - 1, 4'b0111);
         if (direction) env.host_valid_pi(cmd);
-        submit(cmd, 0);
+        submit(cmd, ring_each);
         batch.push_back(cmd);
       end
-      ring_sq(1);
-      seq_port_utilization(batch, direction, utilization);
+      if (!ring_each) ring_sq(1);
+      $display("[%0d] %0d commands submitted", env.cycle, count);
+      seq_port_utilization(batch, direction, first, count - 1, utilization);
       figure(name, utilization, "percent", ">=90", utilization >= 90.0);
       wait_idle();
+      if (ring_each) seq_completion_order(batch);
     end
   endtask
 
-  // Five sequential 128 KiB Reads or Writes whose data lists are 32 Data Blocks of one page each,
-  // or Data Blocks of block_bytes, with the metadata at MPTR or, with meta_list set, behind a list
-  // of one Data Block per block. The namespace has lock granules of 2^granule_shift blocks, and a
-  // segment_offset of 0 or more starts each data segment at that byte of its page.
+  // Sequential 128 KiB Reads or Writes, five by default, whose data lists are 32 Data Blocks of one
+  // page each, or Data Blocks of block_bytes, with the metadata at MPTR or, with meta_list set,
+  // behind a list of one Data Block per block. The namespace has lock granules of
+  // 2^granule_shift blocks, and a segment_offset of 0 or more starts each data segment at that byte
+  // of its page. The port is measured from completion first to the last but one, and ring_each
+  // gives every command its own doorbell.
   task automatic test_perf_seq_sgl(bit write, bit meta_list, int unsigned block_bytes = PageBytes,
-                                   int unsigned granule_shift = 0, int segment_offset = -1);
+                                   int unsigned granule_shift = 0, int segment_offset = -1,
+                                   int count = 5, int first = 2, bit ring_each = 0);
     /*verilator no_inline_task*/
     fxn_tb_cmd batch[$];
-    int count = 5;
     int blocks = 32;
     real utilization;
-    string name = $sformatf("seq_sgl_%s%s%s%s_4k_128k_port_utilization",
+    string name = $sformatf("seq_sgl_%s%s%s%s_4k_128k%s_port_utilization",
                             block_bytes < PageBytes ? $sformatf("%0db_", block_bytes) : "",
                             segment_offset >= 0 ? string'("edge_") : string'(""),
-                            meta_list ? string'("meta_") : string'(""), write ? string'("write") : string'("read"));
+                            meta_list ? string'("meta_") : string'(""), write ? string'("write") : string'("read"),
+                            (count == 5) ? "" : $sformatf("_x%0d", count));
     env.verbosity = 0;
     perf_seq_setup(1, 8);
     if (granule_shift != 0) set_atomicity(0, granule_shift, 0);
     env.preload_pi_blocks(0, 0, blocks * count);
 
-    // Queue the batch behind one doorbell
+    // Queue the batch
     $display("%0d sequential 128 KiB %s with Type 1 PI checked, data in SGLs of %0d-byte Data Blocks, metadata %s",
              count, write ? string'("Writes") : string'("Reads"), block_bytes,
              meta_list ? string'("in SGLs of one Data Block a block") : string'("contiguous at MPTR"));
-    $display("Lock granules of %0d blocks, data segments at %s", 1 << granule_shift,
-             segment_offset >= 0 ? $sformatf("page offset %0h", segment_offset) : "random places");
+    $display("Lock granules of %0d blocks, data segments at %s, %s", 1 << granule_shift,
+             segment_offset >= 0 ? $sformatf("page offset %0h", segment_offset) : "random places",
+             ring_each ? string'("one doorbell each") : string'("behind one doorbell"));
     for (int i = 0; i < count; i++) begin
       fxn_tb_cmd cmd = page_sgl_io(write ? OpWrite : OpRead, 1, blocks * i, blocks - 1,
                                    meta_list ? 2'b10 : 2'b01, 4'b0111, block_bytes, segment_offset);
       if (write) env.host_valid_pi(cmd);
-      submit(cmd, 0);
+      submit(cmd, ring_each);
       batch.push_back(cmd);
     end
-    ring_sq(1);
+    if (!ring_each) ring_sq(1);
+    $display("[%0d] %0d commands submitted", env.cycle, count);
 
-    // Measure the port from the second completion to the fourth
-    seq_port_utilization(batch, write, utilization);
+    // Measure the port between two completions
+    seq_port_utilization(batch, write, first, count - 1, utilization);
     figure(name, utilization, "percent", ">=90", utilization >= 90.0);
     wait_idle();
-    foreach (batch[i]) $display("%s completed at cycle %0d", batch[i].describe(), batch[i].done_cycle);
+    seq_completion_order(batch);
   endtask
 
   // Overlapping Reads and Writes on a few granules of one namespace
