@@ -57,6 +57,7 @@ module fxn_dmov_hwb
   addr_t open_addr;
 
   logic load_seg;
+  logic seg_follows;
   logic step;
   logic take_end;
   logic [LANE_W-1:0] avail;
@@ -130,11 +131,14 @@ module fxn_dmov_hwb
     spill_bits = byte_bits(spill_lanes);
   end
 
-  // Load segments of the current piece, drop the rest of a stopped one. The first segment of the
-  // next piece loads in the cycle that ends a finished piece, which saves a bubble per piece. A
-  // pause loads nothing in its own cycle, because the ring still holds the paused turn's segments.
+  // Load segments of the current piece, drop the rest of a stopped one. A piece's next segment
+  // loads in the cycle whose step ends the one before, unless that step leaves a spill line to
+  // write, and the first segment of the next piece loads in the cycle that ends a finished piece.
+  // Each saves a cycle without a line. A pause loads nothing in its own cycle, because the ring
+  // still holds the paused turn's segments.
+  assign seg_follows = step && seg_done && !seen_last && !(spill && !skip);
   assign load_seg = seg_valid && !discard &&
-      ((!seg_loaded && !seen_last && !(chunk_valid && chunk.is_end)) ||
+      ((!seg_loaded && !seen_last && !(chunk_valid && chunk.is_end)) || seg_follows ||
        (take_end && seen_last && !chunk.pause));
   assign seg_ready = load_seg || (discard && seg_valid);
 
@@ -284,6 +288,9 @@ module fxn_dmov_hwb
         chunk_used <= '0;
         discard <= !seen_last && !chunk.pause;
       end
+
+      // Keep the load last, because a segment loaded in a step's cycle replaces the one that the
+      // step ends
       if (load_seg) begin
         seg_loaded <= !seg.err;
         seen_last <= seg.last || seg.err;
