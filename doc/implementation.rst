@@ -421,16 +421,16 @@ slow corner.
      - 1,334.5
      - 194.3
    * - ``fxn_walk``
-     - 89,220
-     - 130,105
-     - 115.6
-     - 36.3
-     - 1,073.0
-     - 178.4
-     - 505.8
-     - 15.2
-     - 1,339.9
-     - 193.5
+     - 89,080
+     - 123,610
+     - 120.1
+     - 38.2
+     - 1,208.8
+     - 125.9
+     - 499.9
+     - 12.7
+     - 1,396.7
+     - 175.3
    * - ``fxn_track``
      - 108,237
      - 165,509
@@ -588,9 +588,11 @@ slow corner.
 
 The layouts ran with ``JOBS=2``, three at a time on the 8-core machine that other
 work shared, and took from 80 s to 14 minutes each up to the equivalence check.
-``fxn_walk`` and ``fxn_dmov_drain`` ran last, with ``JOBS=3``, on their final RTL
-with the walker's line store and early next-page read and the Compare engine's go
-stage. ``fxn_rate``, ``fxn_track``, ``fxn_cvs``, ``fxn_dmov_grant``,
+``fxn_dmov_drain`` ran with ``JOBS=3`` with the Compare engine's go stage, before
+its host write builders loaded a piece's next segment in the step that ends the
+one before. ``fxn_walk`` ran last, with ``JOBS=2``, on its final RTL with the SGL
+walker's line store and early next-page read and the PRP walker's early read of
+the next list line. ``fxn_rate``, ``fxn_track``, ``fxn_cvs``, ``fxn_dmov_grant``,
 ``fxn_dmov_wreq`` and ``fxn_dmov_hseg`` ran on their final RTL,
 with the admission window compared as a signed number, the namespace barrier
 raised at issue and Read answers that stream through the segment rings. ``fxn_dmov_hin``, ``fxn_dmov_mout`` and ``fxn_dmov_buf`` ran
@@ -626,6 +628,18 @@ read port of host-out, the Compare engine and the list reader pads its three
 requesters to four, so that no index selects past the end of its arrays. Where
 one did, the reference netlist held unknown values there, and every equivalence
 check of the part ended undecided at its budget.
+
+Each host write builder of ``fxn_dmov_drain`` loads a piece's next segment in the
+cycle whose step ends the one before, unless that step leaves a spill line to
+write, so Data Blocks that end at line boundaries reach the host one line a cycle.
+The ready of each segment ring therefore depends on its builder's chunk and
+segment counts, and drives the ring's 512 release flags. In synthesis at the slow
+corner (``make synth TOP=fxn_dmov_drain``) the part meets the clock with 5 ps to
+spare, on the reset's path into a builder's ``chunk_used``. Its latest path
+between registers has 53.6 ps, from a builder's ``chunk_used`` to its
+``acc_strb``, and the paths into the rings' release flags and output queues have
+more than 400 ps in the synthesis timing report, which takes ideal clocks and
+wires.
 
 The data mover
 ~~~~~~~~~~~~~~
@@ -884,9 +898,10 @@ mover has taken its landing slot tables into RAM beside the landing credit (revi
 row R37) and registered inputs of its grant part, and ``fxn_track``, ``fxn_media``
 and ``fxn_fetch`` have the edge changes of Inputs registered at the unit's edge.
 The other units did not change, so their figures are the same in both runs.
-Since the table was taken, the SGL walker has its line store and the Compare
-engine its go stage, and the constraints time the release of the reset. On that
-RTL, ``fxn_walk`` alone gives 89,220 cells and 17,950 registers and ``fxn_dmov``
+Since the table was taken, the SGL walker has its line store, the PRP walker
+reads the next list line early, the Compare engine has its go stage, and the
+constraints time the release of the reset. On that RTL, ``fxn_walk`` alone gives
+89,080 cells and 17,947 registers and ``fxn_dmov``
 408,372 cells and 84,834 registers, and by the estimate each misses the clock on
 the release of ``rst_n`` to a clear pin, by 6 ps and 4 ps. Their layouts time the
 same release as recovery and meet it (see the layout table). ``fxn_cvs_space`` sits in ``fxn_top`` beside the other units, and its files are

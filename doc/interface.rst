@@ -1523,6 +1523,14 @@ every read of a PRP transfer and of Data Blocks that fill whole lines, are limit
 only by the data read IDs, READ_CAP and the 24 data reads that one tenant may
 have in flight. The metadata SGL is packed in the same way.
 
+PRP list entries are read with IDs 16 to 19, one 64-byte line a read. The block
+reads a line when the transfer first needs one of its entries, and while it takes
+the entries of that line it may read the next line of the same list page, if the
+command uses an entry of it or its chain entry. A list line may therefore be read
+before the transfer reaches it, and read again later, but no line past the
+command's last list entry is read, and a list page is read only after the chain
+entry that points to it has been read.
+
 Descriptors are fetched with IDs 20 to 23, one read per ID, so up to four SGLs
 are walked at once and a segment fetch of one command does not hold back the
 descriptors of another. Each read is a burst of 1 to 64 whole 64-byte lines. It

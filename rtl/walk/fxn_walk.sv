@@ -648,15 +648,20 @@ module fxn_walk
       .out_data(seg)
   );
 
-  // List read IDs, allocated and released in order
+  // List read IDs, allocated and released in order. A released ID is freed once its beat has
+  // arrived.
   logic [RING_W-1:0] ring_release_ptr;
   logic [  RING_W:0] ring_count;
   logic [RING_N-1:0] ring_busy;
+  logic [RING_N-1:0] ring_drop;
+  logic              ring_free;
   logic [RING_W-1:0] r_index;
 
   logic prp_r_valid;
 
   assign ring_full = (ring_count == (RING_W + 1)'(RING_N));
+  assign ring_free = beat_valid[ring_release_ptr] && (ring_drop[ring_release_ptr] ||
+      (beat_release && beat_release_id == ring_release_ptr));
   assign r_index = r.id[RING_W-1:0];
   assign r_ready = 1'b1;
   assign prp_r_valid = r_valid && (r.id < AXI_ID_W'(AXI_ID_SGL_BASE));
@@ -667,6 +672,7 @@ module fxn_walk
       ring_release_ptr <= '0;
       ring_count <= '0;
       ring_busy <= '0;
+      ring_drop <= '0;
       beat_valid <= '0;
       beat_err <= '0;
     end else begin
@@ -675,13 +681,17 @@ module fxn_walk
         ring_busy[ring_alloc_id] <= 1'b1;
       end
       if (beat_release) begin
-        ring_release_ptr <= ring_release_ptr + 1'b1;
-        ring_busy[beat_release_id] <= 1'b0;
-        beat_valid[beat_release_id] <= 1'b0;
+        ring_drop[beat_release_id] <= 1'b1;
       end
-      if (ring_alloc && !beat_release) begin
+      if (ring_free) begin
+        ring_release_ptr <= ring_release_ptr + 1'b1;
+        ring_busy[ring_release_ptr] <= 1'b0;
+        ring_drop[ring_release_ptr] <= 1'b0;
+        beat_valid[ring_release_ptr] <= 1'b0;
+      end
+      if (ring_alloc && !ring_free) begin
         ring_count <= ring_count + 1'b1;
-      end else if (beat_release && !ring_alloc) begin
+      end else if (ring_free && !ring_alloc) begin
         ring_count <= ring_count - 1'b1;
       end
       if (prp_r_valid) begin
@@ -778,9 +788,21 @@ module fxn_walk
   else $error("fxn_walk: list beat without an outstanding read");
   assert property (@(posedge clk) disable iff (!rst_n) ring_alloc |-> !ring_full)
   else $error("fxn_walk: list read ID allocated while all are busy");
+  // Next ID to be released
+  logic [RING_W-1:0] ring_drop_ptr;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_drop_ptr <= '0;
+    end else if (beat_release) begin
+      ring_drop_ptr <= ring_drop_ptr + 1'b1;
+    end
+  end
   assert property (@(posedge clk) disable iff (!rst_n)
-                   beat_release |-> beat_release_id == ring_release_ptr && beat_valid[beat_release_id])
+                   beat_release |-> beat_release_id == ring_drop_ptr && ring_busy[beat_release_id] &&
+                   !ring_drop[beat_release_id])
   else $error("fxn_walk: list beat released out of order");
+  assert property (@(posedge clk) disable iff (!rst_n) ring_free |-> ring_busy[ring_release_ptr])
+  else $error("fxn_walk: list read ID freed while idle");
   assert property (@(posedge clk) disable iff (!rst_n) ar_push_valid |-> !ring_full)
   else $error("fxn_walk: list read without a free ID");
 

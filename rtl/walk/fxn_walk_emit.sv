@@ -49,10 +49,12 @@ module fxn_walk_emit
   logic  produce_error;
   logic  take;
 
-  // Pick the list entry of this item
+  // Pick the list entry of this item. Only an item that reads its beat waits for it, because a
+  // line read early may still be in flight when it is released, and the walker frees its ID once
+  // the beat has arrived.
   assign entry = beat_data[op.ring_id][op.entry*ADDR_W+:ADDR_W];
   assign entry_bad = (entry[11:0] != '0);
-  assign beat_ready = !op.use_beat || beat_valid[op.ring_id];
+  assign beat_ready = !(op.from_list || op.chain_only) || beat_valid[op.ring_id];
 
   // Items of a request that already failed produce nothing
   assign skip_now = skip && !op.first;

@@ -99,6 +99,7 @@ module fxn_walk_iter
   page_t list_remaining;
   page_t list_first_entry;
   logic list_chained;
+  logic [5:0] list_end_beat;
   logic open_valid;
   logic open_shared;
   slot_t open_slot;
@@ -106,6 +107,8 @@ module fxn_walk_iter
   logic [5:0] open_beat;
   logic [RING_W-1:0] open_id;
   logic open_match;
+  logic pre_valid;
+  logic [RING_W-1:0] pre_id;
   logic [RING_W-1:0] hop_id;
 
   // Current page
@@ -140,13 +143,18 @@ module fxn_walk_iter
   logic need_alloc;
   logic flush_open;
   logic [RING_W-1:0] use_id;
+  addr_t entry_addr;
   logic finish;
+  logic pre_want;
+  logic pre_take;
 
   // The open beat serves this request when it holds the same list page of the same command. It
   // stays open past its last entry, because the next pieces often read that entry again, and a
-  // flush frees it once another beat is needed.
+  // flush frees it once another beat is needed. The line after it is read early as the spare
+  // beat, which a flush of the open beat moves into its place.
   assign open_match = open_valid && open_shared && (open_slot == rq_slot) &&
       (open_base == list_base);
+  assign pre_id = open_id + 1'b1;
 
   always_comb begin
     op = '0;
@@ -156,7 +164,7 @@ module fxn_walk_iter
     op.last = last_page;
     need_alloc = 1'b0;
     use_id = open_id;
-    ar_addr = '0;
+    entry_addr = '0;
     action = ACT_DIRECT;
 
     if (rq_meta) begin
@@ -172,7 +180,7 @@ module fxn_walk_iter
       action = ACT_ENTRY;
       need_alloc = !(open_match && open_beat == entry_beat);
       use_id = need_alloc ? ring_alloc_id : open_id;
-      ar_addr = {list_base, entry_beat, 6'b0};
+      entry_addr = {list_base, entry_beat, 6'b0};
       op.addr = {{PAGE_HI_W{1'b0}}, cur_offset};
       op.from_list = 1'b1;
       op.use_beat = 1'b1;
@@ -181,7 +189,7 @@ module fxn_walk_iter
       action = ACT_HOP;
       need_alloc = !(open_match && open_beat == CHAIN_BEAT);
       use_id = need_alloc ? ring_alloc_id : open_id;
-      ar_addr = {list_base, CHAIN_BEAT, 6'b0};
+      entry_addr = {list_base, CHAIN_BEAT, 6'b0};
       op.last = 1'b0;
       op.chain_only = 1'b1;
       op.use_beat = 1'b1;
@@ -201,8 +209,9 @@ module fxn_walk_iter
     op.error   = (action == ACT_ERROR);
     op.ring_id = use_id;
 
-    // Release a beat that another request left open before reading a new one
-    flush_open = need_alloc && open_valid;
+    // Release a beat that another request left open before reading a new one. A failed request
+    // frees the open beat ahead of the spare one, because IDs are released in order.
+    flush_open = (need_alloc && open_valid) || (action == ACT_ERROR && pre_valid);
     if (flush_open) begin
       op = '0;
       op.use_beat = 1'b1;
@@ -212,17 +221,37 @@ module fxn_walk_iter
     end
   end
 
+  // Read the next line of the open page while an entry of the open line is taken, if this request
+  // or the next one of its command will go on. Lines of commands whose pieces interleave would
+  // otherwise be read early and dropped, taking read IDs from the lines that are used.
+  logic [3:0] line_left;
+  logic pre_goes_on;
+  assign line_left = 4'd8 - {1'b0, list_slot[2:0]};
+  assign pre_goes_on = (rq_pages_left > page_t'(line_left)) || (plan_valid && plan.slot == rq_slot);
+  assign pre_want = (state == ST_PAGE) && (action == ACT_ENTRY) && !need_alloc && !pre_valid &&
+      (open_beat < list_end_beat) && pre_goes_on;
+
   assign finish = !flush_open && ((action == ACT_ERROR) || ((action != ACT_HOP) && last_page));
   assign op_valid = (state == ST_PAGE) && (flush_open || !need_alloc || (!ring_full && ar_ready));
-  assign ar_valid = (state == ST_PAGE) && need_alloc && !flush_open && !ring_full && op_ready;
+  assign ar_valid = (state == ST_PAGE) && !ring_full &&
+      ((need_alloc && !flush_open && op_ready) || pre_want);
+  assign ar_addr = pre_want ? {open_base, open_beat + 1'b1, 6'b0} : entry_addr;
   assign ring_alloc = ar_valid && ar_ready;
+  assign pre_take = pre_want && ring_alloc;
   assign plan_ready = (state == ST_IDLE);
 
   // Load a request
   page_t load_avail;
-  logic  load_chained;
-  assign load_avail   = page_t'(LIST_SLOTS) - page_t'(plan.list_start);
-  assign load_chained = plan.list_remaining > load_avail;
+  logic load_chained;
+  logic [8:0] load_end_slot;
+  logic [8:0] hop_end_slot;
+  assign load_avail    = page_t'(LIST_SLOTS) - page_t'(plan.list_start);
+  assign load_chained  = plan.list_remaining > load_avail;
+  assign load_end_slot = plan.list_start + plan.list_remaining[8:0] - 1'b1;
+  assign hop_end_slot  = list_remaining[8:0] - 1'b1;
+
+  logic unused_end_entry;
+  assign unused_end_entry = ^{load_end_slot[2:0], hop_end_slot[2:0]};
 
   // Follow a chain pointer
   logic  hop_ready;
@@ -236,6 +265,7 @@ module fxn_walk_iter
     if (!rst_n) begin
       state <= ST_IDLE;
       open_valid <= 1'b0;
+      pre_valid <= 1'b0;
       rq_first_op <= 1'b0;
     end else begin
       case (state)
@@ -247,7 +277,8 @@ module fxn_walk_iter
         end
         ST_PAGE: begin
           if (op_valid && op_ready && flush_open) begin
-            open_valid <= 1'b0;
+            open_valid <= pre_valid;
+            pre_valid  <= 1'b0;
           end else if (op_valid && op_ready) begin
             rq_first_op <= 1'b0;
             if (finish) begin
@@ -260,6 +291,9 @@ module fxn_walk_iter
             end else if (action == ACT_ERROR) begin
               open_valid <= 1'b0;
             end
+          end
+          if (pre_take) begin
+            pre_valid <= 1'b1;
           end
         end
         ST_HOP_WAIT: begin
@@ -302,10 +336,14 @@ module fxn_walk_iter
           list_first_entry <= plan.list_first_entry;
           list_chained <= load_chained;
           list_cap <= load_chained ? load_avail - 1'b1 : plan.list_remaining;
+          list_end_beat <= load_chained ? CHAIN_BEAT : load_end_slot[8:3];
         end
       end
       ST_PAGE: begin
-        if (op_valid && op_ready && !flush_open) begin
+        if (op_valid && op_ready && flush_open) begin
+          open_beat <= open_beat + 1'b1;
+          open_id   <= pre_id;
+        end else if (op_valid && op_ready) begin
           if (action == ACT_HOP) begin
             hop_id <= use_id;
           end else begin
@@ -336,6 +374,7 @@ module fxn_walk_iter
         list_chained <= list_remaining > page_t'(LIST_SLOTS);
         list_cap <= (list_remaining > page_t'(LIST_SLOTS)) ? page_t'(LIST_SLOTS - 1) :
             list_remaining;
+        list_end_beat <= (list_remaining > page_t'(LIST_SLOTS)) ? CHAIN_BEAT : hop_end_slot[8:3];
         list_slot <= list_distance[8:0];
       end
     endcase
@@ -362,8 +401,14 @@ module fxn_walk_iter
   assert property (@(posedge clk) disable iff (!rst_n) op_valid && need_alloc && !flush_open |->
       ar_valid || !op_ready)
   else $error("fxn_walk_iter: list entry without its read");
-  assert property (@(posedge clk) disable iff (!rst_n) ring_alloc |-> op_valid && op_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) ring_alloc && !pre_take |-> op_valid && op_ready)
   else $error("fxn_walk_iter: list read without its work item");
+  assert property (@(posedge clk) disable iff (!rst_n) pre_take |-> open_valid && ring_alloc_id == pre_id)
+  else $error("fxn_walk_iter: early list read out of ID order");
+  assert property (@(posedge clk) disable iff (!rst_n) pre_valid |-> open_valid && open_beat < 6'h3F)
+  else $error("fxn_walk_iter: spare beat without its open beat");
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_HOP_WAIT |-> !pre_valid)
+  else $error("fxn_walk_iter: spare beat held across a chain hop");
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_PAGE |-> rq_pages_left != '0)
   else $error("fxn_walk_iter: page count ran out");
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_HOP_NEXT |-> list_distance < list_remaining)

@@ -57,6 +57,11 @@ module tb_walk;
   bit error_beat[logic [63:0]];
   logic [63:0] next_free_page;
 
+  // Lines that hold list entries of a command, and lines answered late
+  bit list_line[logic [63:0]];
+  int unsigned slow_line[logic [63:0]];
+  int unsigned line_reads[logic [63:0]];
+
   function automatic logic [63:0] new_page();
     next_free_page += 64'(PAGE) * 64'($urandom_range(1, 3));
     return next_free_page;
@@ -157,6 +162,44 @@ module tb_walk;
     end
   endfunction
 
+  // Model: host address of list entry index, following the chain entries in host memory
+  function automatic logic [63:0] entry_address(input command_t cmd, input int unsigned index);
+    logic [63:0] list_page;
+    int unsigned start_slot;
+    int unsigned first_index;
+    int unsigned total;
+    int unsigned cap;
+
+    total = (cmd.prp1[11:0] + cmd.data_bytes - 1) / PAGE;
+    list_page = {cmd.prp2[63:12], 12'h000};
+    start_slot = cmd.prp2[11:3];
+    first_index = 0;
+    forever begin
+      cap = ((total - first_index) > 512 - start_slot) ? 511 - start_slot : total - first_index;
+      if (index < first_index + cap) begin
+        return list_page + 64'(8 * (start_slot + index - first_index));
+      end
+      list_page = {read_entry(list_page + 64'(8 * 511)) >> 12, 12'h000};
+      start_slot = 0;
+      first_index += cap;
+    end
+  endfunction
+
+  function automatic logic [63:0] entry_line(input command_t cmd, input int unsigned index);
+    logic [63:0] addr;
+    addr = entry_address(cmd, index);
+    return {addr[63:6], 6'h00};
+  endfunction
+
+  // Give every data entry of a command's list a new page, keeping the list where it is
+  function automatic void refill_list(input command_t cmd);
+    int unsigned total;
+    total = (cmd.prp1[11:0] + cmd.data_bytes - 1) / PAGE;
+    for (int unsigned i = 0; i < total; i++) begin
+      host_mem[entry_address(cmd, i)] = new_page();
+    end
+  endfunction
+
   // Model: the segments that answer one request
   function automatic void model_request(input seg_req_t req);
     command_t cmd;
@@ -250,6 +293,7 @@ module tb_walk;
       slot_index = list_offset / 8;
       remaining  = total;
       while (remaining > 0) begin
+        list_line[list_page+64'(64*(slot_index/8))] = 1'b1;
         if (slot_index == 511 && remaining > 1) begin
           host_mem[list_page+64'(8*511)] = new_page();
           list_page = host_mem[list_page+64'(8*511)];
@@ -293,6 +337,14 @@ module tb_walk;
     req.offset = offset;
     req.length = length;
     request_queue.push_back(req);
+  endtask
+
+  // Queue the one-block pieces of pages first to last, each as its metadata and then its data
+  task automatic queue_blocks(input int slot, input int unsigned first_page, input int unsigned last_page);
+    for (int unsigned block = first_page * 8; block < (last_page + 1) * 8; block++) begin
+      queue_request(slot, 1'b1, block * 8, 8);
+      queue_request(slot, 1'b0, block * 512, 512);
+    end
   endtask
 
   // Queue a command split into pieces in buffer order
@@ -374,6 +426,7 @@ module tb_walk;
   longint cycle;
   bit id_busy[int];
   int unsigned list_reads;
+  int unsigned ar_ready_percent;
 
   initial begin
     ar_ready = 1'b0;
@@ -381,6 +434,7 @@ module tb_walk;
     r = '0;
     cycle = 0;
     list_reads = 0;
+    ar_ready_percent = 80;
     forever begin
       @(posedge clk);
       cycle++;
@@ -395,13 +449,19 @@ module tb_walk;
           $error("list read must be one aligned beat: addr %h len %0d", ar.addr, ar.len);
           mismatches++;
         end
+        if (!list_line.exists(ar.addr)) begin
+          $error("list read of line %h, which holds no entry of a command's list", ar.addr);
+          mismatches++;
+        end
         id_busy[int'(ar.id)] = 1'b1;
         item.req = ar;
         item.due = cycle + longint'($urandom_range(2, 60));
+        if (slow_line.exists(ar.addr)) item.due = cycle + longint'(slow_line[ar.addr]);
+        line_reads[ar.addr] = line_reads.exists(ar.addr) ? line_reads[ar.addr] + 1 : 1;
         pending.push_back(item);
         list_reads++;
       end
-      ar_ready <= ($urandom_range(0, 99) >= 20);
+      ar_ready <= ($urandom_range(0, 99) < ar_ready_percent);
       if (pending.size() > 0) begin
         int pick;
         pick = $urandom_range(0, pending.size() - 1);
@@ -444,6 +504,47 @@ module tb_walk;
              requests_sent, segs_checked, errors_seen, list_reads);
   endtask
 
+  // Wait until every queued request has been answered, with list reads still allowed out
+  task automatic wait_answers(input string name);
+    longint start;
+    start = cycle;
+    while (request_queue.size() > 0 || seg_req_valid || expected.size() > 0) begin
+      @(posedge clk);
+      if (cycle - start > TIMEOUT_CYCLES) begin
+        $error("%s: timed out with %0d segments outstanding", name, expected.size());
+        mismatches++;
+        finish_test();
+      end
+    end
+    $display("[%0t] %s answered: %0d requests, %0d segments, %0d list reads", $time, name,
+             requests_sent, segs_checked, list_reads);
+  endtask
+
+  function automatic bit read_pending(input logic [63:0] addr);
+    foreach (pending[i]) begin
+      if (pending[i].req.addr == addr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Check how often a list line has been read
+  task automatic expect_reads(input string name, input logic [63:0] line, input int unsigned count);
+    int unsigned seen;
+    seen = line_reads.exists(line) ? line_reads[line] : 0;
+    if (seen != count) begin
+      $error("%s: line %h read %0d times, want %0d", name, line, seen, count);
+      mismatches++;
+    end
+  endtask
+
+  // Check that a late list read is still out
+  task automatic expect_pending(input string name, input logic [63:0] line);
+    if (!read_pending(line)) begin
+      $error("%s: the early read of line %h is not still out", name, line);
+      mismatches++;
+    end
+  endtask
+
   task automatic finish_test();
     if (mismatches == 0 && segs_checked > 0) begin
       $display("TEST PASSED");
@@ -468,6 +569,8 @@ module tb_walk;
   // Test sequence
   initial begin
     command_t cmd;
+    command_t other;
+    logic [63:0] line;
     int unsigned offset;
     int unsigned length;
     int slot;
@@ -569,6 +672,93 @@ module tb_walk;
     queue_request(15, 1'b0, 0, 65536);
     queue_request(15, 1'b0, 65536 * 20, 65536);
     drain("list read errors");
+
+    $display("[%0t] early list reads", $time);
+    gap_percent = 0;
+    cmd = build_command(12'h000, 48 * PAGE, 12'h000);
+    broadcast(16, cmd);
+    for (int list_line_index = 0; list_line_index < 6; list_line_index++) begin
+      int unsigned first_page;
+      int unsigned last_page;
+      first_page = (list_line_index == 0) ? 0 : list_line_index * 8 + 1;
+      last_page = (list_line_index == 5) ? 47 : list_line_index * 8 + 8;
+      queue_blocks(16, first_page, last_page);
+      drain($sformatf("early list reads, line %0d", list_line_index));
+      expect_reads("early list reads", entry_line(cmd, list_line_index * 8), 1);
+      if (list_line_index < 5) begin
+        expect_reads("early list reads", entry_line(cmd, list_line_index * 8 + 8), 1);
+      end
+    end
+
+    $display("[%0t] early read dropped for another command", $time);
+    cmd = build_command(12'h000, 24 * PAGE, 12'h000);
+    broadcast(17, cmd);
+    other = build_command(12'h000, 16 * PAGE, 12'h000);
+    broadcast(18, other);
+    line = entry_line(cmd, 8);
+    slow_line[line] = 400;
+    queue_blocks(17, 0, 4);
+    queue_request(18, 1'b0, 0, 16 * PAGE);
+    queue_request(18, 1'b1, 0, 1024);
+    wait_answers("early read dropped for another command");
+    expect_pending("early read dropped for another command", line);
+    slow_line.delete(line);
+    queue_blocks(17, 5, 12);
+    drain("early read dropped, command resumed");
+    expect_reads("early read dropped, command resumed", line, 2);
+
+    $display("[%0t] chain entry read early", $time);
+    cmd = build_command(12'h000, 40 * PAGE, 12'hF80);
+    broadcast(19, cmd);
+    queue_blocks(19, 0, 4);
+    queue_request(19, 1'b0, 16 * PAGE, 2 * PAGE);
+    drain("chain entry read early");
+    expect_reads("chain entry read early", entry_line(cmd, 8), 1);
+    queue_blocks(19, 18, 39);
+    drain("chained page after the hop");
+
+    $display("[%0t] errors in lines read early", $time);
+    cmd = build_command(12'h000, 24 * PAGE, 12'h000);
+    error_beat[entry_line(cmd, 8)] = 1'b1;
+    host_mem[entry_address(cmd, 17)] |= 64'h200;
+    broadcast(20, cmd);
+    queue_blocks(20, 0, 8);
+    queue_blocks(20, 9, 10);
+    queue_blocks(20, 17, 18);
+    drain("errors in lines read early");
+    expect_reads("errors in lines read early", entry_line(cmd, 8), 1);
+    expect_reads("errors in lines read early", entry_line(cmd, 16), 1);
+
+    $display("[%0t] failed request while a line is read early", $time);
+    cmd = build_command(12'h000, 24 * PAGE, 12'h000);
+    broadcast(21, cmd);
+    other = build_command(12'h000, 32768, 0);
+    other.prp2 = other.prp2 | 64'h4;
+    broadcast(22, other);
+    line = entry_line(cmd, 8);
+    slow_line[line] = 400;
+    queue_blocks(21, 0, 3);
+    queue_request(22, 1'b0, 0, 32768);
+    queue_request(22, 1'b0, 0, 4096);
+    wait_answers("failed request while a line is read early");
+    expect_pending("failed request while a line is read early", line);
+    slow_line.delete(line);
+    queue_blocks(21, 4, 10);
+    drain("failed request, command resumed");
+
+    $display("[%0t] new command in a slot with a line read early", $time);
+    cmd = build_command(12'h000, 24 * PAGE, 12'h000);
+    broadcast(23, cmd);
+    queue_blocks(23, 0, 3);
+    drain("new command, first command");
+    line = entry_line(cmd, 8);
+    expect_reads("new command, first command", line, 1);
+    refill_list(cmd);
+    broadcast(23, cmd);
+    queue_blocks(23, 9, 10);
+    drain("new command, same list place");
+    expect_reads("new command, same list place", line, 2);
+    gap_percent = 30;
 
     $display("[%0t] random commands", $time);
     gap_percent   = 10;

@@ -176,13 +176,13 @@ the lists as they are.
 | 512-byte random reads with Type 1 PI, cycles per completion | 24 or fewer | 15.31 | `make test TEST=perf_random_read` |
 | 128 KiB sequential Reads, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 100.0% | `make test TEST=perf_seq_4k` |
 | 128 KiB sequential Writes, 4 KiB + 8 B separate metadata, Type 1 PI, host port use | 90% | 96.5%, 96.9% before the landing cap (96.7% at the lowest of five seeds, 502, 1502, 2502, 3502 and 4502, before the media lists were merged) | `make test TEST=perf_seq_4k` |
-| 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 92.7% | `make test TEST=perf_seq_512` |
+| 128 KiB sequential Reads, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 100.0% (92.7% before the walker read the next line of a PRP list early) | `make test TEST=perf_seq_512` |
 | 128 KiB sequential Writes, 512 B + 8 B separate metadata, Type 1 PI, host port use | 90% | 97.1% with 512 landing slots and the landing cap of 384. 67.6% with 256 slots and the cap of 192, and 96.8% before the cap (94.5% at the lowest of five seeds, 503, 1503, 2503, 3503 and 4503, before the media lists were merged) | `make test TEST=perf_seq_512` |
 | 128 KiB sequential Reads, 4 KiB + 8 B, data in SGLs of 32 page-aligned 4 KiB Data Blocks, metadata at MPTR | 90% | 100.0% (15.5% before the walker kept its lines) | `make test TEST=perf_seq_sgl_read` |
 | 128 KiB sequential Writes, 4 KiB + 8 B, data in SGLs of 32 page-aligned 4 KiB Data Blocks, metadata at MPTR | 90% | 96.3% (16.2% before) | `make test TEST=perf_seq_sgl_write` |
 | 128 KiB sequential Reads, 4 KiB + 8 B, data as above, metadata in SGLs of one 8-byte Data Block a block | 90% | 100.0% (14.3% before) | `make test TEST=perf_seq_sgl_meta` |
-| 128 KiB sequential Reads and Writes, 4 KiB + 8 B, data in SGLs of 256 Data Blocks of 512 bytes | 90% | 90.3% and 97.3% (25.5% and 26.0% before the walker read its bursts into a line store) | `make test TEST="perf_seq_sgl_small_read perf_seq_sgl_small_write"` |
-| 128 KiB sequential Reads and Writes, 4 KiB + 8 B, 64 KiB pieces, data as above in one segment at page offset FC0h | 90% | 72.6% and 65.3%, missed (known issue 59) | `make test TEST="perf_seq_sgl_edge_read perf_seq_sgl_edge_write"` |
+| 128 KiB sequential Reads and Writes, 4 KiB + 8 B, data in SGLs of 256 Data Blocks of 512 bytes | 90% | 100.0% and 97.3% (90.3% for the Reads before the host write builders loaded a piece's next segment in the step that ends the one before, 25.5% and 26.0% before the walker read its bursts into a line store) | `make test TEST="perf_seq_sgl_small_read perf_seq_sgl_small_write"` |
+| 128 KiB sequential Reads and Writes, 4 KiB + 8 B, 64 KiB pieces, data as above in one segment at page offset FC0h | 90% | 89.1% and 65.3%, missed (known issue 59) | `make test TEST="perf_seq_sgl_edge_read perf_seq_sgl_edge_write"` |
 | Hard byte limit, error of the charged bytes over 200,000 cycles (1 GB/s 4 KiB Reads, 1 GB/s 128 KiB Writes, 8 GB/s 128 KiB mix, 8 GB/s 4 KiB Writes, WRBWR 1.5) | within 3% | 0.43%, -0.49%, 0.17%, -0.12% | `make test TEST=hard_bytes` |
 | Hard command limit, error of the charged commands over 200,000 cycles (1 GB/s 4 KiB mix, 8 GB/s 4 KiB Writes, 8 GB/s 128 KiB Reads, WRIOPSR 2) | within 3% | 0.43%, -0.00%, 0.03% | `make test TEST=hard_commands` |
 | Soft sharing under a backend shortage, error of each tenant's share of the media bytes against its share of the limits (RATE_BW 3:2:1 on 4, 16 and 8 KiB pieces) | within 5% | 0.54%, -0.54%, -0.54% | `make test TEST=soft_share_bytes` |
@@ -882,17 +882,17 @@ reports them apart while they fail that way, and fails them otherwise.
     512-byte blocks with separate metadata.
 59. Sequential SGL runs in 64 KiB pieces miss the port target. With each data
     segment at page offset FC0h, 128 KiB Reads and Writes of 4 KiB blocks in
-    512-byte Data Blocks use 72.6% and 65.3% of the host port
+    512-byte Data Blocks use 89.1% and 65.3% of the host port
     (`perf_seq_sgl_edge_read` and `perf_seq_sgl_edge_write`, listed as failing).
-    The Reads give the same figure with the segment at a page start, so the
-    walker does not limit them. At the reset MEDIA_CAP of 128 KiB the tenant has
-    two 64 KiB media reads in flight, and the host writes of a piece wait for its
-    media data. A probe run, not a listed test, with MEDIA_CAP at 512 KiB gave
-    89.2%. The Writes are granted two pieces at a time under LANDING_CAP, so the
+    The Reads used 72.6% before the host write builders loaded a piece's next
+    segment in the step that ends the one before, and no run since has measured
+    what limits them. At the reset MEDIA_CAP of 128 KiB the tenant has two 64 KiB
+    media reads in flight, and before that change a probe run, not a listed test,
+    with MEDIA_CAP at 512 KiB gave 89.2%. The Writes are granted two pieces at a time under LANDING_CAP, so the
     first piece of each command waits a host round trip for its first descriptor
     line and another for its first data while little data of the command before
     is left to send. With the segment at a page start they use 74.1%. Probe runs
     with one page-sized Data Block a page at GRANULE_SHIFT 4 and the settings of
-    the sequential runs gave 77.0% for Reads and 84.6% for Writes, so 64 KiB
-    pieces miss the target at these caps whatever the size of the Data Blocks. In
-    4 KiB pieces the same SGLs reach 90.3% and 97.3%.
+    the sequential runs gave 77.0% for Reads and 84.6% for Writes before that
+    change, so 64 KiB pieces missed the target at these caps whatever the size of
+    the Data Blocks. In 4 KiB pieces the same SGLs reach 100.0% and 97.3%.
