@@ -322,9 +322,14 @@ Results
      - 247,586
      - 681
      - -15 ps
-   * - Current, with the SGL walker's line store and the registered go stage of the Compare engine
+   * - With the SGL walker's line store and the registered go stage of the Compare engine
      - 1,165,587
      - 245,168
+     - 697
+     - -15 ps
+   * - Current, with the early read of the next PRP list line and the host write builders' early segment load
+     - 1,173,460
+     - 245,173
      - 697
      - -15 ps
 
@@ -332,10 +337,10 @@ Slack is the synthesis estimate. The RAM macros of the current design are 32
 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 649 ``fakeregfile_128x64``. Its
 latest path is the release of the reset, from the synchronizer's second flop to
 the clear of ``pick_tenant`` in the fetch arbiter, which no run timed while
-``rst_n`` had a false path. The estimate counts the reset net to all 245,168
+``rst_n`` had a false path. The estimate counts the reset net to all 245,173
 registers as buffered, and misses the clock on it by 15 ps. A second synthesis
-with a false path to every clear and set pin, run only to see the rest, met the
-clock with 77 ps to spare, on a path inside the fetch arbiter. A third, with the
+of the design before the early PRP list read and segment load, with a false path
+to every clear and set pin, run only to see the rest, met the clock with 77 ps to spare, on a path inside the fetch arbiter. A third, with the
 synchronizer's last flop copied once for each unit (13 copies, each driving one
 unit's reset), missed the clock by 80 ps on the release to a flop of ``fxn_hif``,
 so the design keeps one synchronizer. Why the copies estimated worse was not

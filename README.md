@@ -215,7 +215,7 @@ the lists as they are.
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
 | Buffer credit stage (`fxn_dmov_credit`) synthesis alone at the slow corner | 450 MHz | 19,725 cells, 2,820 registers, 2,222 ps met with 17 ps to spare by the synthesis estimate, with the landing counts and a cap of 384 (19,880 cells and 12 ps with a cap of 192, and 12,712 cells, 1,897 registers and 8 ps before the counts). The latest path runs from `copy_room` to `pick_need` in all three | `make synth TOP=fxn_dmov_credit` |
 | Host-in (`fxn_dmov_hin` with its tenant read queues and packing stage) synthesis alone at the slow corner | 450 MHz | 105,267 cells, 23,239 registers, 2,222 ps met with 16 ps to spare by the synthesis estimate, with 512 landing slots and their tables in RAM, split along its stages (106,303 cells and 35 ps as one module, and 214,824 cells, 43,166 registers and 30 ps with 256 slots in registers, see known issue 38) | `make synth TOP=fxn_dmov_hin` |
-| Full design synthesis at the slow corner | 450 MHz | 1,165,587 cells, 245,168 registers, 2,222 ps missed by 15 ps by the synthesis estimate on the reset's release from the synchronizer to the clear of a fetch arbiter flop, which the constraints time since this release, and met with 77 ps to spare with every clear and set pin left out, so missed (1,177,937 cells and 60 ps to spare before the reset was timed, and 1,355,340 cells and 283,457 registers before the MSI-X table, the completion unit's write counters and the landing slot tables moved into RAM) | `make synth` |
+| Full design synthesis at the slow corner | 450 MHz | 1,173,460 cells, 245,173 registers, 2,222 ps missed by 15 ps by the synthesis estimate on the reset's release from the synchronizer to the clear of a fetch arbiter flop, which the constraints time since this release, and met with 77 ps to spare with every clear and set pin left out on the tree before the early PRP list read and segment load, so missed (1,165,587 cells before the early PRP list read and segment load, 1,177,937 cells and 60 ps to spare before the reset was timed, and 1,355,340 cells and 283,457 registers before the MSI-X table, the completion unit's write counters and the landing slot tables moved into RAM) | `make synth` |
 | `fxn_hif` laid out at 450 MHz: worst setup, hold, recovery and removal slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 332.2 and 680.9 ps, hold 60.6 and 19.0 ps, recovery 1,233.2 and 1,404.5 ps, removal 249.1 and 245.2 ps, none, none, proved (55,222 cells routed) | `make pnr UNIT=fxn_hif JOBS=2` |
 | `fxn_decode` laid out, the same figures | the same | setup 95.2 and 517.7 ps, hold 64.4 and 19.0 ps, recovery 1,413.1 and 1,495.8 ps, removal 127.1 and 179.5 ps, none, none, proved (40,532 cells routed) | `make pnr UNIT=fxn_decode JOBS=2` |
 | `fxn_pi` laid out, the same figures | the same | setup 416.1 and 662.5 ps, hold 58.8 and 17.3 ps, recovery 1,619.4 and 1,586.6 ps, removal 139.0 and 194.4 ps, none, none, proved (30,014 cells routed) | `make pnr UNIT=fxn_pi JOBS=2` |
@@ -413,7 +413,7 @@ reports them apart while they fail that way, and fails them otherwise.
     between the data mover's parts are not laid out, the reset net from the
     synchronizer to every unit's `rst_n` among them, so the paths that cross them
     are timed only by the whole-design synthesis estimate. That estimate misses
-    the clock by 15 ps on the release of the reset to all 245,168 registers (see
+    the clock by 15 ps on the release of the reset to all 245,173 registers (see
     the issue on the synthesis estimate below). The reset net alone has a budget
     between units, 300 ps to 650 ps at each unit's `rst_n` (Constraints in
     `doc/implementation.rst`), and no run checks it. The data ports have none:
@@ -569,7 +569,7 @@ reports them apart while they fail that way, and fails them otherwise.
 23. The full design misses the 2,222 ps clock by 15 ps by the synthesis estimate,
     and that is the only timing of paths between units. Its latest path is the
     release of the reset from the synchronizer to the clear of `pick_tenant` in the
-    fetch arbiter, over a net to all 245,168 registers that the estimate takes as
+    fetch arbiter, over a net to all 245,173 registers that the estimate takes as
     buffered. The constraints now time that release, which a false path from
     `rst_n` used to leave untimed. With every clear and set pin left out, the
     design meets the clock with 77 ps to spare on a path inside the fetch arbiter.
