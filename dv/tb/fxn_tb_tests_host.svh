@@ -10,6 +10,7 @@
     case (name)
       "sgl_segments", "sgl_bit_bucket", "sgl_metadata", "sgl_errors", "sgl_pi", "sgl_model": budget = 200000;
       "sgl_small_blocks": budget = 250000;
+      "sgl_run_small_blocks": budget = 200000;
       "ctrl_reset_stages", "shutdown_stages", "sq_delete_stages", "sq_fetch_error_recreate": budget = 400000;
       "reset_instance": budget = 300000;
       "admin_data": budget = 300000;
@@ -30,6 +31,7 @@
       "sgl_metadata": test_sgl_metadata();
       "sgl_errors": test_sgl_errors();
       "sgl_small_blocks": test_sgl_small_blocks();
+      "sgl_run_small_blocks": test_sgl_run_small_blocks();
       "sgl_pi": test_sgl_pi();
       "sgl_model": test_sgl_model();
       "sgl_behind_meta": test_sgl_behind_meta();
@@ -378,6 +380,29 @@
     cmd = make_sgl_io(1, OpRead, 1, 256, 127, '{8}, 256, 2'b01, 0, '{0}, 0, 8);
     sgl_submit(cmd, StSuccess);
     wait_idle(120000);
+  endtask
+
+  // One-block Write pieces of one command, with separate metadata at MPTR, go to the walker as
+  // one run that asks for all its data before its metadata
+  task automatic test_sgl_run_small_blocks();
+    /*verilator no_inline_task*/
+    fxn_tb_cmd cmd;
+    basic_setup(0, 8);
+
+    env.note("Write of 8 blocks in 8-byte data blocks, metadata at MPTR");
+    cmd = make_sgl_io(1, OpWrite, 1, 0, 7, '{8}, 256, 2'b01, 0, '{0}, 0, 8);
+    sgl_submit(cmd, StSuccess);
+    wait_idle(60000);
+
+    env.note("Write of 16 blocks in 64-byte data blocks, metadata at MPTR");
+    cmd = make_sgl_io(1, OpWrite, 1, 8, 15, '{64}, 256, 2'b01, 0, '{0}, 0, 64);
+    sgl_submit(cmd, StSuccess);
+    wait_idle(60000);
+
+    env.note("read both back through PRPs");
+    cmd = make_io(1, OpRead, 1, 0, 23, 'h100);
+    submit_expect(cmd, StSuccess);
+    wait_idle(60000);
   endtask
 
   // Make an SGL command on a PI namespace with the Type 1 tag at SLBA

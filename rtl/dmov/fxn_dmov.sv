@@ -109,6 +109,7 @@ module fxn_dmov
 
   // Grants and piece queues
   logic ctx_strip;
+  logic ctx_sgl;
   logic pi_ctl_valid;
   logic grant_valid;
   logic grant_media_in;
@@ -321,6 +322,9 @@ module fxn_dmov
   );
 
   // Host segments, host-in and media-in
+  // Commands whose data goes through an SGL, for the runs of one-block writes
+  assign ctx_sgl = (ctx.psdt != PSDT_PRP);
+
   fxn_dmov_land #(
       .CFG(CFG),
       .SEG_REQ_T(SEG_REQ_T),
@@ -336,6 +340,7 @@ module fxn_dmov
       .ctx_valid(ctx_valid),
       .ctx_slot(ctx.slot),
       .ctx_strip(ctx_strip),
+      .ctx_sgl(ctx_sgl),
       .job_valid(job_valid),
       .job_take(job_take),
       .job(job),

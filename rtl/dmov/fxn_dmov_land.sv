@@ -23,6 +23,7 @@ module fxn_dmov_land
     input  logic                                              ctx_valid,
     input  slot_t                                             ctx_slot,
     input  logic                                              ctx_strip,
+    input  logic                                              ctx_sgl,
     // Granted pieces
     input  logic                                              job_valid,
     output logic                                              job_take,
@@ -136,6 +137,7 @@ module fxn_dmov_land
       .ctx_valid(ctx_valid),
       .ctx_slot(ctx_slot),
       .ctx_strip(ctx_strip),
+      .ctx_sgl(ctx_sgl),
       .job_valid(job_valid),
       .job_ready(job_take),
       .job(job),

@@ -14,6 +14,7 @@ module fxn_dmov_wreq
     input  logic                     ctx_valid,
     input  slot_t                    ctx_slot,
     input  logic                     ctx_strip,
+    input  logic                     ctx_sgl,
     // Pieces in grant order
     input  logic                     job_valid,
     output logic                     job_ready,
@@ -63,6 +64,7 @@ module fxn_dmov_wreq
   logic request;
   dmov_route_t route_next;
   logic [CFG.num_slot-1:0] slot_strip;
+  logic [CFG.num_slot-1:0] slot_sgl;
   logic [CFG.num_tag-1:0] tag_strip;
   logic job_second_strip;
   logic form_strip;
@@ -90,8 +92,10 @@ module fxn_dmov_wreq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_strip <= '0;
+      slot_sgl   <= '0;
     end else if (ctx_valid) begin
       slot_strip[ctx_slot[SLOT_AW-1:0]] <= ctx_strip;
+      slot_sgl[ctx_slot[SLOT_AW-1:0]]   <= ctx_sgl;
     end
   end
 
@@ -107,8 +111,12 @@ module fxn_dmov_wreq
 
   assign landed_strip = tag_strip[landed_tag];
 
-  // Gather one-block 512-byte writes of one command whose host bytes follow each other
-  assign job_runs = job.is_write && !job.two_regions && (job.data_length == bytes_t'(BLOCK_BYTES));
+  // Gather one-block 512-byte writes of one command whose host bytes follow each other. A run
+  // asks for all its data before its metadata, and the write segment queues hold each piece's
+  // data until its metadata comes, so SGL data with separate metadata never runs: its Data
+  // Blocks can outnumber the queue.
+  assign job_runs = job.is_write && !job.two_regions && (job.data_length == bytes_t'(BLOCK_BYTES)) &&
+      !(job.has_meta && slot_sgl[job.slot[SLOT_AW-1:0]]);
   assign joins = form_valid && form_runs && job_runs && (job.slot == form_job.slot) &&
       (job.has_meta == form_job.has_meta) && (job.meta_length == form_job.meta_length) &&
       (job.data_offset == form_next_data) && (job.meta_offset == form_next_meta) &&
