@@ -102,7 +102,10 @@ A write piece asks the walker for its host segments, reads them into the buffer,
 and reports that its data has landed. Up to eight consecutive one-block 512-byte
 Writes of one command, whose host bytes follow each other, share one walker request
 for their data and one for their metadata, and the answer is cut back into pieces
-before it lands. The tracker then sends the media write, and
+before it lands. Writes whose data is in an SGL form such a run only when they have
+no separate metadata, because the run's data answer comes before its metadata and
+its Data Blocks could outnumber the queue that holds the first piece's data until
+its metadata comes. The tracker then sends the media write, and
 the data mover streams the piece to the media in media format. A read piece sends
 its media read at once. Its blocks land in the buffer by block index. Once the first
 block is there, the piece waits for its tenant's turn at the host write port, and
@@ -1641,7 +1644,7 @@ one burst, or in two if it crosses a page, the second sent as soon as the first 
 arrived. That makes at most about 1,560 cycles. A segment that starts inside a line
 spans 65 lines, and if it crosses a page its last line is read in a third burst
 when the walk reaches it, which makes at most about 2,010 cycles. The sequential
-runs of such transfers in 4 KiB pieces use 90.32% of the port for Reads and 97.28%
+runs of such transfers in 4 KiB pieces use 100.0% of the port for Reads and 97.28%
 for Writes.
 
 A list chained in 4 KiB segments adds one round trip per segment, because a

@@ -572,7 +572,7 @@ This review took the design of the line store that the SGL walker's four context
      - Sequential 128 KiB Writes of 512-byte Data Blocks in 64 KiB pieces (lock granules of 16 blocks or more), whose 4 KiB segment starts in the last 10 lines of a page, for example at byte FC0h. At most two such pieces are in flight under LANDING_CAP, so piece 1 of command N+1 is granted when piece 1 of command N lands. It reads the page's last line, walks 4 Data Blocks and waits a host round trip for the next burst, while the port holds only piece 2 of command N. The port idles about 420 - 20n cycles per command, where n is the number of the segment's lines in its first page, and a timed model gives 82% at n = 1, 87% at n = 8 and 89% at n = 10, against 97% for aligned segments.
      - medium
      - A context that takes a burst ending at a page's last line, while its segment goes on, reads the next page at once, up to the segment's last line or the line before its window's first line, and takes those lines when the walk reaches them. One read per ID stays outstanding, and a read whose lines were dropped is counted to its last beat before the next read. This only partly fixes the case, because the next page's read can be sent only once the first line has arrived, so the first piece still waits a host round trip. The rest of the loss lies outside the walker, as the same run with the segments at a page start shows.
-     - Top-level tests ``perf_seq_sgl_edge_write`` and ``perf_seq_sgl_edge_read`` (64 KiB pieces, segments at byte FC0h), both listed as failing: Writes use 65.32% of the port (62.23% before, 74.05% with the segments at a page start), and Reads 72.60% (unchanged, and the same at a page start). Unit test ``walk_sgl_unit``: the early read with the walk's output held, and a failure, a walk from SGL1 and a new command in the slot with that read in flight, with the host checking one read per ID.
+     - Top-level tests ``perf_seq_sgl_edge_write`` and ``perf_seq_sgl_edge_read`` (64 KiB pieces, segments at byte FC0h), both listed as failing: Writes use 65.32% of the port (62.23% before, 74.05% with the segments at a page start), and Reads 89.09% (72.60% before the host write builders loaded a piece's next segment in the step that ends the one before, and the same at a page start). Unit test ``walk_sgl_unit``: the early read with the walk's output held, and a failure, a walk from SGL1 and a new command in the slot with that read in flight, with the host checking one read per ID.
    * - R77
      - Any SGL command after the change. The host memory model failed every descriptor read of more than 4 lines. The specification said that each read is 1 to 4 lines, that a straddled half is kept at the fourth line, and that the walker reads descriptors only as far as the transfer needs them. The design guide said that a walk from SGL1 takes descriptors from the lines the context holds, as row R66 made it, while the new design empties the window, which costs one more round trip for a request that starts elsewhere than its list ended.
      - low
@@ -583,3 +583,26 @@ This review took the design of the line store that the SGL walker's four context
      - low
      - The first burst after a retake from the cursor table, or after a walk from SGL1 (or MPTR) for a request that does not start where its list ended, reads at most 4 lines. A list walked on in its own window, or from SGL1 after a cursor miss, reads to the page or segment end.
      - Unit test ``walk_sgl_unit``: a list evicted by four others is retaken (one read of 4 lines, then 12 to its segment end), retaken in its segment's last line (1 line) and walked again from SGL1 (4 lines), with an assertion in ``fxn_walk_sgl_ctx`` on the length of that first read. No run measures the read channel with five lists in rotation.
+
+Review of the write segment queues
+----------------------------------
+
+This review read the order in which the landing stage's write segment queues take a
+run's walker answers against the order in which host-in takes them, while a plan for
+answering the walker's requests out of grant order was being drawn up. The fault
+below was then shown by a test and fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R79
+     - A Write of 8 blocks on a namespace of 512-byte blocks with 8 bytes of metadata at MPTR, its data in 512 Data Blocks of 8 bytes. Its one-block pieces form one run, which asks the walker for all its data and then for its metadata. Host-in takes the first piece's data and then waits for its metadata, while the data of the other seven pieces, 448 segments, fills the data queue of 64 entries, so the walker's metadata answer never arrives and the Write never completes.
+     - high
+     - The walker request stage keeps an SGL flag per slot and forms runs only of pieces whose data is in PRPs, which have at most two data segments each, or that have no separate metadata.
+     - Top-level test ``sgl_run_small_blocks``: that Write and one of 16 blocks in 64-byte Data Blocks, read back through PRPs. It hung on the design before the fix.

@@ -327,9 +327,9 @@ Results
      - 245,168
      - 697
      - -15 ps
-   * - Current, with the early read of the next PRP list line and the host write builders' early segment load
-     - 1,173,460
-     - 245,173
+   * - Current, with the early read of the next PRP list line, the host write builders' early segment load and the SGL flag of the run stage
+     - 1,176,943
+     - 245,678
      - 697
      - -15 ps
 
@@ -337,9 +337,10 @@ Slack is the synthesis estimate. The RAM macros of the current design are 32
 ``fakeram7_256x256``, 16 ``fakeram_256x64`` and 649 ``fakeregfile_128x64``. Its
 latest path is the release of the reset, from the synchronizer's second flop to
 the clear of ``pick_tenant`` in the fetch arbiter, which no run timed while
-``rst_n`` had a false path. The estimate counts the reset net to all 245,173
+``rst_n`` had a false path. The estimate counts the reset net to all 245,678
 registers as buffered, and misses the clock on it by 15 ps. A second synthesis
-of the design before the early PRP list read and segment load, with a false path
+of the design before the early PRP list read, the segment load and the run stage's
+SGL flag, with a false path
 to every clear and set pin, run only to see the rest, met the clock with 77 ps to spare, on a path inside the fetch arbiter. A third, with the
 synchronizer's last flop copied once for each unit (13 copies, each driving one
 unit's reset), missed the clock by 80 ps on the release to a flop of ``fxn_hif``,
@@ -536,16 +537,16 @@ slow corner.
      - 1,389.7
      - 179.3
    * - ``fxn_dmov_drain``
-     - 123,028
-     - 242,938
-     - 86.5
-     - 14.4
-     - 839.0
-     - 163.7
-     - 515.5
-     - 17.0
-     - 1,240.7
-     - 171.2
+     - 123,134
+     - 258,792
+     - 28.7
+     - 15.6
+     - 397.5
+     - 187.4
+     - 494.3
+     - 17.3
+     - 1,023.9
+     - 181.9
    * - ``fxn_dmov_hin``
      - 104,379
      - 177,679
@@ -569,16 +570,16 @@ slow corner.
      - 1,586.4
      - 181.3
    * - ``fxn_dmov_wreq``
-     - 7,584
-     - 9,531
-     - 52.2
-     - 65.9
-     - 1,327.8
-     - 251.3
-     - 518.3
-     - 20.7
-     - 1,446.9
-     - 251.2
+     - 10,470
+     - 12,709
+     - 62.4
+     - 65.2
+     - 1,319.0
+     - 225.7
+     - 513.7
+     - 20.0
+     - 1,439.4
+     - 237.7
    * - ``fxn_dmov_hseg``
      - 2,235
      - 3,781
@@ -593,25 +594,24 @@ slow corner.
 
 The layouts ran with ``JOBS=2``, three at a time on the 8-core machine that other
 work shared, and took from 80 s to 14 minutes each up to the equivalence check.
-``fxn_dmov_drain`` ran with ``JOBS=3`` with the Compare engine's go stage, before
-its host write builders loaded a piece's next segment in the step that ends the
-one before. ``fxn_walk`` ran last, with ``JOBS=2``, on its final RTL with the SGL
-walker's line store and early next-page read and the PRP walker's early read of
-the next list line. ``fxn_rate``, ``fxn_track``, ``fxn_cvs``, ``fxn_dmov_grant``,
-``fxn_dmov_wreq`` and ``fxn_dmov_hseg`` ran on their final RTL,
+``fxn_dmov_drain`` ran with ``JOBS=3`` on its final RTL with the Compare engine's
+go stage and the host write builders' load of a piece's next segment in the step
+that ends the one before. ``fxn_walk`` ran with ``JOBS=2`` on its final RTL with
+the SGL walker's line store and early next-page read and the PRP walker's early
+read of the next list line. ``fxn_rate``, ``fxn_track``, ``fxn_cvs``, ``fxn_dmov_grant``
+and ``fxn_dmov_hseg`` ran on their final RTL,
 with the admission window compared as a signed number, the namespace barrier
 raised at issue and Read answers that stream through the segment rings. ``fxn_dmov_hin``, ``fxn_dmov_mout`` and ``fxn_dmov_buf`` ran
 before the streaming Read answers were merged, which changed only
 ``fxn_dmov_pkg`` among their files, in types and functions that they don't use.
 Their netlists synthesized again on the final tree are the same byte for byte.
-``fxn_dmov_wreq`` ran again after a function of its part sizes was rewritten to
-assign its result, and once more after the function's three calls became one,
-neither of which changed its logic. Both runs gave the figures in the table. Every other
+``fxn_dmov_wreq`` ran last, with ``JOBS=3``, on its final RTL with the SGL flag
+per slot that keeps SGL Writes with separate metadata out of runs. Every other
 unit ran on its final RTL. ``fxn_media`` and ``fxn_regs`` were
 checked again after their layouts with the check script that reports the
-assertion slack. ``fxn_dmov_grant`` keeps the least setup slack of the passing
-layouts, 41.7 ps at the slow corner, and the least hold slack, 7.0 ps at the fast
-corner, ``fxn_regs`` the least recovery slack, 366.8 ps at the slow corner, and
+assertion slack. ``fxn_dmov_drain`` keeps the least setup slack of the passing
+layouts, 28.7 ps at the slow corner, ``fxn_dmov_grant`` the least hold slack, 7.0
+ps at the fast corner, ``fxn_regs`` the least recovery slack, 366.8 ps at the slow corner, and
 ``fxn_media`` the least removal slack, 68.1 ps at the slow corner.
 
 ``fxn_dmov_grant`` and ``fxn_dmov_drain`` keep 70 ps of setup slack in repair, and
@@ -888,7 +888,7 @@ and holds unknown bits while that valid is low after reset. ``make gate-reset``
 therefore fails for these three units.
 
 ``smoke`` passes on the whole block's synthesized netlist (``make gate-test
-TEST=smoke``), in 83.1 s of simulation on the netlist of the current design, and
+TEST=smoke``), in 76.7 s of simulation on the netlist of the current design, and
 that netlist leaves reset as the table gives for ``fxn_top``.
 
 Registers by unit
@@ -904,10 +904,11 @@ row R37) and registered inputs of its grant part, and ``fxn_track``, ``fxn_media
 and ``fxn_fetch`` have the edge changes of Inputs registered at the unit's edge.
 The other units did not change, so their figures are the same in both runs.
 Since the table was taken, the SGL walker has its line store, the PRP walker
-reads the next list line early, the Compare engine has its go stage, and the
-constraints time the release of the reset. On that RTL, ``fxn_walk`` alone gives
+reads the next list line early, the Compare engine has its go stage, the host
+write builders load a piece's next segment early, the run stage keeps an SGL flag
+per slot, and the constraints time the release of the reset. On that RTL, ``fxn_walk`` alone gives
 89,080 cells and 17,947 registers and ``fxn_dmov``
-408,372 cells and 84,834 registers, and by the estimate each misses the clock on
+405,879 cells and 85,346 registers, and by the estimate each misses the clock on
 the release of ``rst_n`` to a clear pin, by 6 ps and 4 ps. Their layouts time the
 same release as recovery and meet it (see the layout table). ``fxn_cvs_space`` sits in ``fxn_top`` beside the other units, and its files are
 in the list of ``fxn_cvs``.

@@ -215,13 +215,13 @@ the lists as they are.
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
 | Buffer credit stage (`fxn_dmov_credit`) synthesis alone at the slow corner | 450 MHz | 19,725 cells, 2,820 registers, 2,222 ps met with 17 ps to spare by the synthesis estimate, with the landing counts and a cap of 384 (19,880 cells and 12 ps with a cap of 192, and 12,712 cells, 1,897 registers and 8 ps before the counts). The latest path runs from `copy_room` to `pick_need` in all three | `make synth TOP=fxn_dmov_credit` |
 | Host-in (`fxn_dmov_hin` with its tenant read queues and packing stage) synthesis alone at the slow corner | 450 MHz | 105,267 cells, 23,239 registers, 2,222 ps met with 16 ps to spare by the synthesis estimate, with 512 landing slots and their tables in RAM, split along its stages (106,303 cells and 35 ps as one module, and 214,824 cells, 43,166 registers and 30 ps with 256 slots in registers, see known issue 38) | `make synth TOP=fxn_dmov_hin` |
-| Full design synthesis at the slow corner | 450 MHz | 1,173,460 cells, 245,173 registers, 2,222 ps missed by 15 ps by the synthesis estimate on the reset's release from the synchronizer to the clear of a fetch arbiter flop, which the constraints time since this release, and met with 77 ps to spare with every clear and set pin left out on the tree before the early PRP list read and segment load, so missed (1,165,587 cells before the early PRP list read and segment load, 1,177,937 cells and 60 ps to spare before the reset was timed, and 1,355,340 cells and 283,457 registers before the MSI-X table, the completion unit's write counters and the landing slot tables moved into RAM) | `make synth` |
+| Full design synthesis at the slow corner | 450 MHz | 1,176,943 cells, 245,678 registers, 2,222 ps missed by 15 ps by the synthesis estimate on the reset's release from the synchronizer to the clear of a fetch arbiter flop, which the constraints time since this release, and met with 77 ps to spare with every clear and set pin left out on the tree before these three changes, so missed (1,165,587 cells before the early PRP list read, the segment load and the SGL flag of the run stage, 1,177,937 cells and 60 ps to spare before the reset was timed, and 1,355,340 cells and 283,457 registers before the MSI-X table, the completion unit's write counters and the landing slot tables moved into RAM) | `make synth` |
 | `fxn_hif` laid out at 450 MHz: worst setup, hold, recovery and removal slack at the slow and fast corners, nets without wire, router violations, equivalence to RTL | no negative slack, none, none, proved | setup 332.2 and 680.9 ps, hold 60.6 and 19.0 ps, recovery 1,233.2 and 1,404.5 ps, removal 249.1 and 245.2 ps, none, none, proved (55,222 cells routed) | `make pnr UNIT=fxn_hif JOBS=2` |
 | `fxn_decode` laid out, the same figures | the same | setup 95.2 and 517.7 ps, hold 64.4 and 19.0 ps, recovery 1,413.1 and 1,495.8 ps, removal 127.1 and 179.5 ps, none, none, proved (40,532 cells routed) | `make pnr UNIT=fxn_decode JOBS=2` |
 | `fxn_pi` laid out, the same figures | the same | setup 416.1 and 662.5 ps, hold 58.8 and 17.3 ps, recovery 1,619.4 and 1,586.6 ps, removal 139.0 and 194.4 ps, none, none, proved (30,014 cells routed) | `make pnr UNIT=fxn_pi JOBS=2` |
 | `fxn_qctx` laid out, the same figures | the same | setup 247.4 and 655.3 ps, hold 33.6 and 19.2 ps, recovery 959.8 and 1,283.4 ps, removal 130.7 and 174.4 ps, none, none, proved (47,380 cells routed) | `make pnr UNIT=fxn_qctx JOBS=2` |
 | `fxn_fetch` laid out, the same figures | the same | setup 46.1 and 836.1 ps, hold 65.7 and 13.9 ps, recovery 1,067.5 and 1,334.5 ps, removal 163.6 and 194.3 ps, none, none, proved (81,736 cells routed) | `make pnr UNIT=fxn_fetch JOBS=2` |
-| `fxn_walk` laid out, the same figures | the same | setup 115.6 and 505.8 ps, hold 36.3 and 15.2 ps, recovery 1,073.0 and 1,339.9 ps, removal 178.4 and 193.5 ps, none, none, proved (130,105 cells routed) | `make pnr UNIT=fxn_walk JOBS=3` |
+| `fxn_walk` laid out, the same figures | the same | setup 120.1 and 499.9 ps, hold 38.2 and 12.7 ps, recovery 1,208.8 and 1,396.7 ps, removal 125.9 and 175.3 ps, none, none, proved (123,610 cells routed) | `make pnr UNIT=fxn_walk JOBS=2` |
 | `fxn_track` laid out, the same figures | the same | setup 121.8 and 540.7 ps, hold 27.0 and 14.9 ps, recovery 688.6 and 1,167.0 ps, removal 171.6 and 185.0 ps, none, none, proved (165,509 cells routed) | `make pnr UNIT=fxn_track JOBS=2` |
 | `fxn_rate` laid out, the same figures | the same | setup 71.6 and 843.4 ps, hold 53.4 and 18.3 ps, recovery 527.6 and 1,067.6 ps, removal 167.5 and 196.0 ps, none, none, proved (111,584 cells routed) | `make pnr UNIT=fxn_rate JOBS=2` |
 | `fxn_cpl` laid out, the same figures | the same | setup 75.0 and 668.3 ps, hold 35.1 and 19.6 ps, recovery 819.6 and 1,230.2 ps, removal 144.2 and 177.7 ps, none, none, proved (78,204 cells routed) | `make pnr UNIT=fxn_cpl JOBS=2` |
@@ -231,14 +231,14 @@ the lists as they are.
 | `fxn_dmov_grant` laid out, the same figures | the same | setup 41.7 and 543.1 ps, hold 39.1 and 7.0 ps, recovery 882.7 and 1,250.8 ps, removal 184.9 and 184.1 ps, none, none, proved (84,458 cells routed, with 70 ps of setup margin in repair) | `make pnr UNIT=fxn_dmov_grant JOBS=2` |
 | `fxn_dmov_buf` laid out, the same figures | the same | setup 195.5 and 897.6 ps, hold 66.5 and 20.0 ps, recovery 1,037.7 and 1,326.6 ps, removal 156.2 and 174.2 ps, none, none, proved (108,558 cells routed) | `make pnr UNIT=fxn_dmov_buf JOBS=2` |
 | `fxn_dmov_mout` laid out, the same figures | the same | setup 227.2 and 585.8 ps, hold 25.3 and 15.5 ps, recovery 1,209.7 and 1,389.7 ps, removal 129.4 and 179.3 ps, reset assertion to the running peer's outputs 261.2 ps at the slow corner, none, none, proved (103,518 cells routed) | `make pnr UNIT=fxn_dmov_mout JOBS=2` |
-| `fxn_dmov_drain` laid out, the same figures | the same | setup 86.5 and 515.5 ps, hold 14.4 and 17.0 ps, recovery 839.0 and 1,240.7 ps, removal 163.7 and 171.2 ps, none, none, proved (242,938 cells routed, with 70 ps of setup margin in repair) | `make pnr UNIT=fxn_dmov_drain JOBS=3` |
+| `fxn_dmov_drain` laid out, the same figures | the same | setup 28.7 and 494.3 ps, hold 15.6 and 17.3 ps, recovery 397.5 and 1,023.9 ps, removal 187.4 and 181.9 ps, none, none, proved (258,792 cells routed, with 70 ps of setup margin in repair) | `make pnr UNIT=fxn_dmov_drain JOBS=3` |
 | `fxn_dmov_hin` laid out, the same figures | the same | setup 60.9 and 485.3 ps, hold 32.8 and 18.5 ps, recovery 869.7 and 1,262.2 ps, removal 208.4 and 199.9 ps, none, none, proved (177,679 cells routed) | `make pnr UNIT=fxn_dmov_hin JOBS=2` |
 | `fxn_dmov_min` laid out, the same figures | the same | setup 133.2 and 521.9 ps, hold 68.0 and 20.8 ps, recovery 1,616.9 and 1,586.4 ps, removal 119.2 and 181.3 ps, none, none, proved (17,748 cells routed) | `make pnr UNIT=fxn_dmov_min JOBS=2` |
-| `fxn_dmov_wreq` laid out, the same figures | the same | setup 52.2 and 518.3 ps, hold 65.9 and 20.7 ps, recovery 1,327.8 and 1,446.9 ps, removal 251.3 and 251.2 ps, none, none, proved (9,531 cells routed) | `make pnr UNIT=fxn_dmov_wreq JOBS=2` |
+| `fxn_dmov_wreq` laid out, the same figures | the same | setup 62.4 and 513.7 ps, hold 65.2 and 20.0 ps, recovery 1,319.0 and 1,439.4 ps, removal 225.7 and 237.7 ps, none, none, proved (12,709 cells routed) | `make pnr UNIT=fxn_dmov_wreq JOBS=3` |
 | `fxn_dmov_hseg` laid out, the same figures | the same | setup 71.9 and 507.9 ps, hold 66.5 and 16.0 ps, recovery 1,461.1 and 1,502.0 ps, removal 128.0 and 192.3 ps, none, none, proved (3,781 cells routed) | `make pnr UNIT=fxn_dmov_hseg JOBS=2` |
 | Whole-block netlist from unknown state, control outputs unknown in the 16 cycles after reset | none | none of 19 (17 of 32 payload outputs hold unknown bits while their valids are low) | `make gate-reset` |
 | Netlists of the 20 units and parts laid out, control outputs unknown in the 16 cycles after reset | none | none in 17 of them. `fxn_cpl`, `fxn_cvs` and `fxn_dmov_wreq` fail on one payload output each, which the bench takes for a control output by its name (known issue 53) | `make gate-reset UNIT=name` |
-| `smoke` on the whole block's synthesized netlist | passes | passes, in 83.1 s | `make gate-test TEST=smoke` |
+| `smoke` on the whole block's synthesized netlist | passes | passes, in 76.7 s | `make gate-test TEST=smoke` |
 
 The performance runs use a host memory model with 450 cycles (1 µs) of latency
 and a media model with 900 cycles of read and 450 cycles of write latency. The
@@ -413,7 +413,7 @@ reports them apart while they fail that way, and fails them otherwise.
     between the data mover's parts are not laid out, the reset net from the
     synchronizer to every unit's `rst_n` among them, so the paths that cross them
     are timed only by the whole-design synthesis estimate. That estimate misses
-    the clock by 15 ps on the release of the reset to all 245,173 registers (see
+    the clock by 15 ps on the release of the reset to all 245,678 registers (see
     the issue on the synthesis estimate below). The reset net alone has a budget
     between units, 300 ps to 650 ps at each unit's `rst_n` (Constraints in
     `doc/implementation.rst`), and no run checks it. The data ports have none:
@@ -569,7 +569,7 @@ reports them apart while they fail that way, and fails them otherwise.
 23. The full design misses the 2,222 ps clock by 15 ps by the synthesis estimate,
     and that is the only timing of paths between units. Its latest path is the
     release of the reset from the synchronizer to the clear of `pick_tenant` in the
-    fetch arbiter, over a net to all 245,173 registers that the estimate takes as
+    fetch arbiter, over a net to all 245,678 registers that the estimate takes as
     buffered. The constraints now time that release, which a false path from
     `rst_n` used to leave untimed. With every clear and set pin left out, the
     design meets the clock with 77 ps to spare on a path inside the fetch arbiter.
@@ -896,3 +896,16 @@ reports them apart while they fail that way, and fails them otherwise.
     the sequential runs gave 77.0% for Reads and 84.6% for Writes before that
     change, so 64 KiB pieces missed the target at these caps whatever the size of
     the Data Blocks. In 4 KiB pieces the same SGLs reach 100.0% and 97.3%.
+60. The PRP walker reads a list's next line early only once the walk takes the
+    line before, so the first list line of each command is still read when a
+    request first needs it. An early line that is dropped, because the next
+    request belongs to another command, line or page, costs a list read ID: in
+    the random rounds of `walk_unit`, where commands interleave, the walk took
+    5.2% more cycles and 20.6% more list reads than before the early read. A slow
+    dropped read at the head of the four list read IDs holds back the freeing of
+    the IDs after it by up to one host round trip. No top-level run measures PRP
+    Reads of several commands whose pieces interleave.
+61. A host write builder still spends one cycle on a segment that ends with a
+    spill line, that is a Data Block that does not end at a line boundary, before
+    it loads the next segment. No run measures Reads into such Data Blocks
+    against the port target.
