@@ -1356,18 +1356,19 @@ and a command share rounded up is hit by the coverage list.
 Last run of the coverage list
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The last ``make coverage``, in the ``.ci/run`` of the tree before two rewrites of
-the data mover that change no logic, ran the 125 tests of the present list and
-passed them all, in 311 s of wall time and 2,302 CPU seconds with the model
-builds, and hit every cover point. A ``make coverage JOBS=8`` on the current tree
-gave the same result and the figures in the table below, three line points fewer
-in ``rtl/dmov/`` because a copy of two flags left ``fxn_dmov_land``. Both left 17
-line points and 9 branch points unhit. Seven line points and five branch points
-are those that the sorting above leaves unhit: the rows reachable and not traced,
-and the point of ``media_unit``. The other 10 line points and 4 branch points were
-left by the namespace barrier's raise at issue and the Read answers that stream
-through the host-out segment rings, and are not sorted. README's known issue on
-coverage names them.
+The last ``make coverage``, in the ``.ci/run`` of the current tree, ran the 55
+tests of the present list (48 top-level and 7 unit tests) and passed them all, in
+268 s of wall time and 1,665 CPU seconds with the model builds, and hit every cover
+point. It left 13 line points and 10 branch points unhit (table below). Against the
+run of the longer list on the tree before the early PRP list read, from whose
+coverage files the list was chosen, the branch at line 354 of
+``fxn_cvs_space_barrier`` and three points of ``fxn_track_lock_gate`` (lines 201
+to 203) are now unhit, and seven points of ``fxn_dmov_land`` that were unhit then
+are hit. The changed RTL moves the timing of every test, and whether the tests
+left out of the list reach those four points on the current tree was not run. The
+sorting above covers seven line points and six branch points of the present set,
+the rows reachable and not traced and the point of ``media_unit``, and the other
+six line points and four branch points are not sorted. README's known issue on coverage names them.
 
 .. list-table:: Coverage of the tests of the coverage list, merged
    :header-rows: 1
@@ -1379,17 +1380,17 @@ coverage names them.
      - 350 of 350 (100.0%)
      - 110 of 110 (100.0%)
    * - ``rtl/cvs/``
-     - 847 of 849 (99.8%)
-     - 272 of 273 (99.6%)
+     - 843 of 845 (99.8%)
+     - 272 of 274 (99.3%)
    * - ``rtl/decode/``
      - 316 of 316 (100.0%)
      - 80 of 80 (100.0%)
    * - ``rtl/dmov/``
-     - 2,273 of 2,275 (99.9%)
-     - 769 of 771 (99.7%)
+     - 2,498 of 2,504 (99.8%)
+     - 827 of 829 (99.8%)
    * - ``rtl/fetch/``
-     - 461 of 461 (100.0%)
-     - 180 of 180 (100.0%)
+     - 464 of 464 (100.0%)
+     - 182 of 182 (100.0%)
    * - ``rtl/hif/``
      - 203 of 203 (100.0%)
      - 66 of 66 (100.0%)
@@ -1415,14 +1416,14 @@ coverage names them.
      - 3 of 3 (100.0%)
      - 6 of 6 (100.0%)
    * - ``rtl/track/``
-     - 1,191 of 1,192 (99.9%)
-     - 395 of 396 (99.7%)
+     - 1,201 of 1,204 (99.8%)
+     - 404 of 406 (99.5%)
    * - ``rtl/walk/``
-     - 585 of 587 (99.7%)
-     - 170 of 170 (100.0%)
+     - 728 of 730 (99.7%)
+     - 244 of 246 (99.2%)
    * - All
-     - 8,493 of 8,510 (99.8%)
-     - 2,847 of 2,856 (99.7%)
+     - 8,665 of 8,678 (99.9%)
+     - 2,926 of 2,936 (99.7%)
 
 Continuous integration
 ----------------------
@@ -1446,7 +1447,8 @@ time. Each of them is another seed or another setting of a test that ``make test
 keeps (three more seeds of ``random_atomic``, one of ``random_pi`` and one of
 ``dmov_unit``, and the isolation runs at low caps, with more samples or with the
 media model serving ready reads oldest first). CI therefore does not show that they
-still pass. ``make test-full`` runs every test of the list, and a release runs it.
+still pass. On the current tree they passed in a run of their own, in 925 CPU
+seconds with eight at a time. ``make test-full`` runs every test of the list, and a release runs it.
 
 .. list-table:: CPU time of the CI targets
    :header-rows: 1
@@ -1456,48 +1458,45 @@ still pass. ``make test-full`` runs every test of the list, and a release runs i
      - Wall time
      - Result
    * - ``lint``
-     - 66 s
-     - 65 s
+     - 51 s
+     - 50 s
      - passed
    * - ``test``
-     - 11,960 s
-     - 1,515 s
-     - 237 passed, 7 known-failing
+     - 6,950 s
+     - 880 s
+     - 234 passed, 7 known-failing
    * - ``elab``
      - 3 s
      - 3 s
      - passed
    * - ``coverage``
-     - 2,842 s
-     - 389 s
-     - 99.8% of lines, 99.7% of branches, every cover point hit
+     - 1,665 s
+     - 268 s
+     - 99.9% of lines, 99.7% of branches, every cover point hit
    * - ``formal``
-     - 319 s
-     - 305 s
+     - 234 s
+     - 225 s
      - 12 tasks passed
    * - ``mutants``
-     - 1,273 s
-     - 165 s
+     - 670 s
+     - 87 s
      - 62 caught, 14 proved equivalent, 2 waived
 
 The figures are from the ``.ci/run`` of the current tree in a fresh clone with an
-empty HOME, on the 8-core machine with no other job, which passed in 2,446 s of
-wall time and 16,467 s of CPU time (274 minutes). That misses both aims, half an
-hour and about three hours, and at that CPU time a two-core machine would run
-past CI's limit of two hours. The run before it, on the tree before the fix of
-the host-out check that ``sgl_long_uncorr`` tripped under ``make coverage``,
-took 2,513 s and 16,857 s. An earlier tree with 14 fewer tests passed in 1,581 s
-and 10,286 s, with ``make test`` at 884 s and 6,936 CPU seconds. The CPU time of
-one test moves far with the machine's state. ``sgl_fail_queued`` took 66.5 CPU
-seconds in the last run and 74.1 in the run before, 21.9 alone on the same
-machine between them, and 84.9 beside one other test on two cores pinned with
-``taskset``, so the totals above are not a measure of the work alone. Six tests
-run that way on two cores took 417 CPU seconds, against 398 in the run before,
-but no whole run on two cores was made. No list of tests has been cut to bring CI
-back within its aims yet. A simulation ends at its first error, so a mutant that
-fails an assertion in every cycle ends at once instead of running to its limit.
-Of the mutant rows, m50 with ``hard_caw`` takes the most CPU time, and it
-survives ``rate_unit``, so it keeps ``hard_caw``.
+empty HOME, on the 8-core machine with no other job, which passed in 1,519 s of
+wall time and 9,578 s of CPU time (160 minutes), within both aims of half an hour
+and about three hours. The run before the coverage list was cut and the release
+set left to ``make test-full``, on the tree before the early PRP list read, took
+2,446 s and 16,467 s, with ``make test`` at 1,515 s and 11,960 CPU seconds and
+``make coverage`` at 389 s and 2,842. The CPU time of one test moves far with the
+machine's state. ``sgl_fail_queued`` took 66.5 CPU seconds in that run, 21.9
+alone on the same machine and 84.9 beside one other test on two cores pinned
+with ``taskset``, so the totals are not a measure of the work alone, and no whole
+run on two cores was made. At 9,578 CPU seconds a two-core machine would take
+about 80 minutes if the CPU time stayed the same there. A simulation ends at its
+first error, so a mutant that fails an assertion in every cycle ends at once
+instead of running to its limit. Of the mutant rows, m50 with ``hard_caw`` takes
+the most CPU time, and it survives ``rate_unit``, so it keeps ``hard_caw``.
 
 What is not run yet
 -------------------

@@ -205,12 +205,12 @@ the lists as they are.
 | Queue-depth-1 4 KiB Write victim beside one-block Writes at the reset caps, each with one Data Block 4 bytes into a host line | under 2 times | 2,320 against 2,082 cycles, 1.11 times, with the flood at 26.0 bytes a cycle | `make test TEST=victim_write_beside_packing` |
 | Queue-depth-1 4 KiB Write victim beside Writes of 2 KiB under a global READ_CAP of 12 KiB (review row R36) | under 2 times | 3,064 against 2,082 cycles, 1.47 times, with the flood at 22.8 bytes a cycle (7,557 against 2,080 cycles, 3.63 times, in an earlier run on a data mover without the registered inputs of its grant part, and perhaps without the landing credit) | `make test TEST=victim_write_beside_2k_writes` |
 | Queue-depth-1 victim latency of 64 KiB Reads, one piece each, beside a flood of 4 KiB Reads over 64 queues, 99th percentile against solo, media model serving ready reads in random order, 50 samples alone and beside the flood | under 2 times | 14,119 against 4,473 cycles, 3.16 times, missed (known issue 5) | `make test TEST=victim_64k_beside_4k_flood` |
-| The same with the media model serving ready reads oldest first, as the wait bound of Media issue assumes, 100 samples alone and beside the flood | under 2 times | 7,319 against 4,473 cycles, 1.64 times | `make test TEST=victim_64k_beside_4k_oldest` |
+| The same with the media model serving ready reads oldest first, as the wait bound of Media issue assumes, 100 samples alone and beside the flood | under 2 times | 7,097 against 4,459 cycles, 1.59 times (7,319 against 4,473 before the early PRP list read and segment load) | `make test TEST=victim_64k_beside_4k_oldest` |
 | Hard byte limit on Copies in 4 KiB pieces (1 GB/s, WRBWR 1.5), error of the charged bytes over 200,000 cycles | within 3% | -0.95% | `make test TEST=copy_hard` |
 | Queue-depth-1 victim latency of 4 KiB Writes beside a flood of 64 KiB Write Zeroes with PRACT over 64 queues on a Type 1 namespace, 99th percentile against solo | under 2 times | 3,077 against 2,082 cycles, 1.48 times, with the flood at 58.2 bytes a cycle | `make test TEST=victim_zeroes_flood` |
 | Fused Compare-and-Write pairs at a Hard ceiling, error of the charged commands and bytes over 200,000 cycles (pairs alone at RATE_IOPS 4551 with WRIOPSR 2, pairs beside 4 KiB Writes at RATE_BW 18204 with WRBWR 1.5) | within 3% | -0.12%, -0.18% | `make test TEST=hard_caw` |
 | Line and branch coverage of all tests, merged | 90% | 99.0% of lines, 98.8% of branches, every unit at 95.9% or more, every cover point of the corner cases hit, in one run of the whole list (170 passed, 4 known-failing), when the target still took every test | `make coverage` |
-| Line and branch coverage of the tests of the coverage list, merged | 90% | 99.8% of lines and 99.7% of branches, every unit at 99.0% or more, every cover point hit, in the last run of 125 tests | `make coverage` |
+| Line and branch coverage of the tests of the coverage list, merged | 90% | 99.9% of lines and 99.7% of branches, every unit at 99.0% or more, every cover point hit, in the last run of 55 tests | `make coverage` |
 | Rate limiter synthesis alone at the slow corner | 450 MHz | 90,025 cells, 18,564 registers, 2,222 ps met with 20 ps to spare by the synthesis estimate, with the free admission of stopped commands | `make synth TOP=fxn_rate` |
 | Host-out round robin (`fxn_dmov_hsched` with its segment rings) synthesis alone at the slow corner | 450 MHz | 42,974 cells, 10,937 registers, 2,222 ps met with 40 ps to spare by the synthesis estimate, with 4 KiB turns (17,030 cells and 120 ps to spare with whole pieces). The kept rests of the two rings take 5,120 of the registers | `make synth TOP=fxn_dmov_hsched` |
 | Buffer credit stage (`fxn_dmov_credit`) synthesis alone at the slow corner | 450 MHz | 19,725 cells, 2,820 registers, 2,222 ps met with 17 ps to spare by the synthesis estimate, with the landing counts and a cap of 384 (19,880 cells and 12 ps with a cap of 192, and 12,712 cells, 1,897 registers and 8 ps before the counts). The latest path runs from `copy_room` to `pick_need` in all three | `make synth TOP=fxn_dmov_credit` |
@@ -251,7 +251,9 @@ flight don't cover the host latency, and sequential Writes fall below 90%. Each
 sequential figure counts host beats between the completions of the second and the
 eleventh of twelve commands, so it moves by a few points with how much landed
 data the buffer holds when that window opens. The figures of the simulation runs
-above are from the `.ci/run` of the current RTL. The figures in parentheses are
+above are from the `.ci/run` of the current RTL, and that of
+`victim_64k_beside_4k_oldest`, which CI leaves to `make test-full`, from a run of
+that set on the same RTL. The figures in parentheses are
 from earlier runs of the same tests on the design as each names it. The five-seed
 figures were taken
 with host reads by tenant and the credit lists, before the media lists were
@@ -329,7 +331,7 @@ reports them apart while they fail that way, and fails them otherwise.
    and most of the extra wait comes after its media request. That run's media
    model serves ready reads in random packet order, which the wait bound of Media
    issue does not cover (issue 42). The same run with the model serving ready
-   reads oldest first, as the bound assumes, gives 1.64 times with 100 samples
+   reads oldest first, as the bound assumes, gives 1.59 times with 100 samples
    (`victim_64k_beside_4k_oldest`).
 6. The tracker requests two pieces of a namespace ahead of their admission, and
    those pieces still run when their command fails. A piece that the rate limiter
@@ -356,9 +358,9 @@ reports them apart while they fail that way, and fails them otherwise.
    Coverage in the verification guide). A run of 152 tests on Verilator models,
    the whole list less 22 long runs, reached 99.0% of the lines and 98.7% of the
    branches with every cover point hit, before the barrier raise at issue and the
-   streaming Read answers. The last `make coverage` run, on the 125 tests of the
-   coverage list, reached 8,493 of 8,510 lines (99.8%) and 2,847 of 2,856
-   branches (99.7%) with every cover point hit, and left 17 line points and 9
+   streaming Read answers. The last `make coverage` run, on the 55 tests of the
+   coverage list, reached 8,665 of 8,678 lines (99.9%) and 2,926 of 2,936
+   branches (99.7%) with every cover point hit, and left 13 line points and 10
    branch points unhit (see Sorting of the unhit points in the verification
    guide). 1 branch point is hit by `media_unit`, which stays out of the coverage
    list for the CPU time of its model. For the wait of the host-out gate of
@@ -379,16 +381,16 @@ reports them apart while they fail that way, and fails them otherwise.
    - A PRP list read and an SGL segment read in the same cycle in `fxn_walk`, which
      a trial stepping the SGL doorbell over 12 cycles did not meet.
 
-   The other 10 line points and 4 branch points were left unhit by the barrier
-   raise at issue and the streaming Read answers, and have not been sorted into
+   The other 6 line points and 4 branch points have not been sorted into
    reachable and unreachable: the walk of a drained block's metadata lines in a
-   streaming piece in `fxn_dmov_hout` (3 lines), the hold of a list failure met
-   before the last part of a Read answer asked for in parts, and its status in the
-   summary, in `fxn_dmov_land` (4 lines, 2 branches), the part
-   size of 56-byte metadata in `fxn_dmov_wreq` (1 line, a format that no Read with
-   separate metadata in the list uses), and the forward of a single replayed
-   acquire in `fxn_track_lock_gate` (2 lines, 1 branch), which the list hit before
-   the barrier moved to the issue stage.
+   streaming piece in `fxn_dmov_hout` (3 lines), the part size of 56-byte
+   metadata in `fxn_dmov_wreq` (1 line, a format that no Read with separate
+   metadata in the list uses), the forward of a single replayed acquire in
+   `fxn_track_lock_gate` (2 lines, 1 branch), a branch of the namespace barrier in
+   `fxn_cvs_space_barrier` (line 354), which the list of 118 tests hit on the tree
+   before the early PRP list read, and two branches of `fxn_walk_sgl_ctx` (lines
+   430 and 461). Whether the tests left out of the list reach them on the current
+   tree was not run.
 
    18 line points and 8 branch points are excluded as unreachable, each with its
    reason in `dv/verilator/coverage_exclusions.txt`, and these reasons rest on
@@ -758,19 +760,19 @@ reports them apart while they fail that way, and fails them otherwise.
     that model `quad_reset_one` stopped at its watchdog, because a `wait` on a
     function call was never woken there. The wait is now a polling loop, which
     passes in the simulator, and the Verilator run has not been repeated.
-44. CI misses its aims of half an hour and about three hours of CPU time. The
-    `.ci/run` of the current tree in a fresh clone on the 8-core machine, with
-    no other job, passed in 2,446 s of wall time and 16,467 s of CPU time (274
-    minutes). `make test` took 1,515 s and 11,960 CPU seconds, `make coverage`
-    389 s and 2,842, `make mutants` 165 s and 1,273, `make formal` 305 s and 319,
-    and `make lint` 65 s. At that CPU time a two-core machine would run past CI's
-    limit of two hours. An earlier tree with 14 fewer tests took 1,581 s and
-    10,286 s. The CPU time of one test also moves far with the machine's state
-    (`sgl_fail_queued` took 66.5 CPU seconds in CI and 21.9 alone), and no whole
-    run on two cores was made. No list of tests has been cut yet to bring CI back
-    within its aims. The four-instance tests end the traffic beside their resets
-    once the reset instances have recovered, and `victim_copy_flood` drains its
-    Copies at short latencies (268,033 cycles down to 166,777).
+44. CI is measured on the 8-core machine only. The `.ci/run` of the current tree
+    in a fresh clone, with no other job, passed in 1,519 s of wall time and
+    9,578 s of CPU time (160 minutes), within the aims of half an hour and about
+    three hours, after the coverage list was cut to 48 top-level tests that hit
+    every point of the former 118 and nine variants of kept tests were left to
+    `make test-full` (`dv/release_tests.list`), which CI does not run. Those nine
+    passed on the current tree in a run of their own (925 CPU seconds). The run
+    before those cuts took 2,446 s and 16,467 s. No whole run on two cores was
+    made, and the CPU time of one test moves far with the machine's state
+    (`sgl_fail_queued` took 66.5 CPU seconds in CI and 21.9 alone). The four-instance
+    tests end the traffic beside their resets once the reset instances have
+    recovered, and `victim_copy_flood` drains its Copies at short latencies
+    (268,033 cycles down to 166,777).
 45. `track_unit` fails on its Verilator model (`make test-verilator
     TEST=track_unit`), though it passes in the simulator, because the testbench
     draws other random commands and namespace settings there. In the first phase
