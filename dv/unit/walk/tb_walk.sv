@@ -107,82 +107,74 @@ module tb_walk;
     return make_status(SCT_GENERIC, SC_DATA_XFER_ERROR, 1'b0);
   endfunction
 
-  // Model: find the page of list entry index, walking from PRP2
-  function automatic bit model_entry(input command_t cmd, input int unsigned index,
-                                     output logic [63:0] page, output status_t status);
+  // Model: host address of list entry index, following the chain entries from PRP2. With check
+  // set, a chain entry whose line fails or whose offset is not zero ends the walk with its status.
+  function automatic bit list_entry(input command_t cmd, input int unsigned index, input bit check,
+                                    output logic [63:0] entry_addr, output status_t status);
     logic [63:0] list_page;
-    logic [63:0] entry_addr;
     logic [63:0] value;
     int unsigned start_slot;
     int unsigned first_index;
     int unsigned total;
     int unsigned avail;
     int unsigned cap;
-    bit chained;
 
     total = (cmd.prp1[11:0] + cmd.data_bytes - 1) / PAGE;
-    if (cmd.prp2[2:0] != 0) begin
-      status = prp_offset_status();
-      return 1'b0;
-    end
     list_page   = {cmd.prp2[63:12], 12'h000};
     start_slot  = cmd.prp2[11:3];
     first_index = 0;
     forever begin
       avail = 512 - start_slot;
-      chained = (total - first_index) > avail;
-      cap = chained ? avail - 1 : total - first_index;
+      cap = ((total - first_index) > avail) ? avail - 1 : total - first_index;
       if (index < first_index + cap) begin
         entry_addr = list_page + 64'(8 * (start_slot + index - first_index));
-        if (error_beat.exists({entry_addr[63:6], 6'h00})) begin
-          status = xfer_error_status();
-          return 1'b0;
-        end
-        value = read_entry(entry_addr);
-        if (value[11:0] != 0) begin
-          status = prp_offset_status();
-          return 1'b0;
-        end
-        page = value;
         return 1'b1;
       end
       entry_addr = list_page + 64'(8 * 511);
-      if (error_beat.exists({entry_addr[63:6], 6'h00})) begin
+      if (check && error_beat.exists({entry_addr[63:6], 6'h00})) begin
         status = xfer_error_status();
         return 1'b0;
       end
       value = read_entry(entry_addr);
-      if (value[11:0] != 0) begin
+      if (check && value[11:0] != 0) begin
         status = prp_offset_status();
         return 1'b0;
       end
-      list_page  = value;
+      list_page  = {value[63:12], 12'h000};
       start_slot = 0;
       first_index += cap;
     end
   endfunction
 
-  // Model: host address of list entry index, following the chain entries in host memory
-  function automatic logic [63:0] entry_address(input command_t cmd, input int unsigned index);
-    logic [63:0] list_page;
-    int unsigned start_slot;
-    int unsigned first_index;
-    int unsigned total;
-    int unsigned cap;
+  // Model: find the page of list entry index, walking from PRP2
+  function automatic bit model_entry(input command_t cmd, input int unsigned index,
+                                     output logic [63:0] page, output status_t status);
+    logic [63:0] entry_addr;
+    logic [63:0] value;
 
-    total = (cmd.prp1[11:0] + cmd.data_bytes - 1) / PAGE;
-    list_page = {cmd.prp2[63:12], 12'h000};
-    start_slot = cmd.prp2[11:3];
-    first_index = 0;
-    forever begin
-      cap = ((total - first_index) > 512 - start_slot) ? 511 - start_slot : total - first_index;
-      if (index < first_index + cap) begin
-        return list_page + 64'(8 * (start_slot + index - first_index));
-      end
-      list_page = {read_entry(list_page + 64'(8 * 511)) >> 12, 12'h000};
-      start_slot = 0;
-      first_index += cap;
+    if (cmd.prp2[2:0] != 0) begin
+      status = prp_offset_status();
+      return 1'b0;
     end
+    if (!list_entry(cmd, index, 1'b1, entry_addr, status)) return 1'b0;
+    if (error_beat.exists({entry_addr[63:6], 6'h00})) begin
+      status = xfer_error_status();
+      return 1'b0;
+    end
+    value = read_entry(entry_addr);
+    if (value[11:0] != 0) begin
+      status = prp_offset_status();
+      return 1'b0;
+    end
+    page = value;
+    return 1'b1;
+  endfunction
+
+  function automatic logic [63:0] entry_address(input command_t cmd, input int unsigned index);
+    logic [63:0] entry_addr;
+    status_t unused_status;
+    void'(list_entry(cmd, index, 1'b0, entry_addr, unused_status));
+    return entry_addr;
   endfunction
 
   function automatic logic [63:0] entry_line(input command_t cmd, input int unsigned index);
