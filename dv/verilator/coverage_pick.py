@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Pick the fewest top-level tests, by CPU time, that hit every point of a coverage run."""
+"""Pick top-level tests greedily, by points per CPU second, until they hit every point of a run."""
 
 import argparse
 import glob
@@ -7,9 +7,8 @@ import os
 import re
 import sys
 
-from coverage_summary import read_points
+from coverage_summary import COVER_LINE, read_points
 
-COVER_LINE = re.compile(r"^COVER (\S+) (\d+)\s*$")
 TOP_FILE = re.compile(r"^fxn_tb-(.+)-seed\d+-\d+\.dat$")
 
 
